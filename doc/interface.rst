@@ -1,0 +1,833 @@
+=====================================
+Pipirima-HSTAP Interface Specification
+=====================================
+
+1 Overview
+==========
+
+Pipirima-HSTAP is a packet-driven test access block. Test packets arrive on up to
+four 64b/66b lanes at 25.78125 Gb/s, scan stimulus is shifted into 512 scan
+channels in 32 tile groups, and the scan response returns as packets on the same
+number of transmit lanes. A device that is not the target of a packet passes it on
+to the next device of a daisy chain. An IEEE 1149.1 TAP gives access to the
+configuration registers without the link.
+
+After lane receive, every packet travels one 256-bit datapath in the core clock.
+A word holds eight 4-byte columns, so one word per core cycle carries 100 Gb/s at
+390.625 MHz.
+
+The product claims no IEEE 1149.10 conformance. The packet layer follows one
+reading of the draft high-speed test access port presentation, and section 13
+lists every place where a reading had to be fixed.
+
+2 Ports and clocks
+==================
+
+2.1 Ports
+---------
+
+The ports of ``ppr_hstap`` are listed below. Widths use the package constants
+(4 lanes, 32 groups, 512 channels, 66-bit blocks).
+
+===================== ====== ========= ========== ==================================================
+Port                  Dir    Width     Clock      Description
+===================== ====== ========= ========== ==================================================
+core_clk              in     1         (clock)    core clock, 390.625 MHz
+core_rst_n            in     1         async      core reset, active low
+rx_clk[l]             in     4         (clock)    recovered word clock of lane l, 390.625 MHz +/- 100 ppm
+rx_rst_n[l]           in     4         async      reset of lane l's receive logic, active low
+rx_data[l]            in     4 x 66    rx_clk[l]  received bits of lane l, bit 0 earliest, not block aligned
+tx_data[l]            out    4 x 66    core_clk   transmitted block of lane l, bit 0 sent first
+func_clk[g]           in     32        (clock)    functional clock of tile g+1, up to 600 MHz
+func_rst_n[g]         in     32        async      reset of the capture controller of tile g+1
+tck                   in     1         (clock)    test clock, up to 50 MHz
+tms                   in     1         tck        test mode select (pull-up at the pad)
+tdi                   in     1         tck        test data in (pull-up at the pad)
+trst_n                in     1         async      test reset, active low (pull-up at the pad)
+tdo                   out    1         tck fall   test data out
+tdo_en                out    1         tck fall   output enable of tdo, high in Shift-IR and Shift-DR
+chan_clk[c]           out    512       (clock)    gated scan clock of channel c
+chan_scan_in[c]       out    512       chan_clk   scan data into the chain of channel c
+chan_scan_out[c]      in     512       chan_clk   scan data out of the chain of channel c
+tile_scan_en[g]       out    32        scan clock scan enable of tile g+1 (1 shift, 0 capture)
+tile_scan_update[g]   out    32        scan clock update strobe of tile g+1
+===================== ====== ========= ========== ==================================================
+
+Channel c belongs to group g = c / 16 + 1 and is channel c mod 16 of that group.
+Tile g is the tile of group g.
+
+2.2 Clock domains
+-----------------
+
+The block has the clock domains below. Every crossing sits behind a synchronizer
+wrapper (asynchronous FIFO, pulse or level synchronizer, four-phase handshake).
+
+=============== ============================= =====================================================
+Domain          Frequency                     Contents
+=============== ============================= =====================================================
+rx_clk[l]       390.625 MHz, 100 ppm from core block lock, descrambler, block decode, EB write side
+core_clk        390.625 MHz                   everything else, scan clock generation included
+scan clock      core_clk / D, D from 2        generated clock, no logic of its own
+func_clk[g]     up to 600 MHz, asynchronous   capture controller of tile g+1
+tck             up to 50 MHz                  pin TAP controller, IR, BYPASS, IDCODE, register mirror
+=============== ============================= =====================================================
+
+3 Link layer
+============
+
+3.1 Blocks and columns
+----------------------
+
+Each lane carries 66-bit blocks with the sync header, bit order and
+x^58 + x^39 + 1 self-synchronous scrambler of IEEE 802.3 Clause 49. Bit 0 of a
+block is sent first. Bits 0 and 1 are the sync header (01 for a data block and 10
+for a control block, in transmission order), and bits 2 to 65 are the scrambled
+payload. Payload byte k occupies block bits 2 + 8k to 9 + 8k, least significant
+bit first. The scrambler runs over the payload bits in transmission order and
+never over the sync header.
+
+A block carries two columns. Column 0 is payload bytes 0 to 3 and column 1 is
+bytes 4 to 7. Every column has one of the kinds below.
+
+====== =================================================================================
+Kind   Meaning
+====== =================================================================================
+D      four data bytes
+S      start of packet: the SOP character 0xFB and the first three bytes after it
+T      end of packet, the EOP character 0xFD four times (the draft's "EOP x 4")
+P      fill between packets inside a word, four IDLE characters 0xBC
+E      error, four ERROR characters 0xFE
+====== =================================================================================
+
+3.2 Block table
+---------------
+
+A control block is identified by its first payload byte as the table shows. In
+the T, P or E positions the block carries one character (0xFD, 0xBC or 0xFE). The
+transmitter repeats that character in the unused bytes of the same column and
+sends 0xFB in byte 4 of a 0x33 block. The receiver reads only the bytes named in
+the table.
+
+====== ============ ============ ============ =========================================================
+Sync   First byte   Column 0     Column 1     Layout
+====== ============ ============ ============ =========================================================
+01     none         D            D            bytes 0-7 data
+10     0xFB         S            D            byte 0 is the SOP, bytes 1-3 the S bytes, bytes 4-7 data
+10     0x33         T, P or E    S            byte 1 the column-0 character, bytes 5-7 the S bytes
+10     0xCC         D            T, P or E    bytes 1-4 data, byte 5 the column-1 character
+10     0x1E         T, P or E    T, P or E    byte 1 and byte 5 the characters
+10     0xBC         link word    link word    IDLE in all eight bytes
+10     0x7C         link word    link word    XOFF in all eight bytes
+10     0x1C         link word    link word    XON in all eight bytes
+10     0x5C         link word    link word    CLEAR in all eight bytes
+====== ============ ============ ============ =========================================================
+
+A block with a 00 or 11 header, a control block with any other first byte, or a
+character other than 0xFD, 0xBC or 0xFE in a T, P or E position is a code error.
+Such a block decodes as two E columns (a bad character alone makes its own column
+E) and increments the code error counter.
+
+A column sequence that the table cannot carry never occurs. Packets are whole
+columns and start at least eight columns apart, so a packet is always closed by
+T before the next S, and an S column is preceded in its block only by T, P or E.
+
+3.3 Link words and IDLE
+-----------------------
+
+IDLE, XOFF, XON and CLEAR occupy whole blocks. In bonded operation a transmitter
+sends a link word on every active lane in the same word (a link-word set), and
+in every mode it sends link words and BOND sets only at word boundaries, that is
+after a whole number of words of column blocks (four blocks per word in x1, two in
+x2 and one in x4). Inside a word a hole is filled with P columns, never with an
+IDLE block, so that IDLE blocks can be removed lane by lane.
+
+IDLE may appear anywhere, including inside a packet, and the receiver removes
+it. The elastic buffer of each lane deletes whole IDLE blocks and inserts IDLE
+blocks to absorb up to 100 ppm on each side, and the deskew unit drops every
+IDLE block. XOFF, XON and CLEAR must reach the heads of all active lanes together
+and then act once.
+
+Every hop may delete up to 200 ppm of the blocks it receives. A transmitter must
+therefore send IDLE sets at the minimum rates below, which keep at least the
+device rate after three hops.
+
+=================== ===================================================
+Transmitter         Minimum IDLE rate on every active lane
+=================== ===================================================
+ATE                 one IDLE set in every 1,024 blocks (977 ppm)
+device              one IDLE set in every 4,096 blocks (244 ppm)
+=================== ===================================================
+
+A device has no spare output capacity, so it places its own link words into a
+forwarded stream only in the slots left by link words that it received and
+removed, and by IDLE blocks that its elastic buffer inserted. A received XOFF or
+XON gives its slot to the merged flow word of section 9. Inside its own responses
+a device inserts IDLE sets at the device rate.
+
+3.4 Lanes and bonding
+---------------------
+
+The LINK register enables one, two or four lanes (x1, x2, x4). After core reset
+the device runs on lane 0 alone. In x1 a word is assembled from four consecutive
+column blocks of lane 0, in x2 from two blocks of each lane and in x4 from one
+block of each lane, in logical lane order.
+
+Bonding uses BOND packets. The ATE sends a BOND set on every enabled lane at
+once, each a complete three-column packet (S, CRC, T, sent as two blocks, the
+second one T and P) whose LANE field gives the logical number of that lane. Each
+lane of the deskew unit recognises its own BOND packet and checks its CRC. A BOND
+packet never reaches the framer. Alignment is reached when every enabled lane
+holds a good BOND packet at the head of its deskew FIFO, and the LANE fields,
+which must be a permutation of 0 to n-1, set the lane map. Up to 64 blocks of
+skew between lanes are absorbed.
+
+Once aligned, the following are a loss of alignment: a BOND set that is not
+simultaneous on all active lanes, a split link-word set, a lost block lock on an
+active lane, and a deskew FIFO overflow. Loss of alignment is reported (sticky
+status bit, counter, one ERROR word on TX), the packet in progress is dropped,
+and the condition is held until the next good BOND set. In x1 a BOND packet on
+lane 0 realigns the lane at once.
+
+A good BOND set is passed downstream as a BOND token in the word stream, and the
+transmitter sends a BOND set of its own on its active lanes at the same stream
+position, so that every device of a chain bonds.
+
+IDLE deletion and insertion by the elastic buffers can differ between lanes. In
+bonded operation the deskew unit removes IDLE as whole sets. Each elastic buffer
+marks the IDLE blocks it inserts and the positions where it deleted one, so that
+the deskew unit keeps the lanes aligned by position, and a damaged block inside
+an IDLE set is removed with its set. A damaged IDLE block therefore costs at most
+the packet in progress.
+
+3.5 Packets
+-----------
+
+A packet is one S column, its remaining header and payload columns, one CRC
+column and one T column, so it starts and ends on a column boundary. The S
+column holds the SOP byte and bytes 1 to 3 of the packet. Byte 1 is the command
+or response code. Multi-byte fields are sent most significant byte first. The
+shortest packet is three columns (S, CRC, T).
+
+The CRC is the CRC-32 of zlib's ``crc32`` (IEEE 802.3 polynomial, reflected,
+initial value 0xFFFFFFFF, final inversion) over every byte from the SOP through
+the last payload byte, in transmission order. The CRC column carries the
+resulting 32-bit value least significant byte first.
+
+Transmitters start packets at least eight columns apart. A word therefore holds
+at most one packet start and at most two packet ends. A packet is at most 1,032
+columns long from S to T.
+
+4 Commands and responses
+========================
+
+4.1 Formats
+-----------
+
+The formats are given by column, bytes in transmission order. Every packet ends
+with its CRC column and its T column, which the table leaves out.
+
+========== ====== ======================================= ==================================================
+Packet     Code   Column 0 (S)                            Following columns
+========== ====== ======================================= ==================================================
+CONFIG     0x01   FB 01 ID[15:8] ID[7:0]                  none
+TARGET     0x02   FB 02 ID[15:8] ID[7:0]                  none
+RESET      0x03   FB 03 TYPE[15:8] TYPE[7:0]              none
+RAW        0x04   FB 04 00 00                             COUNT[31:0]
+CH-SELECT  0x05   FB 05 GROUP[15:8] GROUP[7:0]            N[15:8] N[7:0] SEL0[15:8] SEL0[7:0], SEL1, ..., pad
+SCAN       0x06   FB 06 ID[7:0] {0000, I, C, S, U}        FRAMES[31:0], CYCLES[31:0], payload frames
+BOND       0x07   FB 07 00 LANE[7:0]                      none
+CONFIGR    0x81   FB 81 ID[15:8] ID[7:0]                  none
+TARGETR    0x82   FB 82 ID[15:8] ID[7:0]                  none
+RESETR     0x83   FB 83 TYPE[15:8] TYPE[7:0]              none
+RAWR       0x84   FB 84 00 00                             COUNT[31:0]
+CH-SELECTR 0x85   FB 85 GROUP[15:8] GROUP[7:0]            as CH-SELECT
+SCANR      0x86   FB 86 ID[7:0] {0000, I, C, S, U}        FRAMES[31:0], CYCLES[31:0], payload frames
+BONDR      0x87   FB 87 00 LANE[7:0]                      none
+========== ====== ======================================= ==================================================
+
+The fields are defined below.
+
+============ =====================================================================================
+Field        Definition
+============ =====================================================================================
+ID (16 bit)  TARGET_ID. 0x0000 is the unconfigured ID. CONFIGR and TARGETR return the device's ID.
+TYPE         0x0000 TMS (the bridge controller goes to Test-Logic-Reset), 0x0001 TRST (TAP reset).
+COUNT        RAW loop length in non-IDLE blocks, 0 meaning until CLEAR or a TAP reset.
+GROUP        Scan_Group: 0 the bridge, 1 to 32 a tile group, 0x00FE the broadcast entry.
+N            #Ch-Select, the number of 16-bit Channel-Select entries that follow.
+SELk         entry for group GROUP + k; bit c selects channel c of that group.
+pad          0x0000 when N is even, absent when N is odd, so the packet is whole columns.
+ID (8 bit)   SCAN target: 0 the bridge, 1 to 32 one group, 0xFF every group, 0xFE broadcast.
+I, C, S, U   IR scan (bridge), capture, shift, update.
+FRAMES       #Payload-Frames, the number of 32-bit payload columns, at most 1,024.
+CYCLES       Cycle-Count, the number of shift cycles.
+LANE         logical lane number of a BOND packet.
+============ =====================================================================================
+
+4.2 Field checks
+----------------
+
+The ingress side checks every acted-on packet for framing, field ranges and its
+own length. A packet that fails is a format error (section 8).
+
+========== ==========================================================================================
+Packet     The packet is a format error unless
+========== ==========================================================================================
+CONFIG     it has no column after S, and ID is not 0x0000
+TARGET     it has no column after S
+RESET      it has no column after S, and TYPE is 0x0000 or 0x0001
+RAW        it has exactly one column after S, and RAW is built
+CH-SELECT  N >= 1, the length matches N and the pad rule, and GROUP is 1 to 32 with GROUP + N - 1 <= 32,
+           or GROUP is 0 or 0x00FE with N = 1 (for GROUP 0 the entry is 0x0000 or 0x0001, and 0x00FE
+           needs on-chip compare to be built)
+SCAN       ID is 0 to 32, 0xFE (with compare built) or 0xFF, the high nibble of byte 3 is 0,
+           FRAMES <= 1,024, the length is 3 + FRAMES columns after S, and either S = 1 and
+           CYCLES >= 1, or S = 0 and CYCLES = 0 and FRAMES = 0
+other      never: any other code from a selected device's stream is a format error
+========== ==========================================================================================
+
+Whether FRAMES matches the scan layout is checked by the executor when the SCAN
+executes (section 7.3), never at ingress, because a CH-SELECT or register write
+that precedes the SCAN may not have been applied yet.
+
+5 Selection and forwarding
+==========================
+
+5.1 Selection
+-------------
+
+A device holds a 16-bit TARGET_ID, reset to 0x0000, and a match flag, reset to 0.
+It is selected while TARGET_ID is 0x0000 or the match flag is set. The state
+changes only at the CRC result of a good packet:
+
+* CONFIG acted on (TARGET_ID is 0x0000): TARGET_ID takes the packet's ID and the
+  match flag is cleared, so the device is deselected and the next CONFIG reaches
+  the next device of the chain.
+* TARGET: the match flag is set when the packet's ID equals TARGET_ID and cleared
+  otherwise. A TARGET naming 0x0000 therefore deselects every configured device.
+
+The state changes in error hold too, so that the addressing of the chain stays
+consistent, but no response is sent for a packet received in error hold.
+
+5.2 Act and forward
+-------------------
+
+Each packet is acted on, forwarded, or both, by the rule below. The decision uses
+the code in the S column and the selection state left by every earlier packet,
+including a TARGET or CONFIG that ended in the same word as this packet starts.
+
+=========================== =============================== ===============================
+Packet                      Selected device                 Deselected device
+=========================== =============================== ===============================
+TARGET                      acted on and forwarded          acted on and forwarded
+CONFIG, TARGET_ID 0x0000    acted on                        (cannot occur)
+CONFIG, TARGET_ID not 0     forwarded                       forwarded
+RESET, RAW, CH-SELECT, SCAN acted on                        forwarded
+response 0x81 to 0x87       forwarded                       forwarded
+any other code              acted on (format error)         forwarded
+=========================== =============================== ===============================
+
+Acting on a TARGET means applying its selection change, and, when it names the
+device's own ID, writing a record so that TARGETR is returned in command order.
+A forwarded packet passes unchanged, with a bad CRC or an E column if it has one.
+
+A build without forwarding discards every packet that the table forwards and
+counts it in the STATUS register.
+
+5.3 The TARGET rule
+-------------------
+
+Responses carry no device identity. The ATE must therefore send a TARGET naming
+another device only after every response of the current target has arrived.
+
+A device deselected with responses still pending keeps them in order and holds
+its flow state at XOFF until they are sent. It starts each of them only at a
+packet boundary of the forwarded stream and only when the forward FIFO has room
+for the forwarded words that can arrive meanwhile, so nothing is lost even when
+the ATE breaks the rule. When the forward FIFO has drained while a forwarded
+packet is still open, this XOFF is released so that the ATE can complete that
+packet, and the pending response is sent first at its end while the forward FIFO
+absorbs the words that follow. The forwarding latency target of section 10
+applies to a device with no response pending, which is every non-targeted device
+of an ATE that keeps the rule.
+
+6 Records and execution
+=======================
+
+6.1 Records
+-----------
+
+The ingress side writes every acted-on packet as a record into the RX buffer. A
+record holds the packet's columns from S to the last payload column, without the
+CRC and T columns. Records are packed back to back at column granularity, and a
+descriptor queue keeps the start and length of each, so a record never takes more
+space than its packet took on the link.
+
+A record gets its verdict at its CRC result. A good record is committed. A failed
+record is never acted on. Its space is reclaimed without disturbing the record
+written after it, and it leaves a FAIL marker in the descriptor queue. A CLEAR
+leaves a CLEAR marker in stream order, and a packet in progress when CLEAR
+arrives is dropped without a marker.
+
+6.2 Execution order
+-------------------
+
+The executor takes committed records and markers in order.
+
+* Every response is issued in record order, so responses leave in command order.
+* A SCAN's FRAMES field is checked against the layout in force when it executes
+  (section 7.3). A mismatch discards it with no response and enters error hold.
+* CH-SELECT, RESET, RAW, a SCAN to the bridge, and every register write that
+  changes the scan layout, the link or the capture settings (from the pin TAP or
+  the bridge) take effect only when every earlier SCAN has left the scan engine
+  and the collector. The tables and modes therefore never change under a SCAN in
+  flight.
+* A SCAN acts on the chains only after its whole packet has passed CRC.
+* A FAIL marker starts error hold and a CLEAR marker ends it. Every record between
+  them is discarded with no response.
+
+7 Scan engine
+=============
+
+7.1 Addressing
+--------------
+
+Groups 1 to 32 are the tiles, and group 0 is the bridge. A CH-SELECT with
+Scan_Group g writes the 16-bit entries of groups g to g + N - 1, Scan_Group 0x00FE
+writes the broadcast entry, and Scan_Group 0 writes the bridge entry. All entries
+reset to 0. The SCAN ID byte selects the target of a SCAN.
+
+============= ===================================================================================
+SCAN ID       Selected channels, in ascending order
+============= ===================================================================================
+0             the bridge (one channel, the internal TDI and TDO)
+1 to 32       the channels selected by that group's entry
+0xFF          the channels selected in every group with a non-zero entry, by global index
+0xFE          the channels selected by the broadcast entry, applied to every tile in the GROUP register
+============= ===================================================================================
+
+A tile takes part in a SCAN when at least one of its channels is selected.
+
+7.2 Payload layout
+------------------
+
+Let N be the number of selected channels (for 0xFE the popcount of the broadcast
+entry), I the interleave (1, 2, 4 or 8 from the SCAN register) and R the round
+size (SCAN register, 0 meaning R = N x I). The payload is a stream of bits, read
+least significant bit first from bytes in transmission order, starting with the
+first byte after CYCLES.
+
+* The payload is a sequence of ceil(CYCLES / I) rounds of R bits each.
+* In each round, slot j of I bits belongs to the j-th selected channel and takes
+  bits j x I to j x I + I - 1 of the round.
+* Bit t of slot j in round k is shifted into that channel at shift k x I + t,
+  counting from 0, so bit 0 of each slot is shifted first.
+* Bits N x I to R - 1 of every round are padding. The last round uses only the low
+  CYCLES - k x I bits of each slot, and its remaining slot bits are padding.
+* FRAMES must equal ceil(rounds x R / 32). Bits beyond the last round are padding.
+* Padding is sent as zero and ignored by the device.
+
+In a broadcast SCAN with expected-and-mask compare, each round holds three
+sub-rounds of R bits: stimulus, expected response and mask, in that order, and
+FRAMES must equal ceil(rounds x 3R / 32). A mask bit of 1 means compare.
+
+A layout is invalid, and a SCAN in it a layout error, when N is 0, R is below
+N x I, or R is above 4,096. For SCAN ID 0xFE the GROUP register must name at
+least one tile.
+
+7.3 Execution of a SCAN
+-----------------------
+
+A SCAN runs capture (C), then exactly CYCLES shifts (S), then update (U), each
+only if its bit is set, and all after its record committed.
+
+Shift. The scan clock period is D core cycles (SCAN register, D from 2 to 15).
+In a shift cycle every selected channel gets exactly one rising edge on its
+``chan_clk``, and unselected channels get none. ``chan_scan_in`` changes only while
+``chan_clk`` is low and is stable for at least one core cycle on each side of the
+rising edge. ``chan_scan_out`` is sampled in each scan cycle before its rising
+edge, so the bit returned for shift k is the value the chain presented before
+shift k. When payload data runs short the scan clock pauses for whole scan
+cycles. Consecutive SCANs without C or U shift with no gap between them.
+
+Capture. ``tile_scan_en`` of every participating tile goes low after the last
+shift edge of the previous SCAN and at least SE settle scan cycles (CAPTURE
+register) before the capture edge. In a build without capture controllers the
+capture is one ``chan_clk`` pulse on every selected channel of the participating
+tiles while ``tile_scan_en`` is low. With capture controllers each participating
+controller runs its train of one to four pulses in its functional clock at the
+programmed spacing and acknowledges. ``tile_scan_en`` then returns high at least SE
+settle scan cycles before the first shift edge. The change of ``tile_scan_en`` is
+started under the last shift of the previous SCAN where possible.
+
+Update. ``tile_scan_update`` of every participating tile is high for exactly one
+scan cycle after the last shift edge of the SCAN. The update of one SCAN may
+overlap the capture of the next.
+
+``tile_scan_en`` is high after reset and outside captures. ``tile_scan_update`` is
+low after reset.
+
+7.4 SCANR
+---------
+
+Every executed SCAN returns one SCANR with the same ID, ICSU, FRAMES and CYCLES
+fields, except that a broadcast SCAN with expected-and-mask compare returns
+FRAMES = ceil(rounds x R / 32). The SCANR payload uses the layout of its SCAN:
+bit t of slot j in round k is the scan-out sample of the j-th selected channel at
+shift k x I + t, and padding bits are zero. A broadcast SCAN returns the scan-out
+of the lowest tile of the set (the reference tile).
+
+7.5 Broadcast compare
+---------------------
+
+A broadcast SCAN compares according to the COMPARE register: tile against tile
+(every tile of the set against the reference tile) or against the expected data
+under mask. A mismatch sets the sticky fail flag of that channel and records the
+first failing shift of the tile. Compare is off after reset.
+
+8 Errors
+========
+
+8.1 Error table
+---------------
+
+The action for each error is given below. Every counter saturates and is readable
+in the STATUS register.
+
+================================================== ==============================================================
+Condition                                          Action
+================================================== ==============================================================
+00 or 11 header, unknown block type or character    both columns (or the bad column) become E, code error counter
+packet with an E column, CRC mismatch, framing      record discarded, no response, a selected device enters error
+error, format error, RX buffer overflow             hold, a forwarded packet passes unchanged, counter
+SCAN whose FRAMES does not match the layout         discarded by the executor, no response, error hold
+in force when it executes
+loss of alignment                                   section 3.4, the packet in progress is dropped
+capture handshake not answered within the           SCAN abandoned with no shift and no update, error hold,
+CAPTURE timeout                                     sticky status naming the tile, request cancelled, tile clock
+                                                    returned to the scan clock, late acknowledge discarded by tag
+================================================== ==============================================================
+
+Framing errors are found by the framer. An S column inside a packet ends the open
+packet as failed and starts a new one. A T column outside a packet is counted and
+ignored. An S column less than eight columns after the previous accepted S (which
+includes a second S in one word) is rejected, and its packet is dropped up to its
+T. An E column inside a packet marks it failed. A packet longer than 1,032 columns
+is failed at its 1,033rd column and the rest up to T is dropped.
+
+8.2 Error hold and CLEAR
+------------------------
+
+A selected device enters error hold when it discards an acted-on packet. On entry
+it sends one ERROR word (E in every column of one word) at the next packet
+boundary of its TX stream. Further errors in error hold send no further ERROR
+word. Records are discarded between the FAIL marker and the next CLEAR marker.
+
+A CLEAR set drops the packet in progress at ingress, ends error hold, and is
+regenerated on TX in stream order, after any forwarded packet in progress has
+been closed with an E column and a T column.
+
+9 Flow control
+==============
+
+9.1 Levels
+----------
+
+The RX buffer holds 32 KiB (1,024 words, 8,192 columns). Free space is counted in
+words. XOFF is sent when the free space falls below 842 words and XON when it has
+climbed back to 874 words or more.
+
+The XOFF level is 16 KiB (512 words) plus a loop allowance L of 330 words. The
+16 KiB covers the ATE's reaction of 1.2 us at full rate (469 words) with 43 words
+to spare. L covers the words that still arrive after the ATE has stopped in a
+ring of the ATE and three devices, computed as follows.
+
+=============================================== ==========
+Contribution                                    Words
+=============================================== ==========
+64 blocks of lane skew on each of four links    256
+two forwarding or flow-word hops of 24 cycles   48
+own receive pipeline and XOFF insertion         26
+L                                               330
+=============================================== ==========
+
+The hysteresis is 32 words. The XON level of 874 words stays below 32 KiB less
+one maximum record (1,024 - 129 = 895 words), so once older records drain the
+free space always climbs back above the XON level and a partial record cannot
+deadlock the buffer.
+
+9.2 Prefetch
+------------
+
+Committed records move in order from the RX buffer into a prefetch FIFO of 16
+KiB (512 words) in front of the executor. At XON the RX buffer may hold little
+data, and the ATE and the loop need about 930 core cycles to deliver and commit
+the next packet. The prefetch FIFO covers that time at 256 channels, where the
+engine consumes half a word per cycle, so the scan clock never stalls.
+
+9.3 Merging
+-----------
+
+XOFF and XON sets can be inserted between any two words, inside a packet too. A
+device keeps the flow state it last received, and sends XOFF while its own RX
+buffer state, the received state or a pending response of a deselected device
+(section 5.3) says off, so the ATE sees one state for the whole chain. The merged
+state is sent when it changes and re-sent in a gap after every 4,096 words.
+
+A received XOFF stops the device from starting another response of its own. A
+response already started runs to its end, because forwarded words may only wait
+for it at a packet boundary. Forwarded words have priority at packet boundaries,
+and an own response starts only when it is complete in the response buffer and
+the forward FIFO has room for the words that can arrive during it.
+
+10 Performance
+==============
+
+The targets below are the block's requirements.
+
+=================================================== ====================================================
+Quantity                                            Target
+=================================================== ====================================================
+forwarding latency, non-targeted device             at most 24 core cycles, varying by at most one cycle
+scan-clock duty, 512 channels, D = 2, 1,024-frame    at least 97%
+SCAN packets on four lanes
+scan clock at 256 channels                          never stalls once the first record has committed
+RX buffer                                           never overflows while the ATE obeys XOFF within 1.2 us
+=================================================== ====================================================
+
+Forwarding latency is counted from a block's arrival on its latest lane at the
+lane receive input to its departure at the TX output.
+
+11 TAP and registers
+====================
+
+11.1 Pin TAP
+------------
+
+The pin TAP runs the IEEE 1149.1 state machine in ``tck``. Inputs are sampled on the
+rising edge of ``tck`` and ``tdo`` changes on the falling edge. ``tdo_en`` is high in
+Shift-IR and Shift-DR only. ``trst_n`` resets the controller asynchronously and
+directly, with no release synchronizer, so the controller follows TMS from the
+first rising edge of ``tck`` after release. The instruction register is 4 bits,
+captures 0001 in Capture-IR and resets to IDCODE. IDCODE, BYPASS and the TAP work
+without ``core_clk``.
+
+11.2 Instructions
+-----------------
+
+The instruction codes are listed below. Every code not listed selects BYPASS.
+
+====== ========== ====== ================================================================
+Code   Register   Bits   Access
+====== ========== ====== ================================================================
+0x1    IDCODE     32     read, the configured IDCODE (bit 0 is 1)
+0x2    LINK       16     read and write
+0x3    SCAN       32     read and write
+0x4    GROUP      32     read and write
+0x5    CAPTURE    32     read and write
+0x6    STATUS     64     read only, snapshot
+0x7    COMPARE    1,568  bits 1:0 read and write, the rest read only, snapshot
+0xF    BYPASS     1      captures 0
+====== ========== ====== ================================================================
+
+A data register shifts least significant bit first. Capture-DR loads the current
+value, and Update-DR writes the writable fields.
+
+11.3 Register fields
+--------------------
+
+The fields and reset values of the writable registers are given below.
+
+========= ======= ================ ======= ==================================================================
+Register  Bits    Field            Reset   Description
+========= ======= ================ ======= ==================================================================
+LINK      1:0     LANES            0       0 x1, 1 x2, 2 x4 (3 acts as x1)
+LINK      15:2    reserved         0       read as 0
+SCAN      3:0     DIVIDER          2       scan clock divider D, 0 and 1 act as 2
+SCAN      5:4     INTERLEAVE       0       I = 1, 2, 4, 8 for 0, 1, 2, 3
+SCAN      18:6    ROUND            0       round size R in bits, 0 meaning N x I
+SCAN      31:19   reserved         0       read as 0
+GROUP     31:0    TILES            0       bit g-1 puts tile g in the broadcast set
+CAPTURE   1:0     PULSES           0       pulses per capture train, minus one
+CAPTURE   7:2     SPACING          1       functional clock cycles between pulses, 0 acts as 1
+CAPTURE   11:8    SE_SETTLE        2       scan cycles between a scan enable change and the next edge
+CAPTURE   23:12   TIMEOUT          1024    scan cycles to wait for a capture acknowledge
+CAPTURE   31:24   reserved         0       read as 0
+COMPARE   1:0     MODE             0       0 off, 1 tile against tile, 2 expected and mask
+========= ======= ================ ======= ==================================================================
+
+The read-only fields are given below. Counters saturate at 255 and clear at
+core reset.
+
+========= =========== ================= ======================================================
+Register  Bits        Field             Description
+========= =========== ================= ======================================================
+STATUS    7:0         CODE_ERRORS       code errors on the active lanes
+STATUS    15:8        CRC_ERRORS        packets failed by CRC or by an E column
+STATUS    23:16       FORMAT_ERRORS     framing and format errors, layout errors
+STATUS    31:24       DISCARDS          packets discarded by a build without forwarding
+STATUS    39:32       ALIGN_LOSSES      losses of alignment
+STATUS    47:40       OVERFLOWS         RX buffer overflows
+STATUS    48          ERROR_HOLD        the device is in error hold
+STATUS    49          ALIGNED           the link is aligned
+STATUS    50          XOFF              the merged flow state is off
+STATUS    51          CAPTURE_TIMEOUT   sticky, a capture handshake timed out
+STATUS    56:52       TIMEOUT_TILE      tile of the last capture timeout, minus one
+STATUS    60:57       LOCKED            block lock of each lane
+STATUS    63:61       reserved          read as 0
+COMPARE   2           reserved          read as 0
+COMPARE   31:3        reserved          read as 0
+COMPARE   543:32      FAIL              sticky fail flag of each channel
+COMPARE   1567:544    FIRST_FAIL        first failing shift of each tile, 32 bits each, all ones for none
+========= =========== ================= ======================================================
+
+STATUS and COMPARE are read from a snapshot that the core refreshes every 16 core
+cycles. The snapshot seen at Capture-DR is at most 16 core cycles plus the
+synchronizer delay (three TCK cycles) old. Writing MODE clears the FAIL and
+FIRST_FAIL fields.
+
+11.4 Register access and the bridge
+-----------------------------------
+
+The registers are stored in the core domain, which holds the master copy. The
+``tck`` side keeps a mirror of every writable register. A pin write updates the
+mirror at Update-DR and crosses to the core with a handshake on stable data, and
+every write applied in the core, from either master, is copied back to the
+mirror, so a pin read after a pin write returns the new value.
+
+The bridge is a second TAP controller in the core domain with its own instruction
+register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map
+to Capture, Shift and Update of the IR (I = 1) or the DR (I = 0), a shift that
+continues in the next packet is parked in Pause, and TDO returns as SCANR
+payload. A RESET of type TMS returns the bridge controller to Test-Logic-Reset,
+and a RESET of type TRST resets the pin TAP as ``trst_n`` does. A TAP reset returns
+the test registers other than LINK to their reset values at a record boundary,
+never during a SCAN.
+
+12 Resets
+=========
+
+12.1 Domains
+------------
+
+Each reset acts on its own domain alone. No port accepts a transfer while the
+logic behind it is in reset.
+
+=============== ==================================================================================
+Reset           Effect
+=============== ==================================================================================
+core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected match flag), link state
+                (LINK x1, not aligned), buffers empty, scan engine idle, registers to reset values,
+                counters cleared. tx_data is all zero while it is low. After release the TX sends
+                IDLE blocks until there is something to send.
+rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
+                side treats the lane as unlocked (loss of alignment when the lane is active), so
+                the packet in progress is dropped. Other lanes are not affected.
+func_rst_n[g]   The capture controller of tile g+1. A capture waiting on it times out (section 8).
+trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at the next record
+                boundary, the test registers other than LINK. The link stays up.
+=============== ==================================================================================
+
+12.2 Access after reset
+-----------------------
+
+The first packet may start in the first word that the lane delivers after block
+lock. A receiver locks after 64 good sync headers, and the elastic buffer then
+needs a few core cycles to prime. The pin TAP follows TMS from the first rising
+edge of TCK after ``trst_n`` rises.
+
+13 Outcomes of meeting requests
+===============================
+
+The outcome wherever two requests meet on one resource is given below.
+
+======================================================= ==========================================================
+Requests                                                Outcome
+======================================================= ==========================================================
+pin TAP and bridge write one register in one cycle      both apply in order, pin first, so the bridge value stays
+register write against a SCAN in flight                 applied at the first record boundary with the engine empty
+TARGET against records already queued                   queued records execute and respond in order, section 5.3
+TARGET ending and a packet starting in one word         the new packet uses the state after the TARGET
+CLEAR against a forwarded packet in progress            the packet is closed with E and T, then CLEAR is sent
+CLEAR against a record in progress at ingress           the record is dropped without a marker
+CLEAR against queued records after a failure            discarded up to the CLEAR marker, section 8.2
+XOFF received against an own response in progress       the response runs to its end, no new one starts
+XOFF received mid-packet                                acts at once, the packet continues
+two packet ends in one word                             verdicts in stream order
+own response against forwarded words                    forwarded words first at packet boundaries
+deselected device with responses pending                section 5.3
+======================================================= ==========================================================
+
+14 Readings of the draft
+========================
+
+The draft presentation is an unvoted proposal and contradicts itself in places.
+The readings fixed here are listed below.
+
+1. Control characters travel in the 64b/66b control blocks of section 3.2, and a
+   packet is a whole number of 4-byte columns.
+2. "EOP x 4" is one T column of four EOP characters. In 64b/66b the block carries
+   the character once.
+3. The SCAN and SCANR header is SOP, code, an 8-bit ID and a byte holding
+   0000 and the ICSU bits (I bit 3 to U bit 0). The draft shows both this and a
+   4-bit ID field.
+4. #Ch-Select counts 16-bit Channel-Select entries, which cover consecutive groups
+   from Scan_Group. The values 0x0009 and 0x0008 in the examples are channel
+   masks, read as entries, and the 0x0000 field is the pad of an even count.
+5. The interleave is a register setting and is not sent in the packet, as the
+   draft allows.
+6. The draft's "data size" is the round size R. A round gives every selected
+   channel one slot, in ascending channel order, and is padded with zeros to R.
+   With channel select 0b1111, data size 4, interleave 1 and cycle count 3,
+   channel 1 gets bits 0, 4 and 8 of the payload. With 0b0111 and data size 4,
+   channel 1 gets bits 0, 4 and 8, channel 2 bits 1, 5 and 9, channel 3 bits 2,
+   6 and 10, and bits 3, 7 and 11 are padding. The draft's labels for the second
+   example contradict its first and are not followed.
+7. In the example with CH0 of 32 bits and CH3 of 33 bits, both channels shift 32
+   cycles in one SCAN and channel 3 alone shifts its last bit in a second SCAN,
+   whose only slot uses its low bit.
+8. Multi-byte header fields are sent most significant byte first. Payload bits
+   are taken least significant bit first from bytes in transmission order.
+9. The CRC covers the SOP through the last payload byte and is sent least
+   significant byte first.
+10. TARGET_ID is 16 bits and 0x0000 is the unconfigured ID. CONFIGR and TARGETR
+    return the device's ID, where the draft shows 0x0000.
+11. RESET TYPE is 16 bits, 0x0000 TMS and 0x0001 TRST.
+12. A SCAN acts on the chains only after its whole packet has passed CRC.
+13. The SCAN ID addresses a group, all groups or the broadcast set, and Scan_Group
+    0 is the bridge.
+14. XOFF and XON describe the whole chain and are merged hop by hop.
+15. BOND sets are link-level, acted on by every device and regenerated by each
+    transmitter. A device never sends BONDR, and a received BONDR is forwarded as
+    any response.
+16. A RAW packet is executed in order and answered with RAWR. The ATE sends only
+    IDLE until RAWR arrives, and then its raw pattern. The device then loops each
+    lane's blocks after the elastic buffer back to the same TX lane, descrambled
+    and re-scrambled, counting COUNT non-IDLE blocks from the first one after the
+    switch. COUNT 0 loops until a CLEAR block or a TAP reset. Alignment is dropped
+    on entry and a BOND set is needed after exit.
+17. The proposed outbound "IDLE <n>" packet is not used.
+
+15 Departures from the architecture plan
+=========================================
+
+The block departs from its architecture plan in the points below, each to close a
+fault found in a review of the plan.
+
+* Records are packed at column granularity with a descriptor queue, instead of
+  starting on a word boundary, because short SCANs otherwise gained up to 1.45
+  buffer words per link word and overflowed the buffer although the ATE obeyed
+  XOFF.
+* A prefetch FIFO of 16 KiB sits behind the RX buffer (section 9.2), because the
+  data left at XON did not cover the ATE's reaction and the loop at 256 channels.
+* A failed record and a CLEAR leave markers in the record queue, and the executor
+  holds between them, because a CLEAR that ended error hold at ingress let queued
+  records after the failure execute.
+* The elastic buffers mark their IDLE insertions and deletions so that IDLE is
+  removed as whole sets (section 3.4), because one damaged IDLE block otherwise
+  shifted a lane permanently.
+* ``trst_n`` resets the pin TAP directly, because a release synchronizer made the
+  controller miss its first TCK edges.
+* A deselected device releases its XOFF hold while a forwarded packet is open and
+  the forward FIFO is empty (section 5.3), because the hold could otherwise stop
+  the chain for good.

@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers for Verilator -Wall, each with its reason

@@ -1,0 +1,2 @@
+rtl/pkg/ppr_pkg.sv
+rtl/top/ppr_hstap.sv

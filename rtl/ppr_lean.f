@@ -1,0 +1,2 @@
++define+PPR_LEAN
+-f rtl/ppr_default.f
