@@ -1,0 +1,75 @@
+# =============================================================================
+# Makefile : lint, test, elab and model targets
+# =============================================================================
+include tools/tools.mk
+
+BUILD      ?= build
+DPI_LIB     = $(BUILD)/dpi/libpprdpi
+RTL_F       = rtl/ppr_default.f
+RTL_LEAN_F  = rtl/ppr_lean.f
+TOP         = ppr_hstap
+UNIT_TESTS  = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
+CFLAGS_DPI  = -O2 -fPIC -shared
+
+export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT
+export DPI_LIB := $(abspath $(DPI_LIB))
+
+.PHONY: all lint lint-verilator lint-slang test unit-tests top-tests elab model mutants clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_LEAN_F)
+
+lint-slang:
+	slang --quiet --top $(TOP) -f $(RTL_F)
+	slang --quiet --top $(TOP) -f $(RTL_LEAN_F)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+$(DPI_LIB).so: dv/common/dpi/ppr_dpi.c
+	@mkdir -p $(dir $@)
+	gcc $(CFLAGS_DPI) -o $@ $< -lz
+
+test: $(DPI_LIB).so
+	@dv/bin/run_suite $(BUILD)/test $(UNIT_TESTS)
+
+unit-tests: $(DPI_LIB).so
+	@dv/bin/run_suite $(BUILD)/test $(UNIT_TESTS) --no-top
+
+top-tests: $(DPI_LIB).so
+	@dv/bin/run_suite $(BUILD)/test --top-only
+
+test-%: $(DPI_LIB).so
+	@dv/bin/run_test $* dv/unit/$*/files.f $(BUILD)/test/$*
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/default.log 2>&1 || (cat $(BUILD)/elab/default.log; exit 1)
+	$(ELAB_CMD) --top $(TOP) -f $(RTL_LEAN_F) > $(BUILD)/elab/lean.log 2>&1 || (cat $(BUILD)/elab/lean.log; exit 1)
+	@echo "elab: default and lean builds clean"
+
+# -----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# -----------------------------------------------------------------------------
+model:
+	@model/run_models $(BUILD)/model
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants: $(DPI_LIB).so
+	@dv/mutants/run_mutants $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
