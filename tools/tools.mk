@@ -1,0 +1,14 @@
+# =============================================================================
+# tools.mk : commands of the simulator, synthesis and lint tools
+# =============================================================================
+
+# Simulator
+SIM_CMD      = poppy sim
+SIM_ARGS     = --timescale 1ns/1ps
+SIM_SEED_OPT = --seed
+SIM_TOP_OPT  = --top
+SIM_LIB_OPT  = -sv_lib
+SIM_DEF_OPT  = +define+
+
+# Elaboration check by the synthesis tool
+ELAB_CMD     = gatesyn lint --rules chip --no-latches
