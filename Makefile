@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: all lint lint-verilator lint-slang test unit-tests top-tests elab model mutants clean
+.PHONY: tools-check all lint lint-verilator lint-slang test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -73,3 +73,6 @@ mutants: $(DPI_LIB).so
 
 clean:
 	rm -rf $(BUILD)
+
+tools-check:
+	@for t in $(TOOLS_USED); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
