@@ -12,3 +12,6 @@ SIM_DEF_OPT  = +define+
 
 # Elaboration check by the synthesis tool
 ELAB_CMD     = gatesyn lint --rules chip --no-latches
+
+# Presence of the tools
+TOOLS_USED   = poppy gatesyn
