@@ -1,0 +1,68 @@
+// =============================================================================
+// ppr_clock_mux.sv : glitch-free switch between two clocks
+// =============================================================================
+module ppr_clock_mux (
+    input  logic clk0,
+    input  logic clk1,
+    input  logic rst_n,
+    input  logic sel,
+    output logic clk_out
+);
+
+  logic request0;
+  logic request1;
+  logic enable0;
+  logic enable1;
+
+  // Clock 0 side
+  // The first flop resolves the asynchronous select, the falling-edge flop
+  // changes the enable only while clk0 is low. A side asks only while the
+  // other neither asks nor runs, so a select that flips back during a switch
+  // cannot turn both sides on.
+  always_ff @(posedge clk0 or negedge rst_n) begin
+    if (!rst_n) begin
+      request0 <= 1'b0;
+    end else begin
+      request0 <= !sel && !request1 && !enable1;
+    end
+  end
+
+  always_ff @(negedge clk0 or negedge rst_n) begin
+    if (!rst_n) begin
+      enable0 <= 1'b0;
+    end else begin
+      enable0 <= request0;
+    end
+  end
+
+  // Clock 1 side
+  always_ff @(posedge clk1 or negedge rst_n) begin
+    if (!rst_n) begin
+      request1 <= 1'b0;
+    end else begin
+      request1 <= sel && !request0 && !enable0;
+    end
+  end
+
+  always_ff @(negedge clk1 or negedge rst_n) begin
+    if (!rst_n) begin
+      enable1 <= 1'b0;
+    end else begin
+      enable1 <= request1;
+    end
+  end
+
+  assign clk_out = (clk0 && enable0) || (clk1 && enable1);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read resets as data, which lint reports as mixed use.
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge clk0) disable iff (!rst_n) !(enable0 && enable1));
+  assert property (@(posedge clk1) disable iff (!rst_n) !(enable0 && enable1));
+  assert property (@(posedge clk0) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
+  assert property (@(posedge clk1) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
