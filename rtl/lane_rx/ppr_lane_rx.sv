@@ -1,0 +1,251 @@
+// =============================================================================
+// ppr_lane_rx.sv : lane receive with block lock and elastic buffer
+// =============================================================================
+module ppr_lane_rx
+  import ppr_pkg::*;
+#(
+    // The lane has no build options of its own
+    // verilator lint_off UNUSEDPARAM
+    parameter ppr_cfg_t CFG = CFG_BUILD
+    // verilator lint_on UNUSEDPARAM
+) (
+    // Lane side
+    input logic                  rx_clk,
+    input logic                  rx_rst_n,
+    input logic [BLOCK_BITS-1:0] rx_data,
+
+    // Core side
+    input  logic   core_clk,
+    input  logic   core_rst_n,
+    output logic   blk_valid,
+    output block_t blk,
+    output logic   locked,
+    output logic   code_err,
+    output logic   lock_lost
+);
+
+  localparam int unsigned EB_DEPTH = 16;
+  localparam int unsigned EB_LEVEL_BITS = $clog2(EB_DEPTH) + 1;
+  // A target of two holds the buffer latency at three or four cycles, and the
+  // band of one block either side never empties it, so empty means a reset.
+  localparam int unsigned FILL_TARGET = 2;
+  localparam int unsigned DELETE_HOLDOFF = 16;
+  localparam int unsigned HOLDOFF_BITS = $clog2(DELETE_HOLDOFF);
+
+  localparam col_t COL_P_CHAR = '{kind: COL_P, data: COL_DATA_P};
+  localparam block_t IDLE_BLOCK = '{
+      link: LINK_IDLE,
+      code_err: 1'b0,
+      col: '{COL_P_CHAR, COL_P_CHAR}
+  };
+
+  typedef logic [EB_LEVEL_BITS-1:0] level_t;
+
+  // First block written after a gap, which restarts the read side
+  typedef struct packed {
+    logic   first;
+    block_t blk;
+  } eb_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Block lock
+  // ---------------------------------------------------------------------------
+  logic [BLOCK_BITS-1:0] aligned_block;
+  logic                  rx_locked;
+
+  ppr_lane_align u_align (
+      .clk   (rx_clk),
+      .rst_n (rx_rst_n),
+      .data  (rx_data),
+      .block (aligned_block),
+      .locked(rx_locked)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Descramble and decode
+  // ---------------------------------------------------------------------------
+  logic   decoded_valid;
+  block_t decoded_block;
+
+  ppr_lane_decode u_decode (
+      .clk      (rx_clk),
+      .rst_n    (rx_rst_n),
+      .in_valid (rx_locked),
+      .in_block (aligned_block),
+      .out_valid(decoded_valid),
+      .out_block(decoded_block)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Buffer write with IDLE deletion
+  // ---------------------------------------------------------------------------
+  // The read side flags a fill above target. One IDLE is then dropped and the
+  // next drop waits out the flag's round trip, so one excursion never costs
+  // more than one block.
+  logic                         fill_high_rx;
+  logic      [HOLDOFF_BITS-1:0] holdoff_q;
+  logic                         first_pending_q;
+  logic                         delete;
+  logic                         wr_valid;
+  logic                         wr_ready;
+  eb_entry_t                    wr_entry;
+  level_t                       wr_level;
+
+  assign delete   = decoded_valid & fill_high_rx & (holdoff_q == '0)
+                  & (decoded_block.link == LINK_IDLE);
+  assign wr_valid = decoded_valid & ~delete;
+  assign wr_entry = '{first: first_pending_q, blk: decoded_block};
+
+  always_ff @(posedge rx_clk or negedge rx_rst_n) begin
+    if (!rx_rst_n) begin
+      holdoff_q       <= '0;
+      first_pending_q <= 1'b1;
+    end else begin
+      if (delete) begin
+        holdoff_q <= HOLDOFF_BITS'(DELETE_HOLDOFF - 1);
+      end else if (holdoff_q != '0) begin
+        holdoff_q <= holdoff_q - 1'b1;
+      end
+
+      // A block lost to lock or to a buffer reset marks the next one first
+      if (wr_valid && wr_ready) begin
+        first_pending_q <= 1'b0;
+      end else if (!decoded_valid || !wr_ready) begin
+        first_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Elastic buffer
+  // ---------------------------------------------------------------------------
+  logic      rd_valid;
+  logic      rd_ready;
+  eb_entry_t rd_entry;
+  level_t    rd_level;
+
+  ppr_async_fifo #(
+      .T    (eb_entry_t),
+      .DEPTH(EB_DEPTH)
+  ) u_eb (
+      .wr_clk  (rx_clk),
+      .wr_rst_n(rx_rst_n),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_data (wr_entry),
+      .wr_level(wr_level),
+      .rd_clk  (core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_data (rd_entry),
+      .rd_level(rd_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lock status crossing
+  // ---------------------------------------------------------------------------
+  logic locked_sync;
+  logic locked_seen_q;
+  logic lock_fall;
+
+  ppr_sync_bit u_lock_sync (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (rx_locked),
+      .q    (locked_sync)
+  );
+
+  assign lock_fall = locked_seen_q & ~locked_sync;
+
+  // ---------------------------------------------------------------------------
+  // Buffer read with IDLE insertion
+  // ---------------------------------------------------------------------------
+  // Stopped, the read side discards stale entries and starts at a first entry
+  // once the fill reaches its target. Running, it reads while the fill is at
+  // target or above and inserts IDLE below it. An empty buffer while running
+  // means the write side was reset.
+  logic running_q;
+  logic fill_high_q;
+  logic start;
+  logic drain;
+  logic stop;
+  logic take;
+  logic insert;
+
+  assign start    = ~running_q & rd_valid & rd_entry.first & (rd_level >= level_t'(FILL_TARGET));
+  assign drain    = ~running_q & rd_valid & ~rd_entry.first;
+  assign stop     = running_q & (lock_fall | (rd_level == '0));
+  assign take     = running_q & ~stop & (rd_level >= level_t'(FILL_TARGET));
+  assign insert   = running_q & ~stop & (rd_level < level_t'(FILL_TARGET));
+  assign rd_ready = start | drain | take;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      locked_seen_q <= 1'b0;
+      running_q     <= 1'b0;
+      fill_high_q   <= 1'b0;
+      blk_valid     <= 1'b0;
+      blk           <= IDLE_BLOCK;
+      code_err      <= 1'b0;
+      lock_lost     <= 1'b0;
+    end else begin
+      locked_seen_q <= locked_sync;
+      lock_lost     <= lock_fall;
+
+      if (start) begin
+        running_q <= 1'b1;
+      end else if (stop) begin
+        running_q <= 1'b0;
+      end
+
+      fill_high_q <= running_q & (rd_level > level_t'(FILL_TARGET));
+
+      blk_valid   <= start | take | insert;
+      code_err    <= (start | take) & rd_entry.blk.code_err;
+      if (start || take) begin
+        blk <= rd_entry.blk;
+      end else if (insert) begin
+        blk <= IDLE_BLOCK;
+      end
+    end
+  end
+
+  assign locked = locked_sync;
+
+  // Fill flag back to the lane side
+  ppr_sync_bit u_fill_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_rst_n),
+      .d    (fill_high_q),
+      .q    (fill_high_rx)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read resets as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_no_overflow :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) wr_valid |-> wr_level < level_t'(EB_DEPTH));
+
+  a_no_underflow :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) rd_ready |-> rd_valid);
+
+  a_fill_in_band :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+    running_q && !stop |-> rd_level >= level_t'(FILL_TARGET - 1)
+                           && rd_level <= level_t'(FILL_TARGET + 1));
+
+  a_outputs_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+      {blk_valid, locked, code_err, lock_lost}
+  ));
+
+  a_block_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) blk_valid |-> !$isunknown(blk));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
