@@ -1,0 +1,3 @@
+rtl/pkg/ppr_pkg.sv
+-f rtl/framer/framer.f
+dv/unit/crc32/tb.sv

@@ -1,0 +1,2 @@
+rtl/deskew/ppr_deskew_fifo.sv
+rtl/deskew/ppr_deskew.sv

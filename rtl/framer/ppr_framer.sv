@@ -1,0 +1,523 @@
+// =============================================================================
+// ppr_framer.sv : packet boundaries, framing errors and CRC verdicts
+// =============================================================================
+module ppr_framer
+  import ppr_pkg::*;
+#(
+    // The framer has no build option, the parameter keeps the unit port list uniform.
+    // verilator lint_off UNUSEDPARAM
+    parameter ppr_cfg_t CFG = CFG_BUILD
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Word stream
+    input wstream_t ws,
+    input logic     ws_break,
+
+    // Framed words
+    output frm_t frm,
+
+    // Error pulses
+    output logic crc_error,
+    output logic frame_error
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_PACKET_COLS = 1032;
+  localparam int unsigned REMAIN_BITS = $clog2(MAX_PACKET_COLS + 1);
+  localparam int unsigned NUM_ENGINES = 2;
+  localparam int unsigned NUM_ENDS = 2;
+  localparam int unsigned FRAME_COUNT_W = $clog2(WORD_COLS + 2);
+  localparam int unsigned CRC_COUNT_W = $clog2(NUM_ENDS + 1);
+  localparam int unsigned PENDING_BITS = 8;
+
+  typedef enum logic [1:0] {
+    LINE_OUT,
+    LINE_IN,
+    LINE_DROP
+  } line_e;
+
+  typedef logic [WORD_COLS-1:0] col_mask_t;
+  typedef logic [COL_IDX_BITS-1:0] col_idx_t;
+
+  // Result of one word, carried down the pipeline
+  typedef struct packed {
+    logic                    valid;
+    link_e                   evt;
+    logic                    aborted;
+    col_mask_t               pkt;
+    col_mask_t               body;
+    logic                    sop;
+    col_idx_t                sop_col;
+    logic [NUM_ENDS-1:0]     eop;
+    col_idx_t [NUM_ENDS-1:0] eop_col;
+    logic [NUM_ENDS-1:0]     eop_engine;
+    logic [NUM_ENDS-1:0]     fail_frame;
+    logic [NUM_ENDS-1:0]     fail_data;
+    col_mask_t               start_rejected;
+    col_mask_t               end_outside;
+    logic                    frame_abort;
+  } result_t;
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  logic  in_valid_q;
+  link_e in_evt_q;
+  logic  in_restart_q;
+  word_t in_word_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      in_valid_q   <= 1'b0;
+      in_evt_q     <= LINK_NONE;
+      in_restart_q <= 1'b0;
+    end else begin
+      in_valid_q   <= ws.valid;
+      in_evt_q     <= ws.evt;
+      in_restart_q <= ws_break || ws.evt == LINK_CLEAR;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (ws.valid) begin
+      in_word_q <= ws.word;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Column kinds
+  // ---------------------------------------------------------------------------
+  col_mask_t                               is_start;
+  col_mask_t                               is_end;
+  col_mask_t                               is_data;
+  logic      [WORD_COLS-1:0][COL_BITS-1:0] crc_data;
+
+  // The SOP byte is taken as 0xFB because the receiver does not read byte 4 of
+  // a 0x33 block.
+  always_comb begin
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      is_start[c] = in_word_q[c].kind == COL_S;
+      is_end[c]   = in_word_q[c].kind == COL_T;
+      is_data[c]  = in_word_q[c].kind == COL_D;
+      crc_data[c] = in_word_q[c].data;
+      if (is_start[c]) begin
+        crc_data[c][7:0] = CHAR_SOP;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Framing state
+  // ---------------------------------------------------------------------------
+  // Starts are allowed in the columns of start_ok_q, and the open packet
+  // reaches its 1,033rd column at over_mark_q.
+  line_e                       line_q;
+  logic                        fail_frame_q;
+  logic                        fail_data_q;
+  logic                        engine_q;
+  col_mask_t                   start_ok_q;
+  col_mask_t                   over_mark_q;
+  logic      [REMAIN_BITS-1:0] remain_q;
+
+  // ---------------------------------------------------------------------------
+  // Column decisions
+  // ---------------------------------------------------------------------------
+  // The old packet is the one open ahead of the word, the new one starts at the
+  // accepted S. Outside both, the state between columns is set by the last
+  // T (outside) or rejected S (dropping) before them.
+  line_e                       line;
+  line_e                       line_end;
+  logic                        old_open;
+  col_mask_t                   start_ok;
+  col_mask_t                   over_mark;
+  logic                        accept;
+  col_idx_t                    accept_col;
+  col_mask_t                   accept_mark;
+  col_mask_t                   new_region;
+  col_mask_t                   old_stop;
+  col_mask_t                   new_stop;
+  col_mask_t                   old_live;
+  col_mask_t                   new_live;
+  col_mask_t                   old_end_mark;
+  col_mask_t                   new_end_mark;
+  col_mask_t                   oversize_mark;
+  logic                        old_oversize;
+  logic                        start_inside;
+  logic                        end_old;
+  logic                        end_new;
+  col_idx_t                    old_close_col;
+  col_idx_t                    new_close_col;
+  col_mask_t                   marker;
+  col_mask_t                   end_outside;
+  col_mask_t                   start_rejected;
+  col_mask_t                   pkt;
+  col_mask_t                   body;
+  logic                        aborted;
+  logic                        fail_frame_old;
+  logic                        fail_frame_new;
+  logic                        fail_data_old;
+  logic                        fail_data_new;
+  logic                        prior_out;
+
+  always_comb begin
+    line      = in_restart_q ? LINE_OUT : line_q;
+    old_open  = line == LINE_IN;
+    start_ok  = (in_restart_q ? '1 : start_ok_q) & is_start & {WORD_COLS{in_valid_q}};
+    over_mark = over_mark_q & {WORD_COLS{old_open}};
+
+    // Accepted start
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      new_region[c]  = |(start_ok & col_mask_t'((2 << c) - 1));
+      accept_mark[c] = start_ok[c] && (c == 0 || !new_region[c-1]);
+    end
+    accept     = |start_ok;
+    accept_col = '0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (accept_mark[c]) begin
+        accept_col = col_idx_t'(c);
+      end
+    end
+
+    // Packet columns, each packet without its closing column
+    old_stop = ~new_region & (is_end | over_mark) & {WORD_COLS{old_open && in_valid_q}};
+    new_stop = new_region & ~accept_mark & is_end;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      old_live[c]     = in_valid_q && old_open && !new_region[c]
+                        && !(|(old_stop & col_mask_t'((2 << c) - 1)));
+      new_live[c] = new_region[c] && !(|(new_stop & col_mask_t'((2 << c) - 1)));
+      old_end_mark[c] = old_stop[c] && !(|(old_stop & col_mask_t'((1 << c) - 1)));
+      new_end_mark[c] = new_stop[c] && !(|(new_stop & col_mask_t'((1 << c) - 1)));
+    end
+
+    // Closing columns
+    // The 1,033rd column wins over a T in the same column.
+    oversize_mark = old_end_mark & over_mark;
+    old_oversize  = |oversize_mark;
+    end_old       = |(old_end_mark & ~over_mark);
+    end_new       = |new_end_mark;
+    start_inside  = old_open && accept && !(|old_stop);
+    aborted       = (in_restart_q && line_q == LINE_IN) || old_oversize || start_inside;
+    old_close_col = '0;
+    new_close_col = '0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (old_end_mark[c]) begin
+        old_close_col = col_idx_t'(c);
+      end
+      if (new_end_mark[c]) begin
+        new_close_col = col_idx_t'(c);
+      end
+    end
+    pkt = old_live | new_live | (old_end_mark & ~over_mark) | new_end_mark;
+
+    // Packet failures
+    fail_frame_old = (fail_frame_q && old_open) || |(is_start & old_live);
+    fail_data_old = (fail_data_q && old_open) || |(~is_data & ~is_start & ~is_end & old_live);
+    fail_frame_new = |(is_start & new_live & ~accept_mark);
+    fail_data_new = |(~is_data & ~is_start & ~is_end & new_live);
+
+    // Columns outside both packets
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      marker[c] = in_valid_q && !old_live[c] && !new_live[c]
+                  && (is_end[c] || is_start[c] || oversize_mark[c]);
+      start_rejected[c] = is_start[c] && in_valid_q && !accept_mark[c];
+    end
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      prior_out = line == LINE_OUT;
+      for (int unsigned j = 0; j < c; j++) begin
+        if (marker[j]) begin
+          prior_out = is_end[j];
+        end
+      end
+      end_outside[c] = marker[c] && is_end[c] && !pkt[c] && !oversize_mark[c] && prior_out;
+    end
+
+    // Line at the end of the word
+    line_end = line;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (marker[c]) begin
+        line_end = is_end[c] ? LINE_OUT : LINE_DROP;
+      end
+    end
+    if ((old_open && in_valid_q && !(|old_stop) && !accept) || (accept && !end_new)) begin
+      line_end = LINE_IN;
+    end
+
+    // Body and CRC coverage
+    // A CRC column in column 7 is marked as body, because its T is not seen
+    // before the word leaves. An end in column 0 tells the consumer.
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      body[c] = pkt[c] && !is_end[c];
+      if (c + 1 < WORD_COLS) begin
+        body[c] = body[c] && !(pkt[c+1] && is_end[c+1]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State update
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      line_q       <= LINE_OUT;
+      fail_frame_q <= 1'b0;
+      fail_data_q  <= 1'b0;
+      engine_q     <= 1'b0;
+      start_ok_q   <= '1;
+      over_mark_q  <= '0;
+      remain_q     <= '0;
+    end else begin
+      line_q       <= line_end;
+      fail_frame_q <= accept ? fail_frame_new : fail_frame_old;
+      fail_data_q  <= accept ? fail_data_new : fail_data_old;
+      if (accept) begin
+        engine_q    <= !engine_q;
+        start_ok_q  <= ~(accept_mark - 1'b1);
+        over_mark_q <= '0;
+        remain_q    <= REMAIN_BITS'(MAX_PACKET_COLS - WORD_COLS) + REMAIN_BITS'(accept_col);
+      end else if (in_valid_q) begin
+        start_ok_q <= '1;
+        if (old_open) begin
+          remain_q    <= remain_q - REMAIN_BITS'(WORD_COLS);
+          over_mark_q <= '0;
+          if (remain_q[REMAIN_BITS-1:COL_IDX_BITS] == (REMAIN_BITS - COL_IDX_BITS)'(1)) begin
+            over_mark_q[remain_q[COL_IDX_BITS-1:0]] <= 1'b1;
+          end
+        end
+      end else if (in_restart_q) begin
+        start_ok_q <= '1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1 register
+  // ---------------------------------------------------------------------------
+  result_t                     result;
+  result_t                     s1_q;
+  word_t                       s1_word_q;
+  logic      [NUM_ENGINES-1:0] engine_update_q;
+  logic      [NUM_ENGINES-1:0] engine_start_q;
+  col_mask_t [NUM_ENGINES-1:0] engine_mask_q;
+  col_idx_t  [NUM_ENGINES-1:0] engine_check_q;
+  col_idx_t                    start_col_q;
+
+  always_comb begin
+    result.valid          = in_valid_q;
+    result.evt            = in_evt_q;
+    result.aborted        = aborted;
+    result.pkt            = pkt;
+    result.body           = body;
+    result.sop            = accept;
+    result.sop_col        = accept_col;
+    result.eop[0]         = end_old || end_new;
+    result.eop[1]         = end_old && end_new;
+    result.eop_col[0]     = end_old ? old_close_col : new_close_col;
+    result.eop_col[1]     = new_close_col;
+    result.eop_engine[0]  = end_old ? engine_q : !engine_q;
+    result.eop_engine[1]  = !engine_q;
+    result.fail_frame[0]  = end_old ? fail_frame_old : fail_frame_new;
+    result.fail_frame[1]  = fail_frame_new;
+    result.fail_data[0]   = end_old ? fail_data_old : fail_data_new;
+    result.fail_data[1]   = fail_data_new;
+    result.start_rejected = start_rejected;
+    result.end_outside    = end_outside;
+    result.frame_abort    = old_oversize || start_inside;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s1_q            <= '0;
+      engine_update_q <= '0;
+      engine_start_q  <= '0;
+      engine_mask_q   <= '0;
+      engine_check_q  <= '0;
+      start_col_q     <= '0;
+    end else begin
+      s1_q        <= result;
+      start_col_q <= accept_col;
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        if (engine_q == 1'(e)) begin
+          engine_update_q[e] <= in_valid_q && old_open;
+          engine_start_q[e]  <= 1'b0;
+          engine_mask_q[e]   <= old_live;
+          engine_check_q[e]  <= old_close_col;
+        end else begin
+          engine_update_q[e] <= accept;
+          engine_start_q[e]  <= accept;
+          engine_mask_q[e]   <= new_live;
+          engine_check_q[e]  <= new_close_col;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (in_valid_q) begin
+      s1_word_q <= in_word_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CRC engines
+  // ---------------------------------------------------------------------------
+  logic [NUM_ENGINES-1:0] engine_match;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    ppr_crc32 u_crc32 (
+        .core_clk  (core_clk),
+        .core_rst_n(core_rst_n),
+        .data      (crc_data),
+        .update    (engine_update_q[e]),
+        .start     (engine_start_q[e]),
+        .start_col (start_col_q),
+        .mask      (engine_mask_q[e]),
+        .check_col (engine_check_q[e]),
+        .match     (engine_match[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 register
+  // ---------------------------------------------------------------------------
+  result_t s2_q;
+  word_t   s2_word_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s2_q <= '0;
+    end else begin
+      s2_q <= s1_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (s1_q.valid) begin
+      s2_word_q <= s1_word_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdicts
+  // ---------------------------------------------------------------------------
+  logic [     NUM_ENDS-1:0] eop_good;
+  logic [  CRC_COUNT_W-1:0] crc_errors;
+  logic [FRAME_COUNT_W-1:0] frame_errors;
+
+  always_comb begin
+    frame_errors = FRAME_COUNT_W'(s2_q.frame_abort);
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      frame_errors = frame_errors + FRAME_COUNT_W'(s2_q.start_rejected[c])
+                     + FRAME_COUNT_W'(s2_q.end_outside[c]);
+    end
+    crc_errors = '0;
+    for (int unsigned r = 0; r < NUM_ENDS; r++) begin
+      eop_good[r] = s2_q.eop[r] && engine_match[s2_q.eop_engine[r]] && !s2_q.fail_frame[r]
+                    && !s2_q.fail_data[r];
+      if (s2_q.eop[r] && !s2_q.fail_frame[r] && !eop_good[r]) begin
+        crc_errors = crc_errors + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output register
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frm <= '0;
+    end else begin
+      frm.valid    <= s2_q.valid;
+      frm.evt      <= s2_q.evt;
+      frm.abort    <= s2_q.aborted;
+      frm.pkt      <= s2_q.pkt;
+      frm.body     <= s2_q.body;
+      frm.sop      <= s2_q.sop;
+      frm.sop_col  <= s2_q.sop_col;
+      frm.eop      <= s2_q.eop;
+      frm.eop_col  <= s2_q.eop_col;
+      frm.eop_good <= eop_good;
+      if (s2_q.valid) begin
+        frm.word <= s2_word_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error pulses
+  // ---------------------------------------------------------------------------
+  // A word can hold several errors, so they queue and leave one per cycle. The
+  // queue saturates at the STATUS counter limit.
+  logic [PENDING_BITS-1:0] frame_pending_q;
+  logic [PENDING_BITS-1:0] crc_pending_q;
+  logic [  PENDING_BITS:0] frame_total;
+  logic [  PENDING_BITS:0] crc_total;
+
+  assign frame_total = frame_pending_q + (PENDING_BITS + 1)'(frame_errors);
+  assign crc_total   = crc_pending_q + (PENDING_BITS + 1)'(crc_errors);
+
+  function automatic logic [PENDING_BITS-1:0] drain(logic [PENDING_BITS:0] total);
+    logic [PENDING_BITS:0] left;
+    left = (total == '0) ? '0 : total - 1'b1;
+    return left[PENDING_BITS] ? '1 : left[PENDING_BITS-1:0];
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_pending_q <= '0;
+      crc_pending_q   <= '0;
+      frame_error     <= 1'b0;
+      crc_error       <= 1'b0;
+    end else begin
+      frame_pending_q <= drain(frame_total);
+      crc_pending_q   <= drain(crc_total);
+      frame_error     <= frame_total != '0;
+      crc_error       <= crc_total != '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_good_with_end :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (frm.eop_good & ~frm.eop) == '0);
+
+  a_ends_ordered :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   frm.eop[1] |-> frm.eop[0] && frm.eop_col[0] < frm.eop_col[1]);
+
+  a_start_in_packet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) frm.sop |-> frm.pkt[frm.sop_col]);
+
+  a_end_in_packet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   frm.eop[0] |-> frm.pkt[frm.eop_col[0]]);
+
+  a_second_end_after_start :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   frm.eop[1] |-> frm.sop && frm.eop_col[1] > frm.sop_col);
+
+  a_body_in_packet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (frm.body & ~frm.pkt) == '0);
+
+  a_idle_beat_empty :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   !frm.valid |-> frm.pkt == '0 && !frm.sop && frm.eop == '0);
+
+  a_one_engine_start :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $onehot0(engine_start_q));
+
+  a_remain_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   line_q == LINE_IN |-> remain_q <= REMAIN_BITS'(MAX_PACKET_COLS));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
