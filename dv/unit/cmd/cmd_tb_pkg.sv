@@ -1,0 +1,508 @@
+// =============================================================================
+// cmd_tb_pkg.sv : command unit stimulus and reference model
+// =============================================================================
+package cmd_tb_pkg;
+  import ppr_pkg::*;
+
+  import "DPI-C" function int unsigned ppr_crc32_col(
+    input int unsigned crc,
+    input int unsigned col,
+    input int n
+  );
+
+  localparam int unsigned START_SPACING = 8;
+
+  function automatic logic [31:0] be32(logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packets
+  // ---------------------------------------------------------------------------
+  class cmd_pkt;
+    logic [31:0] cols    [$];  // S column through the last payload column
+    bit          bad_crc;
+
+    function logic [7:0] code();
+      return cols[0][15:8];
+    endfunction
+
+    function logic [15:0] field();
+      return {cols[0][23:16], cols[0][31:24]};
+    endfunction
+
+    function logic [31:0] crc();
+      int unsigned value = 0;
+      foreach (cols[i]) begin
+        logic [31:0] data = cols[i];
+        if (i == 0) data[7:0] = CHAR_SOP;
+        value = ppr_crc32_col(value, data, 4);
+      end
+      return bad_crc ? value ^ 32'h0000_0100 : value;
+    endfunction
+  endclass
+
+  function automatic cmd_pkt pkt_short(logic [7:0] code, logic [15:0] field);
+    cmd_pkt p = new();
+    p.cols.push_back({field[7:0], field[15:8], code, CHAR_SOP});
+    return p;
+  endfunction
+
+  function automatic cmd_pkt pkt_chselect(logic [15:0] group, logic [15:0] entries[$]);
+    cmd_pkt p = new();
+    int unsigned n = entries.size();
+    logic [7:0] bytes[$];
+    p.cols.push_back({group[7:0], group[15:8], CMD_CHSELECT, CHAR_SOP});
+    bytes.push_back(8'(n >> 8));
+    bytes.push_back(8'(n));
+    foreach (entries[i]) begin
+      bytes.push_back(entries[i][15:8]);
+      bytes.push_back(entries[i][7:0]);
+    end
+    if (n % 2 == 0) begin
+      bytes.push_back(8'h00);
+      bytes.push_back(8'h00);
+    end
+    for (int i = 0; i < bytes.size(); i += 4) begin
+      p.cols.push_back({bytes[i+3], bytes[i+2], bytes[i+1], bytes[i]});
+    end
+    return p;
+  endfunction
+
+  function automatic cmd_pkt pkt_scan(logic [7:0] id, logic [3:0] icsu, int unsigned frames,
+                                      int unsigned cycles);
+    cmd_pkt p = new();
+    p.cols.push_back({4'h0, icsu, id, CMD_SCAN, CHAR_SOP});
+    p.cols.push_back(be32(frames));
+    p.cols.push_back(be32(cycles));
+    for (int unsigned i = 0; i < frames; i++) p.cols.push_back($urandom);
+    return p;
+  endfunction
+
+  function automatic cmd_pkt pkt_raw_code(logic [7:0] code, int unsigned extra);
+    cmd_pkt p = new();
+    p.cols.push_back({8'($urandom), 8'($urandom), code, CHAR_SOP});
+    for (int unsigned i = 0; i < extra; i++) p.cols.push_back($urandom);
+    return p;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected outputs
+  // ---------------------------------------------------------------------------
+  class exp_resp;
+    logic [31:0] cols[$];
+    int unsigned payload_cols;
+  endclass
+
+  class exp_record;
+    rec_kind_e kind;
+    logic [31:0] cols[$];
+  endclass
+
+  class exp_scan;
+    scan_desc_t desc;
+    logic [31:0] payload[$];
+  endclass
+
+  typedef struct packed {logic trst;} exp_tap_t;
+
+  // One stimulus cycle at the framer output, with the expected forward marks
+  typedef struct {
+    frm_t                 frm;
+    logic [WORD_COLS-1:0] fwd;
+    bit                   clear;
+    int                   mark;
+  } frm_stim_t;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  class cmd_model;
+    ppr_cfg_t           cfg;
+
+    // Link and framer
+    frm_stim_t          words         [ $];
+    frm_stim_t          cur;
+    int unsigned        cur_cols;
+    longint             pos;
+    longint             last_start;
+    bit                 pending_clear;
+
+    // Selection and ingress
+    logic        [15:0] target_id;
+    bit                 match;
+    bit                 ingress_hold;
+
+    // Executor
+    bit                 hold;
+    logic        [15:0] table_entry   [33];
+    logic        [15:0] bcast_entry;
+    regs_t              regs;
+
+    // Expected outputs
+    exp_record          recs          [ $];
+    bit                 fail_marked;
+    exp_resp            resps         [ $];
+    exp_scan            scans         [ $];
+    chsel_wr_t          chsels        [ $];
+    exp_tap_t           taps          [ $];
+    int unsigned        format_errors;
+    int unsigned        layout_errors;
+    int unsigned        error_words;
+    int unsigned        records;
+    int unsigned        forwarded;
+    int unsigned        quiet_records;
+
+    function new(ppr_cfg_t cfg_value);
+      cfg           = cfg_value;
+      pos           = 0;
+      last_start    = -1000;
+      pending_clear = 0;
+      target_id     = 16'h0000;
+      match         = 0;
+      ingress_hold  = 0;
+      hold          = 0;
+      foreach (table_entry[i]) table_entry[i] = '0;
+      bcast_entry   = '0;
+      regs          = REGS_RESET;
+      format_errors = 0;
+      layout_errors = 0;
+      error_words   = 0;
+      records       = 0;
+      forwarded     = 0;
+      quiet_records = 0;
+      fail_marked   = 0;
+      clear_word();
+    endfunction
+
+    function bit selected();
+      return target_id == 16'h0000 || match;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Column placement
+    // -------------------------------------------------------------------------
+    function void clear_word();
+      cur      = '{default: '0};
+      cur.frm  = '0;
+      cur.mark = -1;
+      cur_cols = 0;
+    endfunction
+
+    function void flush_word();
+      cur.frm.valid = 1'b1;
+      if (pending_clear) begin
+        cur.frm.evt   = LINK_CLEAR;
+        cur.clear     = 1;
+        pending_clear = 0;
+      end
+      words.push_back(cur);
+      clear_word();
+    endfunction
+
+    function void put_col(col_kind_e kind, logic [31:0] data, bit in_pkt, bit body, bit fwd);
+      int unsigned c = cur_cols;
+      cur.frm.word[c].kind = kind;
+      cur.frm.word[c].data = data;
+      cur.frm.pkt[c]       = in_pkt;
+      cur.frm.body[c]      = body;
+      cur.fwd[c]           = in_pkt && fwd;
+      cur_cols++;
+      pos++;
+      if (cur_cols == WORD_COLS) flush_word();
+    endfunction
+
+    function void put_fill(int unsigned count);
+      for (int unsigned i = 0; i < count; i++) put_col(COL_P, COL_DATA_P, 0, 0, 0);
+    endfunction
+
+    function void space_start(int unsigned gap);
+      if (pos - last_start < START_SPACING) put_fill(int'(START_SPACING - (pos - last_start)));
+      put_fill(gap);
+    endfunction
+
+    // Place the next S at a given column of a word
+    function void align_start(int unsigned col);
+      space_start(0);
+      while (cur_cols != col) put_fill(1);
+    endfunction
+
+    function void finish();
+      if (cur_cols != 0 || pending_clear) put_fill(WORD_COLS - cur_cols);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Field checks of an acted-on packet
+    // -------------------------------------------------------------------------
+    function bit fields_ok(logic [31:0] cols[$]);
+      logic        [ 7:0] code = cols[0][15:8];
+      logic        [15:0] field = {cols[0][23:16], cols[0][31:24]};
+      int unsigned        len = cols.size();
+      int unsigned        entries;
+      int unsigned        frames;
+      int unsigned        cycles;
+      logic        [ 7:0] icsu;
+      case (code)
+        CMD_CONFIG: return len == 1 && field != 0;
+        CMD_TARGET: return len == 1;
+        CMD_RESET: return len == 1 && field <= 1;
+        CMD_CHSELECT: begin
+          if (len < 2) return 0;
+          entries = {cols[1][7:0], cols[1][15:8]};
+          if (entries == 0 || len != 2 + entries / 2) return 0;
+          if (field >= 1 && field <= 32) return field + entries - 1 <= 32;
+          if (field == 0) return entries == 1 && {cols[1][23:16], cols[1][31:24]} <= 1;
+          if (field == 16'h00FE) return entries == 1 && cfg.has_compare;
+          return 0;
+        end
+        CMD_SCAN: begin
+          if (len < 3) return 0;
+          frames = be32(cols[1]);
+          cycles = be32(cols[2]);
+          icsu   = cols[0][31:24];
+          if (!(cols[0][23:16] <= 32 || cols[0][23:16] == 8'hFF || (cols[0][23:16] == 8'hFE && cfg.has_compare)))
+            return 0;
+          if (icsu[7:4] != 0 || frames > 1024 || len != 3 + frames) return 0;
+          return (icsu[ICSU_S] && cycles >= 1) || (!icsu[ICSU_S] && cycles == 0 && frames == 0);
+        end
+        default: return 0;
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Layout in force
+    // -------------------------------------------------------------------------
+    function int unsigned channels(logic [7:0] id);
+      int unsigned n = 0;
+      if (id >= 1 && id <= 32) return $countones(table_entry[id]);
+      if (id == 8'hFE) return $countones(bcast_entry);
+      if (id == 8'hFF) begin
+        for (int g = 1; g <= 32; g++) n += $countones(table_entry[g]);
+      end
+      return n;
+    endfunction
+
+    // Frames a SCAN must carry, or -1 when the layout is invalid
+    function longint layout_frames(logic [7:0] id, int unsigned cycles, output longint back);
+      longint n = channels(id);
+      longint i = 1 << regs.ilv;
+      longint r = (regs.round_bits == 0) ? n * i : regs.round_bits;
+      longint rounds = (longint'(cycles) + i - 1) / i;
+      longint mult = (cfg.has_compare && id == 8'hFE && regs.compare_mode == 2) ? 3 : 1;
+      back = (rounds * r + 31) / 32;
+      if (id == 0 || n == 0 || r < n * i || r > 4096) return -1;
+      if (id == 8'hFE && regs.group_set == 0) return -1;
+      return (rounds * r * mult + 31) / 32;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Executor model
+    // -------------------------------------------------------------------------
+    function void resp_short(logic [31:0] s_col, logic [7:0] code);
+      exp_resp r = new();
+      r.cols.push_back({s_col[31:16], code, CHAR_SOP});
+      r.payload_cols = 0;
+      resps.push_back(r);
+    endfunction
+
+    function void execute(logic [31:0] cols[$], bit respond);
+      logic [ 7:0] code = cols[0][15:8];
+      logic [15:0] field = {cols[0][23:16], cols[0][31:24]};
+      if (hold) return;
+      case (code)
+        CMD_CONFIG: resp_short(cols[0], RSP_CONFIGR);
+        CMD_TARGET: if (respond) resp_short(cols[0], RSP_TARGETR);
+        CMD_RESET: begin
+          taps.push_back('{trst: field == RESET_TYPE_TRST});
+          resp_short(cols[0], RSP_RESETR);
+        end
+        CMD_CHSELECT: begin
+          int unsigned entries = {cols[1][7:0], cols[1][15:8]};
+          exp_resp r = new();
+          logic [7:0] bytes[$];
+          foreach (cols[i]) for (int b = 0; b < 4; b++) bytes.push_back(cols[i][8*b+:8]);
+          for (int unsigned k = 0; k < entries; k++) begin
+            chsel_wr_t w;
+            w.entry = {bytes[6+2*k], bytes[7+2*k]};
+            w.group = (field == 0 || field == 16'h00FE) ? field[7:0] : 8'(field + k);
+            chsels.push_back(w);
+            if (w.group >= 1 && w.group <= 32) table_entry[w.group] = w.entry;
+            if (w.group == 8'hFE) bcast_entry = w.entry;
+          end
+          foreach (cols[i])
+          r.cols.push_back(i == 0 ? {cols[0][31:16], RSP_CHSELECTR, CHAR_SOP} : cols[i]);
+          r.payload_cols = 0;
+          resps.push_back(r);
+        end
+        CMD_SCAN: begin
+          logic [7:0] id = cols[0][23:16];
+          int unsigned frames = be32(cols[1]);
+          int unsigned cycles = be32(cols[2]);
+          longint back;
+          longint need = layout_frames(id, cycles, back);
+          if (need != longint'(frames)) begin
+            hold = 1;
+            layout_errors++;
+            format_errors++;
+          end else begin
+            exp_scan s = new();
+            exp_resp r = new();
+            s.desc.id     = id;
+            s.desc.icsu   = cols[0][27:24];
+            s.desc.frames = FRAMES_BITS'(frames);
+            s.desc.cycles = cycles;
+            for (int unsigned i = 3; i < cols.size(); i++) s.payload.push_back(cols[i]);
+            scans.push_back(s);
+            r.cols.push_back({cols[0][31:16], RSP_SCANR, CHAR_SOP});
+            r.cols.push_back(be32(32'(back)));
+            r.cols.push_back(cols[2]);
+            r.payload_cols = int'(back);
+            resps.push_back(r);
+          end
+        end
+        default:    ;
+      endcase
+    endfunction
+
+    // Records as the RX buffer should deliver them; a FAIL marker is left
+    // out while the last marker is a FAIL
+    function void push_record(rec_kind_e kind, logic [31:0] cols[$]);
+      exp_record r;
+      if (kind == REC_FAIL && fail_marked) return;
+      r      = new();
+      r.kind = kind;
+      r.cols = cols;
+      recs.push_back(r);
+      if (kind != REC_PACKET) fail_marked = kind == REC_FAIL;
+    endfunction
+
+    function void record_fail();
+      logic [31:0] none[$];
+      push_record(REC_FAIL, none);
+      hold = 1;
+      if (!ingress_hold) error_words++;
+      ingress_hold = 1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Packets
+    // -------------------------------------------------------------------------
+    // Decision at the S column, with the state after every earlier packet
+    function void decide(cmd_pkt p, output bit act, output bit fwd, output bit respond);
+      logic [ 7:0] code = p.code();
+      logic [15:0] id = p.field();
+      act     = 0;
+      fwd     = 0;
+      respond = 0;
+      if (code == CMD_TARGET) begin
+        fwd     = 1;
+        act     = selected() || id == target_id;
+        respond = id == target_id;
+      end else if (code == CMD_CONFIG) begin
+        act = target_id == 0;
+        fwd = target_id != 0;
+      end else if (code >= RSP_CONFIGR && code <= RSP_BONDR) begin
+        fwd = 1;
+      end else begin
+        act = selected();
+        fwd = !selected();
+      end
+    endfunction
+
+    function void add_packet(cmd_pkt p, int unsigned gap = 0);
+      bit act;
+      bit fwd;
+      bit respond;
+      bit good;
+      int unsigned crc_word;
+      space_start(gap);
+      last_start = pos;
+      decide(p, act, fwd, respond);
+      if (fwd) forwarded++;
+
+      // S column and the word flags
+      cur.frm.sop     = 1'b1;
+      cur.frm.sop_col = COL_IDX_BITS'(cur_cols);
+      foreach (p.cols[i]) put_col(i == 0 ? COL_S : COL_D, p.cols[i], 1, 1, fwd);
+
+      // CRC column, marked as body when its T falls in the next word
+      put_col(COL_D, p.crc(), 1, cur_cols == WORD_COLS - 1, fwd);
+      if (cur.frm.eop[0]) begin
+        cur.frm.eop[1]      = 1'b1;
+        cur.frm.eop_col[1]  = COL_IDX_BITS'(cur_cols);
+        cur.frm.eop_good[1] = !p.bad_crc;
+      end else begin
+        cur.frm.eop[0]      = 1'b1;
+        cur.frm.eop_col[0]  = COL_IDX_BITS'(cur_cols);
+        cur.frm.eop_good[0] = !p.bad_crc;
+      end
+      put_col(COL_T, COL_DATA_T, 1, 0, fwd);
+
+      // End of packet at ingress
+      good = !p.bad_crc && fields_ok(p.cols);
+      if (act) begin
+        records++;
+        if (p.code() == CMD_TARGET && !respond) quiet_records++;
+        if (!p.bad_crc && !good) format_errors++;
+        if (good) begin
+          logic [31:0] stored[$] = p.cols;
+          if (!respond && p.code() == CMD_TARGET) stored[0][7:0] = 8'h00;
+          push_record(REC_PACKET, stored);
+          execute(p.cols, respond);
+        end else begin
+          record_fail();
+        end
+      end
+      if (good) begin
+        if (p.code() == CMD_TARGET) begin
+          match = p.field() == target_id;
+        end else if (p.code() == CMD_CONFIG && act) begin
+          target_id = p.field();
+          match     = 0;
+        end
+      end
+    endfunction
+
+    // CLEAR between words; a packet in progress is cut and dropped
+    function void add_clear(cmd_pkt cut, bit with_word);
+      if (cut != null) begin
+        bit act;
+        bit fwd;
+        bit respond;
+        space_start(0);
+        last_start = pos;
+        decide(cut, act, fwd, respond);
+        cur.frm.sop     = 1'b1;
+        cur.frm.sop_col = COL_IDX_BITS'(cur_cols);
+        put_col(COL_S, cut.cols[0], 1, 1, fwd);
+        for (int i = 1; cur_cols != 0; i++) put_col(COL_D, $urandom, 1, 1, fwd);
+      end else begin
+        finish();
+      end
+      if (with_word) begin
+        pending_clear = 1;
+        cur.frm.abort = cut != null;
+      end else begin
+        frm_stim_t w = '{default: '0};
+        w.frm       = '0;
+        w.frm.evt   = LINK_CLEAR;
+        w.frm.abort = cut != null;
+        w.clear     = 1;
+        w.mark      = -1;
+        words.push_back(w);
+      end
+      ingress_hold = 0;
+      hold         = 0;
+      begin
+        logic [31:0] none[$];
+        push_record(REC_CLEAR, none);
+      end
+    endfunction
+
+    // Tag the word that holds the next column, for timing checks
+    function void mark_next(int value);
+      cur.mark = value;
+    endfunction
+  endclass
+
+endpackage

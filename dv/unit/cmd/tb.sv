@@ -1,0 +1,692 @@
+// =============================================================================
+// tb.sv : command and target control testbench
+// =============================================================================
+`timescale 1ns / 1ps
+module tb;
+  import ppr_pkg::*;
+  import cmd_tb_pkg::*;
+
+  localparam ppr_cfg_t CFG = CFG_BUILD;
+  localparam int unsigned FWD_LATENCY = 2;
+  localparam int unsigned HISTORY = 8;
+  localparam int unsigned MIN_CHECKS = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam logic [15:0] OWN_ID = 16'h0A05;
+
+  typedef enum {
+    READY_ALWAYS,
+    READY_RANDOM,
+    READY_STALL
+  } ready_e;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic              core_clk;
+  logic              core_rst_n;
+  frm_t              frm;
+  fwd_word_t         fwd;
+  logic              rec_wr_valid;
+  rec_wr_t           rec_wr;
+  verdict_t          verdict;
+  logic              rec_valid;
+  rec_beat_t         rec;
+  logic              rec_ready;
+  logic              scan_desc_valid;
+  scan_desc_t        scan_desc;
+  logic              scan_desc_ready;
+  logic              payload_valid;
+  colword_t          payload;
+  logic              payload_ready;
+  logic              chsel_valid;
+  chsel_wr_t         chsel;
+  sel_count_t        sel_count;
+  logic              scan_idle;
+  regs_t             regs;
+  logic              resp_valid;
+  resp_col_t         resp;
+  logic              resp_ready;
+  logic              error_word;
+  logic              tap_reset_valid;
+  logic              tap_reset_trst;
+  logic              selected;
+  logic       [15:0] target_id;
+  logic              error_hold;
+  logic              desel_pending;
+  logic              format_error;
+  logic              xoff;
+  logic              overflow;
+  logic       [10:0] free_words;
+
+  initial begin
+    core_clk = 1'b0;
+    forever #1.28 core_clk = !core_clk;
+  end
+
+  ppr_cmd #(
+      .CFG(CFG)
+  ) u_dut (
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .frm            (frm),
+      .fwd            (fwd),
+      .rec_wr_valid   (rec_wr_valid),
+      .rec_wr         (rec_wr),
+      .verdict        (verdict),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_ready      (rec_ready),
+      .scan_desc_valid(scan_desc_valid),
+      .scan_desc      (scan_desc),
+      .scan_desc_ready(scan_desc_ready),
+      .payload_valid  (payload_valid),
+      .payload        (payload),
+      .payload_ready  (payload_ready),
+      .chsel_valid    (chsel_valid),
+      .chsel          (chsel),
+      .sel_count      (sel_count),
+      .scan_idle      (scan_idle),
+      .regs           (regs),
+      .resp_valid     (resp_valid),
+      .resp           (resp),
+      .resp_ready     (resp_ready),
+      .error_word     (error_word),
+      .tap_reset_valid(tap_reset_valid),
+      .tap_reset_trst (tap_reset_trst),
+      .selected       (selected),
+      .target_id      (target_id),
+      .error_hold     (error_hold),
+      .desel_pending  (desel_pending),
+      .format_error   (format_error)
+  );
+
+  ppr_rx_buffer #(
+      .CFG(CFG)
+  ) u_rx_buffer (
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .rec_wr_valid(rec_wr_valid),
+      .rec_wr      (rec_wr),
+      .verdict     (verdict),
+      .rec_valid   (rec_valid),
+      .rec         (rec),
+      .rec_ready   (rec_ready),
+      .xoff        (xoff),
+      .overflow    (overflow),
+      .free_words  (free_words)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test state
+  // ---------------------------------------------------------------------------
+  cmd_model                        model;
+  int unsigned                     errors;
+  int unsigned                     checks;
+  longint                          cycle;
+  ready_e                          desc_mode;
+  ready_e                          payload_mode;
+  ready_e                          resp_mode;
+  int unsigned                     gap_percent;
+
+  frm_stim_t                       driven             [   HISTORY];
+  bit                              driven_known       [   HISTORY];
+
+  // Scan engine model
+  logic        [             15:0] engine_entry       [        33];
+  logic        [             15:0] engine_bcast;
+  logic        [GROUP_COUNT_W-1:0] count_group        [NUM_GROUPS];
+  logic        [GROUP_COUNT_W-1:0] count_bcast;
+  logic        [ CHAN_COUNT_W-1:0] count_all;
+  int unsigned                     inflight;
+  int unsigned                     drain;
+  int unsigned                     settle;
+  exp_scan                         open_scan;
+  logic        [             31:0] payload_cols       [         $];
+  int unsigned                     scans_seen;
+
+  // Responses and counters
+  logic        [             31:0] resp_cols          [         $];
+  int unsigned                     resp_payload_cols;
+  int unsigned                     resp_seen;
+  int unsigned                     format_seen;
+  int unsigned                     error_words_seen;
+  int unsigned                     taps_seen;
+  int unsigned                     chsel_seen;
+  int unsigned                     overflow_seen;
+
+  // Timing probes
+  longint                          mark_cycle         [int];
+  longint                          payload_gap_count;
+  bit                              count_payload_gaps;
+  bit                              clear_while_busy;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%0t: %s", $time, what);
+    end
+  endfunction
+
+  function automatic bit ready_value(ready_e mode);
+    case (mode)
+      READY_ALWAYS: return 1'b1;
+      READY_STALL:  return 1'b0;
+      default:      return $urandom_range(0, 99) < 60;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  task automatic monitor_fwd();
+    int unsigned slot = int'((cycle - FWD_LATENCY - 1) % HISTORY);
+    if (cycle < FWD_LATENCY + 1 || !driven_known[slot]) return;
+    check(fwd.frm == driven[slot].frm, $sformatf(
+          "fwd word is not the framer word of %0d cycles before", FWD_LATENCY));
+    check(fwd.fwd == driven[slot].fwd, $sformatf(
+          "forward marks %b, expected %b", fwd.fwd, driven[slot].fwd));
+  endtask
+
+  task automatic monitor_engine();
+    // Descriptors
+    if (scan_desc_valid && scan_desc_ready) begin
+      if (scans_seen >= model.scans.size()) begin
+        check(1'b0, "SCAN descriptor with nothing expected");
+      end else begin
+        check(scan_desc == model.scans[scans_seen].desc, $sformatf(
+              "descriptor %p, expected %p", scan_desc, model.scans[scans_seen].desc));
+      end
+      scans_seen++;
+      inflight++;
+    end
+
+    // Payload
+    if (payload_valid && payload_ready) begin
+      for (int c = 0; c < WORD_COLS; c++) begin
+        if (payload.col_valid[c]) payload_cols.push_back(payload.data[c*COL_BITS+:COL_BITS]);
+      end
+      check(inflight != 0, "payload before its descriptor");
+      if (payload.last) begin
+        if (model.scans.size() == 0) begin
+          check(1'b0, "SCAN payload with nothing expected");
+        end else begin
+          open_scan = model.scans.pop_front();
+          scans_seen--;
+          check(
+              payload_cols.size() == open_scan.payload.size(), $sformatf(
+              "payload of %0d columns, expected %0d", payload_cols.size(), open_scan.payload.size()
+              ));
+          foreach (open_scan.payload[i]) begin
+            if (i < payload_cols.size()) begin
+              check(payload_cols[i] == open_scan.payload[i], $sformatf("payload column %0d", i));
+            end
+          end
+        end
+        payload_cols.delete();
+        inflight--;
+        drain = $urandom_range(0, 12);
+      end
+    end
+    if (count_payload_gaps && !payload_valid) payload_gap_count++;
+
+    // Zero-frame SCANs have no payload beat
+    if (inflight != 0 && model.scans.size() != 0 && scans_seen != 0 && model.scans[0].payload.size() == 0 &&
+        !payload_valid) begin
+      void'(model.scans.pop_front());
+      scans_seen--;
+      inflight--;
+    end
+
+    // Table writes, only with the engine empty
+    if (chsel_valid) begin
+      chsel_seen++;
+      check(inflight == 0, "CH-SELECT applied while a SCAN is in the engine");
+      if (model.chsels.size() == 0) begin
+        check(1'b0, "table write with nothing expected");
+      end else begin
+        chsel_wr_t exp = model.chsels.pop_front();
+        check(chsel == exp, $sformatf("table write %p, expected %p", chsel, exp));
+      end
+      if (chsel.group >= 1 && chsel.group <= 32) engine_entry[chsel.group] = chsel.entry;
+      if (chsel.group == GROUP_BCAST) engine_bcast = chsel.entry;
+      settle = 4;
+    end
+
+    // RESET requests
+    if (tap_reset_valid) begin
+      taps_seen++;
+      check(inflight == 0, "RESET applied while a SCAN is in the engine");
+      if (model.taps.size() == 0) begin
+        check(1'b0, "TAP reset with nothing expected");
+      end else begin
+        exp_tap_t exp = model.taps.pop_front();
+        check(tap_reset_trst == exp.trst, "TAP reset type");
+      end
+    end
+  endtask
+
+  // Records at the RX buffer output against the ingress model
+  logic [31:0] rec_cols[$];
+  int unsigned recs_seen;
+
+  task automatic monitor_records();
+    if (!(rec_valid && rec_ready)) return;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      if (rec.beat.col_valid[c]) rec_cols.push_back(rec.beat.data[c*COL_BITS+:COL_BITS]);
+    end
+    if (!rec.beat.last) return;
+    recs_seen++;
+    if (model.recs.size() == 0) begin
+      check(1'b0, $sformatf("record %s with nothing expected", rec.kind.name()));
+    end else begin
+      exp_record exp = model.recs.pop_front();
+      check(rec.kind == exp.kind, $sformatf(
+            "record %0d kind %s, expected %s", recs_seen, rec.kind.name(), exp.kind.name()));
+      check(rec_cols.size() == exp.cols.size(), $sformatf(
+            "record %0d of %0d columns, expected %0d", recs_seen, rec_cols.size(), exp.cols.size()
+            ));
+      foreach (exp.cols[i]) begin
+        if (i < rec_cols.size()) begin
+          check(rec_cols[i] == exp.cols[i], $sformatf(
+                "record %0d column %0d %h, expected %h", recs_seen, i, rec_cols[i], exp.cols[i]));
+        end
+      end
+    end
+    rec_cols.delete();
+  endtask
+
+  task automatic monitor_resp();
+    if (!(resp_valid && resp_ready)) return;
+    if (resp_cols.size() == 0) resp_payload_cols = resp.payload_cols;
+    else check(resp.payload_cols == '0, "payload_cols off the first column");
+    resp_cols.push_back(resp.data);
+    if (resp.last) begin
+      resp_seen++;
+      if (model.resps.size() == 0) begin
+        check(1'b0, $sformatf("response %h with nothing expected", resp_cols[0]));
+      end else begin
+        exp_resp exp = model.resps.pop_front();
+        check(resp_cols.size() == exp.cols.size(), $sformatf(
+              "response %h of %0d columns, expected %h of %0d",
+              resp_cols[0],
+              resp_cols.size(),
+              exp.cols[0],
+              exp.cols.size()
+              ));
+        foreach (exp.cols[i]) begin
+          if (i < resp_cols.size()) begin
+            check(resp_cols[i] == exp.cols[i], $sformatf(
+                  "response column %0d %h, expected %h", i, resp_cols[i], exp.cols[i]));
+          end
+        end
+        check(resp_payload_cols == exp.payload_cols, "response payload_cols");
+      end
+      resp_cols.delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle loop: sample, then drive
+  // ---------------------------------------------------------------------------
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      frm             <= '0;
+      scan_desc_ready <= 1'b0;
+      payload_ready   <= 1'b0;
+      resp_ready      <= 1'b0;
+      scan_idle       <= 1'b1;
+      sel_count       <= '0;
+    end else begin
+      int unsigned slot;
+      logic [CHAN_COUNT_W-1:0] sum;
+      cycle++;
+      monitor_fwd();
+      monitor_engine();
+      monitor_resp();
+      monitor_records();
+      if (format_error) format_seen++;
+      if (error_word) error_words_seen++;
+      if (overflow) overflow_seen++;
+
+      // Framer words, with idle cycles between them
+      slot = int'(cycle % HISTORY);
+      driven_known[slot] = 1'b1;
+      if (model.words.size() != 0 && $urandom_range(0, 99) >= gap_percent) begin
+        automatic frm_stim_t w = model.words.pop_front();
+        driven[slot] = w;
+        frm <= w.frm;
+        if (w.mark >= 0) mark_cycle[w.mark] = cycle;
+        if (w.clear && inflight != 0) clear_while_busy = 1;
+      end else begin
+        driven[slot] = '{default: '0};
+        driven[slot].frm = '0;
+        frm <= '0;
+      end
+
+      // Engine tables and counts, one and two cycles behind the writes
+      sum = '0;
+      for (int g = 0; g < NUM_GROUPS; g++) sum += CHAN_COUNT_W'(count_group[g]);
+      count_all = sum;
+      for (int g = 0; g < NUM_GROUPS; g++)
+      count_group[g] = GROUP_COUNT_W'($countones(engine_entry[g+1]));
+      count_bcast = GROUP_COUNT_W'($countones(engine_bcast));
+      for (int g = 0; g < NUM_GROUPS; g++) sel_count.group[g] <= count_group[g];
+      sel_count.bcast <= count_bcast;
+      sel_count.all   <= count_all;
+
+      if (drain != 0) drain--;
+      if (settle != 0) settle--;
+      scan_idle       <= inflight == 0 && drain == 0 && settle == 0;
+      scan_desc_ready <= ready_value(desc_mode);
+      payload_ready   <= ready_value(payload_mode);
+      resp_ready      <= ready_value(resp_mode);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase helpers
+  // ---------------------------------------------------------------------------
+  task automatic run_phase(string name);
+    longint start = cycle;
+    int unsigned quiet = 0;
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    while (quiet < 60) begin
+      @(posedge core_clk);
+      quiet = (rec_valid || resp_valid || scan_desc_valid || payload_valid || chsel_valid ||
+               model.resps.size() != 0 || model.scans.size() != 0 || model.chsels.size() != 0) ? 0 : quiet + 1;
+      if (cycle - start > 150000) begin
+        $display("stuck: resps %0d scans %0d chsels %0d taps %0d", model.resps.size(),
+                 model.scans.size(), model.chsels.size(), model.taps.size());
+        $fatal(1, "phase %s does not finish", name);
+      end
+    end
+    check(model.resps.size() == 0, $sformatf("%s: %0d responses missing", name, model.resps.size()
+          ));
+    check(model.scans.size() == 0, $sformatf("%s: %0d SCANs missing", name, model.scans.size()));
+    check(model.chsels.size() == 0, $sformatf(
+          "%s: %0d table writes missing", name, model.chsels.size()));
+    check(model.taps.size() == 0, $sformatf("%s: %0d TAP resets missing", name, model.taps.size()));
+    check(model.recs.size() == 0, $sformatf("%s: %0d records missing", name, model.recs.size()));
+    check(format_seen == model.format_errors, $sformatf(
+          "%s: %0d format errors, expected %0d", name, format_seen, model.format_errors));
+    check(selected == model.selected(), $sformatf(
+          "%s: selected %b, expected %b", name, selected, model.selected()));
+    check(target_id == model.target_id, $sformatf(
+          "%s: TARGET_ID %h, expected %h", name, target_id, model.target_id));
+    check(error_hold == model.hold, $sformatf(
+          "%s: error hold %b, expected %b", name, error_hold, model.hold));
+    check(!desel_pending, $sformatf("%s: desel_pending with nothing queued", name));
+    check(overflow_seen == 0, $sformatf("%s: RX buffer overflow", name));
+    $display(
+        "phase %s done at cycle %0d: checks %0d errors %0d responses %0d records %0d forwarded %0d",
+        name, cycle, checks, errors, resp_seen, model.records, model.forwarded);
+  endtask
+
+  // A SCAN that fits the layout in force for the model
+  function automatic cmd_pkt fitting_scan(logic [7:0] id, int unsigned cycles,
+                                          logic [3:0] icsu = 4'b0010);
+    longint back;
+    longint frames = model.layout_frames(id, cycles, back);
+    if (frames < 0 || frames > 1024) frames = 0;
+    return pkt_scan(id, icsu, int'(frames), cycles);
+  endfunction
+
+  function automatic logic [7:0] busy_group();
+    for (int tries = 0; tries < 64; tries++) begin
+      int g = $urandom_range(1, 32);
+      if (model.table_entry[g] != 0) return 8'(g);
+    end
+    return 8'hFF;
+  endfunction
+
+  function automatic cmd_pkt random_chselect();
+    logic [15:0] entries[$];
+    int unsigned group = $urandom_range(1, 32);
+    int unsigned count = $urandom_range(1, 33 - group);
+    if (count > 6) count = $urandom_range(1, 6);
+    for (int unsigned i = 0; i < count; i++) entries.push_back(16'($urandom));
+    return pkt_chselect(16'(group), entries);
+  endfunction
+
+  // Random packet for a selected or deselected device
+  function automatic cmd_pkt random_packet();
+    cmd_pkt p;
+    int unsigned pick = $urandom_range(0, 99);
+    if (pick < 10) p = pkt_short(CMD_TARGET, ($urandom_range(0, 2) == 0) ? 16'h0BBB : OWN_ID);
+    else if (pick < 14) p = pkt_short(CMD_CONFIG, 16'($urandom_range(1, 65535)));
+    else if (pick < 20) p = pkt_short(CMD_RESET, 16'($urandom_range(0, 1)));
+    else if (pick < 35) p = random_chselect();
+    else if (pick < 75) p = fitting_scan(busy_group(), $urandom_range(1, 300));
+    else if (pick < 85) p = pkt_raw_code(8'h81 + 8'($urandom_range(0, 6)), $urandom_range(0, 6));
+    else if (pick < 88) p = pkt_raw_code(8'h20, $urandom_range(0, 3));
+    else if (pick < 90) p = pkt_raw_code(CMD_RAW, 1);
+    else if (pick < 94) p = pkt_short(CMD_CONFIG, 16'h0000);
+    else p = fitting_scan(busy_group(), $urandom_range(1, 100), 4'b1011);
+
+    // Field and CRC errors
+    if ($urandom_range(0, 99) < 5) p.bad_crc = 1;
+    if ($urandom_range(0, 99) < 4 && p.cols.size() > 1) void'(p.cols.pop_back());
+    return p;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  initial begin
+    cmd_pkt p;
+    int unsigned words_before;
+    int unsigned model_words_before;
+    errors             = 0;
+    checks             = 0;
+    cycle              = 0;
+    inflight           = 0;
+    drain              = 0;
+    settle             = 0;
+    scans_seen         = 0;
+    resp_seen          = 0;
+    recs_seen          = 0;
+    format_seen        = 0;
+    error_words_seen   = 0;
+    taps_seen          = 0;
+    chsel_seen         = 0;
+    overflow_seen      = 0;
+    payload_gap_count  = 0;
+    count_payload_gaps = 0;
+    clear_while_busy   = 0;
+    foreach (engine_entry[i]) engine_entry[i] = '0;
+    foreach (driven_known[i]) driven_known[i] = 1'b0;
+    foreach (count_group[i]) count_group[i] = '0;
+    engine_bcast = '0;
+    count_bcast  = '0;
+    count_all    = '0;
+    model        = new(CFG);
+    regs         = REGS_RESET;
+    desc_mode    = READY_RANDOM;
+    payload_mode = READY_RANDOM;
+    resp_mode    = READY_RANDOM;
+    gap_percent  = 20;
+
+    core_rst_n   = 1'b0;
+    repeat (5) @(posedge core_clk);
+    core_rst_n = 1'b1;
+    repeat (3) @(posedge core_clk);
+
+    // Enumeration and TARGET match
+    model.add_packet(pkt_short(CMD_CONFIG, OWN_ID));
+    model.add_packet(pkt_short(CMD_CONFIG, 16'h0BBB));
+    model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+    model.add_packet(pkt_short(CMD_RESET, RESET_TYPE_TRST));
+    model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+    model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    model.add_packet(pkt_short(CMD_TARGET, 16'h0000));
+    model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+    run_phase("enumerate");
+    check(selected && target_id == OWN_ID, "not selected after TARGET of the own ID");
+
+    // TARGET ending in the word where the next packet starts
+    for (int i = 0; i < 40; i++) begin
+      automatic logic [15:0] id = ($urandom_range(0, 1) == 0) ? OWN_ID : 16'h0BBB;
+      model.align_start($urandom_range(6, 7));
+      model.add_packet(pkt_short(CMD_TARGET, id));
+      model.add_packet(($urandom_range(0, 1) == 0) ? pkt_short(CMD_RESET, 16'h0000
+                       ) : random_chselect());
+    end
+    model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+    run_phase("target_word");
+
+    // Random traffic with errors, markers and backpressure
+    for (int i = 0; i < 400; i++) begin
+      if ($urandom_range(0, 99) < 4) begin
+        model.add_clear(($urandom_range(0, 1) == 0) ? pkt_short(CMD_RESET, 16'h0000) : null,
+                        $urandom_range(0, 1) == 0);
+      end else begin
+        model.add_packet(random_packet(), $urandom_range(0, 4));
+      end
+    end
+    model.add_clear(null, 1'b0);
+    model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+    run_phase("random");
+
+    // Error hold: a bad SCAN between good ones and a CLEAR while the first
+    // still executes
+    words_before       = error_words_seen;
+    model_words_before = model.error_words;
+    payload_mode       = READY_STALL;
+    gap_percent        = 0;
+    model.add_packet(pkt_chselect(16'd3, '{16'h00FF}));
+    for (int i = 0; i < 3; i++) begin
+      model.add_packet(fitting_scan(8'd3, 200));
+      p = fitting_scan(8'd3, 80);
+      p.bad_crc = 1;
+      model.add_packet(p);
+      model.add_packet(fitting_scan(8'd3, 40));
+      model.add_clear(null, i == 1);
+      model.add_packet(fitting_scan(8'd3, 24));
+    end
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    repeat (50) @(posedge core_clk);
+    payload_mode = READY_RANDOM;
+    run_phase("hold");
+    check(clear_while_busy, "no CLEAR arrived while a SCAN was executing");
+    check(error_words_seen - words_before == model.error_words - model_words_before, $sformatf(
+          "%0d ERROR words, expected %0d",
+          error_words_seen - words_before,
+          model.error_words - model_words_before
+          ));
+
+    // CH-SELECT and SCAN pairs that change the channel count
+    gap_percent = 0;
+    for (int i = 0; i < 24; i++) begin
+      automatic int unsigned group = $urandom_range(1, 32);
+      automatic logic [15:0] entry = 16'($urandom) | 16'h0001;
+      if (i % 3 == 0) entry = 16'h0001;
+      if (i % 3 == 1) entry = 16'hFFFF;
+      model.add_packet(pkt_chselect(16'(group), '{entry}));
+      model.add_packet(fitting_scan(8'(group), $urandom_range(1, 64)));
+      model.add_packet(fitting_scan(8'hFF, $urandom_range(1, 16)));
+    end
+    run_phase("chselect");
+    check(model.layout_errors == 0, "layout errors in the CH-SELECT pairs");
+
+    // Layout checks: interleave, round size, invalid layouts and mismatches
+    for (int setting = 0; setting < 6; setting++) begin
+      regs.ilv          = 2'(setting % 4);
+      regs.round_bits   = (setting >= 4) ? 13'(32 + 7 * setting) : 13'd0;
+      regs.group_set    = (setting == 5) ? 32'h0 : 32'h0000_00F0;
+      regs.compare_mode = 2'(setting % 3);
+      model.regs        = regs;
+      model.add_packet(pkt_chselect(16'h00FE, '{16'h0F0F}));
+      model.add_packet(pkt_chselect(16'd7, '{16'h0007, 16'h0000, 16'h8001}));
+      for (int i = 0; i < 8; i++) begin
+        p = fitting_scan(($urandom_range(0, 1) == 0) ? 8'hFE : 8'd7, $urandom_range(1, 70));
+        if (i == 3) p = pkt_scan(8'd7, 4'b0010, 3, 5);
+        if (i == 4) p = fitting_scan(8'd8, 10);
+        if (i == 5) p = fitting_scan(8'd0, 10);
+        model.add_packet(p);
+        model.add_clear(null, 1'b0);
+      end
+      run_phase($sformatf("layout%0d", setting));
+      regs       = REGS_RESET;
+      model.regs = regs;
+    end
+    check(model.layout_errors >= 8, $sformatf("only %0d layout errors", model.layout_errors));
+
+    // RESET requests behind SCANs
+    for (int i = 0; i < 10; i++) begin
+      model.add_packet(fitting_scan(8'd7, 120));
+      model.add_packet(pkt_short(CMD_RESET, 16'($urandom_range(0, 1))));
+    end
+    run_phase("reset");
+
+    // Minimum-size packets with the executor stalled
+    desc_mode = READY_STALL;
+    model.add_packet(fitting_scan(8'd7, 30));
+    for (int i = 0; i < 1200; i++) begin
+      model.add_packet(($urandom_range(0, 1) == 0) ? pkt_short(CMD_TARGET, OWN_ID) : pkt_short(
+                       CMD_RESET, 16'h0));
+    end
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    repeat (200) @(posedge core_clk);
+    check(rec_valid && !rec_ready, "executor not stalled by the SCAN engine");
+    desc_mode = READY_RANDOM;
+    run_phase("minimum");
+
+    // Back-to-back SCANs stream their payload without gaps once they are
+    // queued, so the reader never waits for a commit
+    desc_mode    = READY_STALL;
+    payload_mode = READY_ALWAYS;
+    resp_mode    = READY_ALWAYS;
+    model.add_packet(pkt_chselect(16'd1, '{16'hFFFF, 16'hFFFF}));
+    for (int i = 0; i < 30; i++) model.add_packet(fitting_scan(8'd1, 256));
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    repeat (100) @(posedge core_clk);
+    desc_mode = READY_ALWAYS;
+    while (model.scans.size() > 29) @(posedge core_clk);
+    count_payload_gaps = 1;
+    while (model.scans.size() > 1) @(posedge core_clk);
+    count_payload_gaps = 0;
+    run_phase("stream");
+    check(payload_gap_count == 0, $sformatf(
+          "%0d payload gaps between back-to-back SCANs", payload_gap_count));
+
+    // Deselect: acted-on commands are forwarded from here on
+    begin
+      int unsigned forwarded_before;
+      forwarded_before = model.forwarded;
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0CCC));
+      for (int i = 0; i < 20; i++)
+      model.add_packet(($urandom_range(0, 1) == 0) ? random_chselect() : pkt_short(
+                       CMD_RESET, 16'h0000));
+      run_phase("deselect");
+      check(!selected && model.forwarded - forwarded_before == 21,
+            "commands not forwarded after deselect");
+    end
+    for (int i = 0; i < 60; i++) model.add_packet(random_packet());
+    run_phase("random2");
+
+    $display(
+        "checks %0d, errors %0d, responses %0d, format errors %0d, ERROR words %0d, quiet TARGETs %0d",
+        checks, errors, resp_seen, format_seen, error_words_seen, model.quiet_records);
+    if (errors == 0 && checks >= MIN_CHECKS) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors, %0d checks (minimum %0d)", errors, checks, MIN_CHECKS);
+    end
+    $finish;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge core_clk);
+    $fatal(1, "watchdog: test hangs");
+  end
+
+endmodule

@@ -1,0 +1,181 @@
+// =============================================================================
+// ppr_cmd.sv : command and target control
+// =============================================================================
+module ppr_cmd
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input  logic              core_clk,
+    input  logic              core_rst_n,
+    input  frm_t              frm,
+    output fwd_word_t         fwd,
+    output logic              rec_wr_valid,
+    output rec_wr_t           rec_wr,
+    output verdict_t          verdict,
+    input  logic              rec_valid,
+    input  rec_beat_t         rec,
+    output logic              rec_ready,
+    output logic              scan_desc_valid,
+    output scan_desc_t        scan_desc,
+    input  logic              scan_desc_ready,
+    output logic              payload_valid,
+    output colword_t          payload,
+    input  logic              payload_ready,
+    output logic              chsel_valid,
+    output chsel_wr_t         chsel,
+    input  sel_count_t        sel_count,
+    input  logic              scan_idle,
+    // Only the layout fields are read here, the rest belong to other units
+    // verilator lint_off UNUSEDSIGNAL
+    input  regs_t             regs,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic              resp_valid,
+    output resp_col_t         resp,
+    input  logic              resp_ready,
+    output logic              error_word,
+    output logic              tap_reset_valid,
+    output logic              tap_reset_trst,
+    output logic              selected,
+    output logic       [15:0] target_id,
+    output logic              error_hold,
+    output logic              desel_pending,
+    output logic              format_error
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  // Cycles from a good verdict until its record can show at the RX buffer
+  // output, so that a record still on its way counts as pending.
+  localparam int unsigned RECORD_LATENCY = 16;
+  localparam int unsigned LATENCY_W = $clog2(RECORD_LATENCY + 1);
+  localparam int unsigned PENDING_W = 4;
+
+  // ---------------------------------------------------------------------------
+  // Ingress
+  // ---------------------------------------------------------------------------
+  logic       ingress_error_word;
+  logic [1:0] ingress_format_errors;
+  logic       good_record;
+  logic       ingress_hold;
+
+  ppr_cmd_ingress #(
+      .CFG(CFG)
+  ) u_ingress (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .frm          (frm),
+      .fwd          (fwd),
+      .rec_wr_valid (rec_wr_valid),
+      .rec_wr       (rec_wr),
+      .verdict      (verdict),
+      .error_word   (ingress_error_word),
+      .format_errors(ingress_format_errors),
+      .good_record  (good_record),
+      .hold         (ingress_hold),
+      .selected     (selected),
+      .target_id    (target_id)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Executor
+  // ---------------------------------------------------------------------------
+  logic layout_error;
+  logic exec_busy;
+
+  ppr_cmd_exec #(
+      .CFG(CFG)
+  ) u_exec (
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_ready      (rec_ready),
+      .scan_desc_valid(scan_desc_valid),
+      .scan_desc      (scan_desc),
+      .scan_desc_ready(scan_desc_ready),
+      .payload_valid  (payload_valid),
+      .payload        (payload),
+      .payload_ready  (payload_ready),
+      .chsel_valid    (chsel_valid),
+      .chsel          (chsel),
+      .sel_count      (sel_count),
+      .scan_idle      (scan_idle),
+      .ilv            (regs.ilv),
+      .round_bits     (regs.round_bits),
+      .group_set      (regs.group_set),
+      .compare_mode   (regs.compare_mode),
+      .resp_valid     (resp_valid),
+      .resp           (resp),
+      .resp_ready     (resp_ready),
+      .tap_reset_valid(tap_reset_valid),
+      .tap_reset_trst (tap_reset_trst),
+      .error_hold     (error_hold),
+      .layout_error   (layout_error),
+      .busy           (exec_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error word and counter pulses
+  // ---------------------------------------------------------------------------
+  // A layout error enters error hold at execution and sends the ERROR word
+  // unless the ingress side has already sent one since the last CLEAR.
+  logic [PENDING_W-1:0] format_pending_q;
+  logic [  PENDING_W:0] format_total;
+
+  assign format_total = (PENDING_W + 1)'(format_pending_q) + (PENDING_W + 1)'(ingress_format_errors) +
+      (PENDING_W + 1)'(layout_error);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      format_pending_q <= '0;
+      format_error     <= 1'b0;
+      error_word       <= 1'b0;
+    end else begin
+      format_error <= format_total != '0;
+      if (format_total == '0) begin
+        format_pending_q <= '0;
+      end else if (format_total - 1'b1 > (PENDING_W + 1)'({PENDING_W{1'b1}})) begin
+        format_pending_q <= '1;
+      end else begin
+        format_pending_q <= PENDING_W'(format_total - 1'b1);
+      end
+      error_word <= ingress_error_word || (layout_error && !ingress_hold);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending work of a deselected device
+  // ---------------------------------------------------------------------------
+  logic [LATENCY_W-1:0] recent_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      recent_q      <= '0;
+      desel_pending <= 1'b0;
+    end else begin
+      if (good_record) begin
+        recent_q <= LATENCY_W'(RECORD_LATENCY);
+      end else if (recent_q != '0) begin
+        recent_q <= recent_q - 1'b1;
+      end
+      desel_pending <= !selected && (exec_busy || rec_valid || recent_q != '0 || good_record);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  assert property (rec_valid && !rec_ready |=> rec_valid);
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,661 @@
+// =============================================================================
+// ppr_cmd_exec.sv : in-order record execution and response headers
+// =============================================================================
+module ppr_cmd_exec
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input  logic                          core_clk,
+    input  logic                          core_rst_n,
+    input  logic                          rec_valid,
+    input  rec_beat_t                     rec,
+    output logic                          rec_ready,
+    output logic                          scan_desc_valid,
+    output scan_desc_t                    scan_desc,
+    input  logic                          scan_desc_ready,
+    output logic                          payload_valid,
+    output colword_t                      payload,
+    input  logic                          payload_ready,
+    output logic                          chsel_valid,
+    output chsel_wr_t                     chsel,
+    input  sel_count_t                    sel_count,
+    input  logic                          scan_idle,
+    input  logic       [             1:0] ilv,
+    input  logic       [ROUND_BITS_W-1:0] round_bits,
+    input  logic       [  NUM_GROUPS-1:0] group_set,
+    input  logic       [             1:0] compare_mode,
+    output logic                          resp_valid,
+    output resp_col_t                     resp,
+    input  logic                          resp_ready,
+    output logic                          tap_reset_valid,
+    output logic                          tap_reset_trst,
+    output logic                          error_hold,
+    output logic                          layout_error,
+    output logic                          busy
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DEPTH = 8;
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned CW = AW + 1;
+  // Cycles after a transfer to the scan engine before scan_idle is believed,
+  // covering the engine's own registers and the popcount pipeline.
+  localparam int unsigned IDLE_GUARD = 4;
+  localparam int unsigned GUARD_W = $clog2(IDLE_GUARD + 1);
+  localparam int unsigned CHS_BEATS = 3;
+  localparam int unsigned CHS_COLS = CHS_BEATS * WORD_COLS;
+  localparam int unsigned ENTRY_W = $clog2(NUM_GROUPS + 1);
+  localparam int unsigned RESP_LEN_W = $clog2(CHS_COLS + 1);
+  localparam logic [WORD_COLS-1:0] PAYLOAD_FIRST_COLS = 8'b1111_1000;
+
+  typedef struct packed {
+    rec_kind_e           kind;
+    logic [COL_BITS-1:0] s_col;
+    logic [COL_BITS-1:0] col1;
+    logic [COL_BITS-1:0] col2;
+  } header_t;
+
+  typedef enum logic [2:0] {
+    ST_HEAD,
+    ST_STREAM,
+    ST_DROP,
+    ST_GATHER,
+    ST_CHS_WAIT,
+    ST_CHS_WRITE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    EMIT_NONE,
+    EMIT_ONE,
+    EMIT_SCANR,
+    EMIT_CHS
+  } emit_e;
+
+  function automatic logic [31:0] be32(logic [31:0] col);
+    return {col[7:0], col[15:8], col[23:16], col[31:24]};
+  endfunction
+
+  // S column of a response: the command's fields under the response code
+  function automatic logic [COL_BITS-1:0] resp_s_col(logic [15:0] fields, logic [7:0] code);
+    return {fields, code, CHAR_SOP};
+  endfunction
+
+  function automatic logic is_scan(rec_kind_e kind, logic [7:0] code);
+    return kind == REC_PACKET && code == CMD_SCAN;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Beat FIFO and header queue
+  // ---------------------------------------------------------------------------
+  // Headers are taken as beats arrive, so the next SCAN is checked and handed
+  // over while the one before still streams its payload.
+  rec_beat_t [DEPTH-1:0] beat_q;
+  header_t   [DEPTH-1:0] header_q;
+  logic      [   AW-1:0] beat_head_q;
+  logic      [   AW-1:0] beat_tail_q;
+  logic      [   CW-1:0] beat_count_q;
+  logic      [   AW-1:0] header_head_q;
+  logic      [   AW-1:0] header_tail_q;
+  logic      [   CW-1:0] header_count_q;
+
+  logic                  beat_push;
+  logic                  beat_pop;
+  logic                  header_pop;
+  rec_beat_t             head_beat;
+  logic                  head_beat_valid;
+  header_t               head;
+  header_t               next;
+  logic                  head_valid;
+  logic                  next_valid;
+
+  // A CH-SELECT keeps its header after its beats have left, so the header
+  // queue is checked for room as well.
+  assign rec_ready       = beat_count_q < CW'(DEPTH) && header_count_q < CW'(DEPTH);
+  assign beat_push       = rec_valid && rec_ready;
+  assign head_beat       = beat_q[beat_head_q];
+  assign head_beat_valid = beat_count_q != '0;
+  assign head            = header_q[header_head_q];
+  assign next            = header_q[header_head_q+1'b1];
+  assign head_valid      = header_count_q != '0 && head_beat_valid;
+  assign next_valid      = header_count_q >= CW'(2);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      beat_head_q    <= '0;
+      beat_tail_q    <= '0;
+      beat_count_q   <= '0;
+      header_head_q  <= '0;
+      header_tail_q  <= '0;
+      header_count_q <= '0;
+    end else begin
+      if (beat_push) begin
+        beat_tail_q <= beat_tail_q + 1'b1;
+      end
+      if (beat_pop) begin
+        beat_head_q <= beat_head_q + 1'b1;
+      end
+      beat_count_q <= beat_count_q + CW'(beat_push) - CW'(beat_pop);
+      if (beat_push && rec.beat.first) begin
+        header_tail_q <= header_tail_q + 1'b1;
+      end
+      if (header_pop) begin
+        header_head_q <= header_head_q + 1'b1;
+      end
+      header_count_q <= header_count_q + CW'(beat_push && rec.beat.first) - CW'(header_pop);
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (beat_push) begin
+      beat_q[beat_tail_q] <= rec;
+    end
+    if (beat_push && rec.beat.first) begin
+      header_q[header_tail_q] <= '{
+          kind: rec.kind,
+          s_col: rec.beat.data[0+:COL_BITS],
+          col1: rec.beat.data[COL_BITS+:COL_BITS],
+          col2: rec.beat.data[2*COL_BITS+:COL_BITS]
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layout check
+  // ---------------------------------------------------------------------------
+  // The check runs on the head SCAN, or on the SCAN after a head that streams.
+  // Its result counts once its inputs have held still through the pipeline.
+  state_e state_q;
+  logic hold_q;
+  logic head_issued_q;
+  logic head_rejected_q;
+  logic next_issued_q;
+  logic next_rejected_q;
+  logic tables_pending_q;
+
+  logic check_head;
+  logic check_next;
+  logic [COL_BITS-1:16] check_s_col;
+  logic [COL_BITS-1:0] check_col1;
+  logic [COL_BITS-1:0] check_col2;
+  logic check_pass;
+  logic [FRAMES_BITS-1:0] check_resp_frames;
+
+  typedef struct packed {
+    logic                    target;
+    logic [7:0]              id;
+    logic [FRAMES_BITS-1:0]  frames;
+    logic [31:0]             cycles;
+    logic [1:0]              ilv;
+    logic [ROUND_BITS_W-1:0] round_bits;
+    logic [NUM_GROUPS-1:0]   group_set;
+    logic [1:0]              compare_mode;
+    sel_count_t              counts;
+  } check_in_t;
+
+  check_in_t       check_in;
+  check_in_t       check_in_q;
+  logic            check_change;
+  logic      [1:0] stable_q;
+  logic            check_done;
+
+  assign check_head = state_q == ST_HEAD && head_valid && is_scan(
+      head.kind, head.s_col[15:8]
+  ) && !hold_q && !head_issued_q && !head_rejected_q;
+  assign check_next = state_q == ST_STREAM && next_valid && is_scan(
+      next.kind, next.s_col[15:8]
+  ) && !next_issued_q && !next_rejected_q;
+  assign check_s_col = check_head ? head.s_col[COL_BITS-1:16] : next.s_col[COL_BITS-1:16];
+  assign check_col1 = check_head ? head.col1 : next.col1;
+  assign check_col2 = check_head ? head.col2 : next.col2;
+
+  always_comb begin
+    check_in.target       = check_next;
+    check_in.id           = check_s_col[23:16];
+    check_in.frames       = FRAMES_BITS'(be32(check_col1));
+    check_in.cycles       = be32(check_col2);
+    check_in.ilv          = ilv;
+    check_in.round_bits   = round_bits;
+    check_in.group_set    = group_set;
+    check_in.compare_mode = compare_mode;
+    check_in.counts       = sel_count;
+  end
+
+  assign check_change = check_in != check_in_q;
+  assign check_done   = (check_head || check_next) && stable_q == 2'd2 && !check_change && !tables_pending_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      check_in_q <= '0;
+      stable_q   <= '0;
+    end else begin
+      check_in_q <= check_in;
+      if (check_change || !(check_head || check_next)) begin
+        stable_q <= '0;
+      end else if (stable_q != 2'd2) begin
+        stable_q <= stable_q + 1'b1;
+      end
+    end
+  end
+
+  ppr_cmd_layout #(
+      .CFG(CFG)
+  ) u_layout (
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .id          (check_in.id),
+      .frames      (check_in.frames),
+      .cycles      (check_in.cycles),
+      .ilv         (ilv),
+      .round_bits  (round_bits),
+      .group_set   (group_set),
+      .compare_mode(compare_mode),
+      .sel_count   (sel_count),
+      .pass        (check_pass),
+      .resp_frames (check_resp_frames)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response emitter
+  // ---------------------------------------------------------------------------
+  emit_e                                  emit_mode_q;
+  logic  [ RESP_LEN_W-1:0]                emit_index_q;
+  logic  [ RESP_LEN_W-1:0]                emit_len_q;
+  logic  [   COL_BITS-1:0]                emit_col0_q;
+  logic  [   COL_BITS-1:0]                emit_col1_q;
+  logic  [   COL_BITS-1:0]                emit_col2_q;
+  logic  [FRAMES_BITS-1:0]                emit_frames_q;
+  logic  [  CHS_BEATS-1:0][WORD_BITS-1:0] chs_q;
+  logic  [   CHS_COLS-1:0][ COL_BITS-1:0] chs_cols;
+  logic                                   emit_last;
+  logic                                   emit_free;
+
+  assign chs_cols   = chs_q;
+  assign emit_last  = emit_index_q == emit_len_q - 1'b1;
+  assign emit_free  = emit_mode_q == EMIT_NONE || (resp_ready && emit_last);
+
+  assign resp_valid = emit_mode_q != EMIT_NONE;
+
+  always_comb begin
+    resp.last         = emit_last;
+    resp.payload_cols = (emit_index_q == '0 && emit_mode_q == EMIT_SCANR) ? emit_frames_q : '0;
+    if (emit_index_q == '0) begin
+      resp.data = emit_col0_q;
+    end else if (emit_mode_q == EMIT_SCANR) begin
+      resp.data = (emit_index_q == RESP_LEN_W'(1)) ? emit_col1_q : emit_col2_q;
+    end else begin
+      resp.data = chs_cols[32'(emit_index_q)%CHS_COLS];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan engine hand-over
+  // ---------------------------------------------------------------------------
+  logic [GUARD_W-1:0] guard_q;
+  logic               idle_ok;
+  logic               desc_next_q;
+  logic               issue;
+  logic               reject;
+
+  assign idle_ok = scan_idle && guard_q == '0;
+  assign issue   = check_done && check_pass && !scan_desc_valid && emit_free;
+  assign reject  = check_done && !check_pass;
+
+  // ---------------------------------------------------------------------------
+  // Record sequencer
+  // ---------------------------------------------------------------------------
+  logic   [           7:0] head_code;
+  logic                    head_quiet;
+  logic   [          15:0] head_field;
+  logic   [          15:0] head_entries;
+  logic                    head_streams;
+  logic                    stream_ready;
+  logic   [ WORD_COLS-1:0] stream_cols;
+  logic                    stream_has_cols;
+  logic                    done;
+  state_e                  state_next;
+  logic                    hold_next;
+  logic                    emit_load;
+  emit_e                   emit_load_mode;
+  logic   [  COL_BITS-1:0] emit_load_col0;
+  logic   [RESP_LEN_W-1:0] emit_load_len;
+  logic                    tap_reset;
+  logic                    chs_start;
+  logic                    gather;
+  logic   [   ENTRY_W-1:0] entry_q;
+  logic   [           1:0] gather_q;
+  logic                    layout_fail;
+
+  assign head_code = head.s_col[15:8];
+  assign head_quiet = head.s_col[7:0] != CHAR_SOP;
+  assign head_field = {head.s_col[23:16], head.s_col[31:24]};
+  assign head_entries = {head.col1[7:0], head.col1[15:8]};
+
+  // A SCAN streams only after its own descriptor has been taken
+  assign head_streams = is_scan(
+      head.kind, head.s_col[15:8]
+  ) && head_issued_q && !(scan_desc_valid && !desc_next_q);
+  assign stream_cols = head_beat.beat.col_valid & (head_beat.beat.first ? PAYLOAD_FIRST_COLS : '1);
+  assign stream_has_cols = stream_cols != '0;
+  assign stream_ready = !stream_has_cols || payload_ready;
+
+  always_comb begin
+    payload.first     = head_beat.beat.first;
+    payload.last      = head_beat.beat.last;
+    payload.col_valid = stream_cols;
+    payload.data      = head_beat.beat.data;
+  end
+
+  always_comb begin
+    state_next     = state_q;
+    hold_next      = hold_q;
+    beat_pop       = 1'b0;
+    done           = 1'b0;
+    emit_load      = 1'b0;
+    emit_load_mode = EMIT_ONE;
+    emit_load_col0 = '0;
+    emit_load_len  = RESP_LEN_W'(1);
+    tap_reset      = 1'b0;
+    chs_start      = 1'b0;
+    gather         = 1'b0;
+    layout_fail    = 1'b0;
+    payload_valid  = 1'b0;
+
+    unique case (state_q)
+      ST_HEAD: begin
+        if (head_valid) begin
+          if (head.kind == REC_FAIL) begin
+            hold_next = 1'b1;
+            beat_pop  = 1'b1;
+            done      = 1'b1;
+          end else if (head.kind == REC_CLEAR) begin
+            hold_next = 1'b0;
+            beat_pop  = 1'b1;
+            done      = 1'b1;
+          end else if (hold_q) begin
+            beat_pop   = 1'b1;
+            done       = head_beat.beat.last;
+            state_next = head_beat.beat.last ? ST_HEAD : ST_DROP;
+          end else begin
+            unique case (head_code)
+              CMD_CONFIG, CMD_TARGET: begin
+                if (head_quiet || emit_free) begin
+                  emit_load      = !head_quiet;
+                  emit_load_col0 = resp_s_col(head.s_col[31:16], head_code | RESP_FLAG);
+                  beat_pop       = 1'b1;
+                  done           = head_beat.beat.last;
+                  state_next     = head_beat.beat.last ? ST_HEAD : ST_DROP;
+                end
+              end
+              CMD_RESET: begin
+                if (emit_free && idle_ok) begin
+                  emit_load      = 1'b1;
+                  emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RESETR);
+                  tap_reset      = 1'b1;
+                  beat_pop       = 1'b1;
+                  done           = head_beat.beat.last;
+                  state_next     = head_beat.beat.last ? ST_HEAD : ST_DROP;
+                end
+              end
+              CMD_CHSELECT: begin
+                if (emit_mode_q != EMIT_CHS) begin
+                  gather     = 1'b1;
+                  beat_pop   = 1'b1;
+                  state_next = head_beat.beat.last ? ST_CHS_WAIT : ST_GATHER;
+                end
+              end
+              CMD_SCAN: begin
+                if (head_rejected_q) begin
+                  hold_next   = 1'b1;
+                  layout_fail = 1'b1;
+                  beat_pop    = 1'b1;
+                  done        = head_beat.beat.last;
+                  state_next  = head_beat.beat.last ? ST_HEAD : ST_DROP;
+                end else if (head_streams) begin
+                  payload_valid = stream_has_cols;
+                  if (stream_ready) begin
+                    beat_pop   = 1'b1;
+                    done       = head_beat.beat.last;
+                    state_next = head_beat.beat.last ? ST_HEAD : ST_STREAM;
+                  end
+                end
+              end
+              default: begin
+                beat_pop   = 1'b1;
+                done       = head_beat.beat.last;
+                state_next = head_beat.beat.last ? ST_HEAD : ST_DROP;
+              end
+            endcase
+          end
+        end
+      end
+
+      ST_STREAM: begin
+        if (head_beat_valid) begin
+          payload_valid = stream_has_cols;
+          if (stream_ready) begin
+            beat_pop = 1'b1;
+            if (head_beat.beat.last) begin
+              done       = 1'b1;
+              state_next = ST_HEAD;
+            end
+          end
+        end
+      end
+
+      ST_DROP: begin
+        if (head_beat_valid) begin
+          beat_pop = 1'b1;
+          if (head_beat.beat.last) begin
+            done       = 1'b1;
+            state_next = ST_HEAD;
+          end
+        end
+      end
+
+      ST_GATHER: begin
+        if (head_beat_valid) begin
+          gather   = 1'b1;
+          beat_pop = 1'b1;
+          if (head_beat.beat.last) begin
+            state_next = ST_CHS_WAIT;
+          end
+        end
+      end
+
+      ST_CHS_WAIT: begin
+        if (idle_ok && emit_free) begin
+          emit_load      = 1'b1;
+          emit_load_mode = EMIT_CHS;
+          emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_CHSELECTR);
+          emit_load_len  = RESP_LEN_W'(2 + 32'(head_entries[ENTRY_W-1:1]));
+          chs_start      = 1'b1;
+          state_next     = ST_CHS_WRITE;
+        end
+      end
+
+      default: begin
+        if (32'(entry_q) + 1 >= 32'(head_entries)) begin
+          done       = 1'b1;
+          state_next = ST_HEAD;
+        end
+      end
+    endcase
+  end
+
+  assign header_pop  = done;
+
+  // Table writes, one entry per cycle
+  assign chsel_valid = state_q == ST_CHS_WRITE;
+
+  // Entry k is bytes 6 + 2k and 7 + 2k of the record, high byte first
+  logic [CHS_COLS*4-1:0][7:0] chs_bytes;
+
+  assign chs_bytes = chs_q;
+
+  always_comb begin
+    chsel.entry = {chs_bytes[6+2*32'(entry_q)], chs_bytes[7+2*32'(entry_q)]};
+    if (head_field == 16'(GROUP_BCAST) || head_field == 16'(SCAN_ID_BRIDGE)) begin
+      chsel.group = head_field[7:0];
+    end else begin
+      chsel.group = head_field[7:0] + 8'(entry_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q          <= ST_HEAD;
+      hold_q           <= 1'b0;
+      head_issued_q    <= 1'b0;
+      head_rejected_q  <= 1'b0;
+      next_issued_q    <= 1'b0;
+      next_rejected_q  <= 1'b0;
+      tables_pending_q <= 1'b0;
+      guard_q          <= '0;
+      desc_next_q      <= 1'b0;
+      scan_desc_valid  <= 1'b0;
+      scan_desc        <= '0;
+      emit_mode_q      <= EMIT_NONE;
+      emit_index_q     <= '0;
+      emit_len_q       <= '0;
+      emit_col0_q      <= '0;
+      emit_col1_q      <= '0;
+      emit_col2_q      <= '0;
+      emit_frames_q    <= '0;
+      entry_q          <= '0;
+      gather_q         <= '0;
+      chs_q            <= '0;
+      tap_reset_valid  <= 1'b0;
+      tap_reset_trst   <= 1'b0;
+      layout_error     <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      hold_q  <= hold_next;
+
+      // Issue and reject flags move with the header queue
+      if (done) begin
+        head_issued_q   <= next_issued_q || (issue && check_next);
+        head_rejected_q <= next_rejected_q || (reject && check_next);
+        next_issued_q   <= 1'b0;
+        next_rejected_q <= 1'b0;
+      end else begin
+        if (issue && check_head) head_issued_q <= 1'b1;
+        if (reject && check_head) head_rejected_q <= 1'b1;
+        if (issue && check_next) next_issued_q <= 1'b1;
+        if (reject && check_next) next_rejected_q <= 1'b1;
+      end
+
+      // Descriptor
+      if (issue) begin
+        scan_desc_valid  <= 1'b1;
+        scan_desc.id     <= check_s_col[23:16];
+        scan_desc.icsu   <= check_s_col[27:24];
+        scan_desc.frames <= check_in.frames;
+        scan_desc.cycles <= check_in.cycles;
+        desc_next_q      <= check_next && !done;
+      end else begin
+        if (scan_desc_valid && scan_desc_ready) begin
+          scan_desc_valid <= 1'b0;
+        end
+        if (done) begin
+          desc_next_q <= 1'b0;
+        end
+      end
+
+      // Engine activity and table settling
+      if ((scan_desc_valid && scan_desc_ready) || (payload_valid && payload_ready) || chsel_valid) begin
+        guard_q <= GUARD_W'(IDLE_GUARD);
+      end else if (guard_q != '0) begin
+        guard_q <= guard_q - 1'b1;
+      end
+      if (state_q == ST_CHS_WRITE && done) begin
+        tables_pending_q <= 1'b1;
+      end else if (idle_ok) begin
+        tables_pending_q <= 1'b0;
+      end
+
+      // Emitter
+      if (resp_valid && resp_ready) begin
+        emit_index_q <= emit_index_q + 1'b1;
+        if (emit_last) begin
+          emit_mode_q <= EMIT_NONE;
+        end
+      end
+      if (issue) begin
+        emit_mode_q   <= EMIT_SCANR;
+        emit_index_q  <= '0;
+        emit_len_q    <= RESP_LEN_W'(3);
+        emit_col0_q   <= resp_s_col(check_s_col[31:16], RSP_SCANR);
+        emit_col1_q   <= be32(32'(check_resp_frames));
+        emit_col2_q   <= check_col2;
+        emit_frames_q <= check_resp_frames;
+      end else if (emit_load) begin
+        emit_mode_q   <= emit_load_mode;
+        emit_index_q  <= '0;
+        emit_len_q    <= emit_load_len;
+        emit_col0_q   <= emit_load_col0;
+        emit_frames_q <= '0;
+      end
+
+      // CH-SELECT record and table writes
+      if (gather) begin
+        chs_q[gather_q] <= head_beat.beat.data;
+        gather_q        <= head_beat.beat.last ? 2'd0 : gather_q + 1'b1;
+      end
+      if (chs_start) begin
+        entry_q <= '0;
+      end else if (chsel_valid) begin
+        entry_q <= entry_q + 1'b1;
+      end
+
+      tap_reset_valid <= tap_reset;
+      if (tap_reset) begin
+        tap_reset_trst <= head_field == RESET_TYPE_TRST;
+      end
+      layout_error <= layout_fail;
+    end
+  end
+
+  assign error_hold = hold_q;
+  assign busy       = header_count_q != '0 || beat_count_q != '0 || emit_mode_q != EMIT_NONE ||
+      state_q != ST_HEAD || scan_desc_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  assert property (beat_count_q <= CW'(DEPTH));
+  assert property (header_count_q <= beat_count_q + 1'b1);
+  assert property (header_count_q <= CW'(DEPTH));
+  assert property (beat_pop |-> head_beat_valid);
+  assert property (header_pop |-> header_count_q != '0);
+  // The FIFO head always starts the head record when a record begins
+  assert property (state_q == ST_HEAD && head_beat_valid |-> head_beat.beat.first);
+  assert property (state_q == ST_HEAD && head_valid |-> head_beat.kind == head.kind);
+  // Handshakes hold until taken
+  assert property (scan_desc_valid && !scan_desc_ready |=> scan_desc_valid && $stable(scan_desc));
+  assert property (payload_valid && !payload_ready |=> payload_valid && $stable(payload));
+  assert property (resp_valid && !resp_ready |=> resp_valid && $stable(resp));
+  // One hand-over per check, and a descriptor before its payload
+  assert property (!(issue && reject));
+  assert property (issue |-> !scan_desc_valid);
+  assert property (payload_valid |-> head_issued_q && !(scan_desc_valid && !desc_next_q));
+  assert property ($onehot0({check_head, check_next}));
+  // Table writes and RESET only with the engine empty
+  assert property (chs_start || tap_reset |-> idle_ok);
+  assert property (chsel_valid |-> 32'(chsel.group) <= NUM_GROUPS || chsel.group == GROUP_BCAST);
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

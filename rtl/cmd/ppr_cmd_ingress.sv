@@ -1,0 +1,497 @@
+// =============================================================================
+// ppr_cmd_ingress.sv : selection, forward decisions and record writes
+// =============================================================================
+module ppr_cmd_ingress
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input  logic             core_clk,
+    input  logic             core_rst_n,
+    input  frm_t             frm,
+    output fwd_word_t        fwd,
+    output logic             rec_wr_valid,
+    output rec_wr_t          rec_wr,
+    output verdict_t         verdict,
+    output logic             error_word,
+    output logic      [ 1:0] format_errors,
+    output logic             good_record,
+    output logic             hold,
+    output logic             selected,
+    output logic      [15:0] target_id
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_PACKET_COLS = 1032;
+  localparam int unsigned COUNT_W = $clog2(WORD_COLS + 1);
+  localparam int unsigned LEN_W = RECORD_COLS_W;
+
+  typedef logic [WORD_COLS-1:0] mask_t;
+  typedef logic [WORD_COLS-1:0][COL_BITS-1:0] cols_t;
+  typedef logic [LEN_W-1:0] len_t;
+
+  function automatic logic [31:0] be32(logic [31:0] col);
+    return {col[7:0], col[15:8], col[23:16], col[31:24]};
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] ones(mask_t mask);
+    logic [COUNT_W-1:0] count = '0;
+    for (int i = 0; i < WORD_COLS; i++) begin
+      count = count + COUNT_W'(mask[i]);
+    end
+    return count;
+  endfunction
+
+  // Field, range and length checks of an acted-on packet
+  function automatic logic fields_ok(logic [23:0] s_fields, logic [31:0] col1, logic [31:0] col2,
+                                     len_t len);
+    logic [ 7:0] code;
+    logic [15:0] field;
+    logic [16:0] entries;
+    logic [16:0] first_entry;
+    logic [16:0] last_group;
+    logic [31:0] frames;
+    logic [31:0] cycles;
+    logic [ 7:0] id;
+    logic [ 7:0] icsu;
+    logic        id_ok;
+    logic        shape_ok;
+    code        = s_fields[7:0];
+    field       = {s_fields[15:8], s_fields[23:16]};
+    entries     = {1'b0, col1[7:0], col1[15:8]};
+    first_entry = {1'b0, col1[23:16], col1[31:24]};
+    last_group  = {1'b0, field} + entries - 17'd1;
+    frames      = be32(col1);
+    cycles      = be32(col2);
+    id          = s_fields[15:8];
+    icsu        = s_fields[23:16];
+    case (code)
+      CMD_CONFIG: return len == len_t'(1) && field != 16'h0000;
+      CMD_TARGET: return len == len_t'(1);
+      CMD_RESET:  return len == len_t'(1) && (field == RESET_TYPE_TMS || field == RESET_TYPE_TRST);
+      CMD_CHSELECT: begin
+        shape_ok = entries != '0 && 17'(len) == 17'd2 + (entries >> 1);
+        if (field >= 16'd1 && field <= 16'(NUM_GROUPS)) begin
+          return shape_ok && last_group <= 17'(NUM_GROUPS);
+        end
+        if (field == 16'(SCAN_ID_BRIDGE)) begin
+          return shape_ok && entries == 17'd1 && first_entry <= 17'd1;
+        end
+        if (field == 16'(GROUP_BCAST)) begin
+          return shape_ok && entries == 17'd1 && CFG.has_compare;
+        end
+        return 1'b0;
+      end
+      CMD_SCAN: begin
+        id_ok = id <= 8'(NUM_GROUPS) || id == SCAN_ID_ALL || (id == SCAN_ID_BCAST && CFG.has_compare);
+        shape_ok = (icsu[ICSU_S] && cycles != '0) || (!icsu[ICSU_S] && cycles == '0 && frames == '0);
+        return id_ok && icsu[7:4] == 4'h0 && frames <= 32'(MAX_PAYLOAD_FRAMES) &&
+            32'(len) == 32'd3 + frames && shape_ok;
+      end
+      // RAW mode is not built, so RAW is a format error like an unknown code
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: packet tracking and field checks
+  // ---------------------------------------------------------------------------
+  logic                     open_q;
+  len_t                     body_q;
+  logic  [            10:0] span_q;
+  logic  [    COL_BITS-1:8] s_col_q;
+  logic  [    COL_BITS-1:0] col1_q;
+  logic  [    COL_BITS-1:0] col2_q;
+
+  cols_t                    in_cols;
+  logic                     restart;
+  logic                     start;
+  logic  [COL_IDX_BITS-1:0] start_col;
+  mask_t                    before_start;
+  mask_t                    old_body;
+  mask_t                    new_body;
+  mask_t                    old_span;
+  logic                     end_old;
+  logic                     end_new;
+  logic                     good_new;
+  logic                     drop_old;
+  logic                     drop_fail;
+  len_t                     old_len;
+  len_t                     new_len;
+  logic  [    COL_BITS-1:0] old_col1;
+  logic  [    COL_BITS-1:0] old_col2;
+  logic  [    COL_BITS-1:8] new_s_col;
+  logic  [    COL_BITS-1:0] new_col1;
+  logic  [    COL_BITS-1:0] new_col2;
+
+  always_comb begin
+    for (int c = 0; c < WORD_COLS; c++) begin
+      in_cols[c] = frm.word[c].data;
+    end
+  end
+
+  assign restart      = frm.evt == LINK_CLEAR;
+  assign start        = frm.valid && frm.sop;
+  assign start_col    = frm.sop_col;
+  assign before_start = start ? mask_t'((1 << start_col) - 1) : '1;
+  assign old_body     = (frm.valid && open_q) ? frm.body & before_start : '0;
+  assign new_body     = start ? frm.body & ~before_start : '0;
+  assign old_span     = (frm.valid && open_q) ? frm.pkt & before_start : '0;
+
+  // The first end closes the open packet when it lies before the new S
+  assign end_old      = open_q && frm.valid && frm.eop[0] && (!start || frm.eop_col[0] < start_col);
+  assign end_new      = start && (end_old ? frm.eop[1] : frm.eop[0]);
+  assign good_new     = end_old ? frm.eop_good[1] : frm.eop_good[0];
+
+  // An abort without a CLEAR is a dropped packet after a loss of alignment,
+  // unless an S inside the packet or the length limit cut it, which fails it.
+  assign drop_old     = open_q && frm.abort;
+  assign drop_fail    = !restart && (start || 32'(span_q) + 32'(ones(old_span)) >= MAX_PACKET_COLS);
+
+  // A CRC column in column 7 is marked as body until its T is seen, so an end
+  // in column 0 takes one column off the length.
+  assign old_len      = body_q + len_t'(ones(old_body)) - len_t'(end_old && frm.eop_col[0] == '0);
+  assign new_len      = len_t'(ones(new_body));
+
+  always_comb begin
+    old_col1 = col1_q;
+    old_col2 = col2_q;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      if (old_body[c] && 32'(body_q) + 32'(c) == 1) old_col1 = in_cols[c];
+      if (old_body[c] && 32'(body_q) + 32'(c) == 2) old_col2 = in_cols[c];
+    end
+    new_s_col = in_cols[start_col][COL_BITS-1:8];
+    new_col1  = in_cols[start_col+1'b1];
+    new_col2  = in_cols[start_col+2'd2];
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      open_q  <= 1'b0;
+      body_q  <= '0;
+      span_q  <= '0;
+      s_col_q <= '0;
+      col1_q  <= '0;
+      col2_q  <= '0;
+    end else begin
+      if (end_new) begin
+        open_q <= 1'b0;
+      end else if (start) begin
+        open_q  <= 1'b1;
+        body_q  <= new_len;
+        span_q  <= 11'(ones(frm.pkt & ~before_start));
+        s_col_q <= new_s_col;
+        col1_q  <= new_col1;
+        col2_q  <= new_col2;
+      end else if (end_old || drop_old) begin
+        open_q <= 1'b0;
+      end else if (open_q && frm.valid) begin
+        body_q <= body_q + len_t'(ones(old_body));
+        span_q <= span_q + 11'(ones(old_span));
+        col1_q <= old_col1;
+        col2_q <= old_col2;
+      end
+    end
+  end
+
+  // Stage 1 register
+  frm_t                     s1_frm;
+  logic                     s1_restart;
+  logic                     s1_start;
+  logic  [COL_IDX_BITS-1:0] s1_start_col;
+  mask_t                    s1_before_start;
+  mask_t                    s1_old_body;
+  mask_t                    s1_new_body;
+  logic                     s1_end_old;
+  logic                     s1_end_old_first;
+  logic                     s1_ok_old;
+  logic                     s1_end_new;
+  logic                     s1_ok_new;
+  logic                     s1_good_old;
+  logic                     s1_good_new;
+  logic                     s1_drop_old;
+  logic                     s1_drop_fail;
+  logic  [    COL_BITS-1:8] s1_new_s_col;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s1_frm           <= '0;
+      s1_restart       <= 1'b0;
+      s1_start         <= 1'b0;
+      s1_start_col     <= '0;
+      s1_before_start  <= '0;
+      s1_old_body      <= '0;
+      s1_new_body      <= '0;
+      s1_end_old       <= 1'b0;
+      s1_end_old_first <= 1'b0;
+      s1_ok_old        <= 1'b0;
+      s1_end_new       <= 1'b0;
+      s1_ok_new        <= 1'b0;
+      s1_good_old      <= 1'b0;
+      s1_good_new      <= 1'b0;
+      s1_drop_old      <= 1'b0;
+      s1_drop_fail     <= 1'b0;
+      s1_new_s_col     <= '0;
+    end else begin
+      s1_frm <= frm;
+      s1_restart <= restart;
+      s1_start <= start;
+      s1_start_col <= start_col;
+      s1_before_start <= before_start;
+      s1_old_body <= old_body;
+      s1_new_body <= new_body;
+      s1_end_old <= end_old;
+      s1_end_old_first <= end_old && frm.eop_col[0] == '0;
+      s1_ok_old <= fields_ok(s_col_q, old_col1, old_col2, old_len);
+      s1_end_new <= end_new;
+      s1_ok_new <= fields_ok(
+          new_s_col,
+          start_col <= 3'd6 && new_body[start_col+1'b1] ? new_col1 : '0,
+          start_col <= 3'd5 && new_body[start_col+2'd2] ? new_col2 : '0,
+          new_len
+      );
+      s1_good_old <= frm.eop_good[0];
+      s1_good_new <= good_new;
+      s1_drop_old <= drop_old;
+      s1_drop_fail <= drop_fail;
+      s1_new_s_col <= new_s_col;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: selection state and decisions
+  // ---------------------------------------------------------------------------
+  // The decision for a packet uses the state left by every packet that ended
+  // before its S, including one that ends in the same word.
+  logic [        15:0] target_id_q;
+  logic                match_q;
+  logic                cur_record_q;
+  logic                cur_forward_q;
+  logic [         7:0] cur_code_q;
+  logic [        15:0] cur_id_q;
+  logic                hold_q;
+  logic                carry_valid_q;
+  logic                carry_first_q;
+  logic [COL_BITS-1:0] carry_data_q;
+
+  logic [         7:0] new_code;
+  logic [        15:0] new_id;
+  logic [        15:0] target_mid;
+  logic                match_mid;
+  logic                selected_mid;
+  logic                new_record;
+  logic                new_forward;
+  logic                new_quiet;
+  logic [        15:0] target_next;
+  logic                match_next;
+
+  assign new_code = s1_new_s_col[15:8];
+  assign new_id   = {s1_new_s_col[23:16], s1_new_s_col[31:24]};
+
+  always_comb begin
+    // Old packet end
+    target_mid = target_id_q;
+    match_mid  = match_q;
+    if (s1_end_old && s1_good_old && s1_ok_old) begin
+      if (cur_code_q == CMD_TARGET) begin
+        match_mid = cur_id_q == target_id_q;
+      end else if (cur_code_q == CMD_CONFIG && cur_record_q) begin
+        target_mid = cur_id_q;
+        match_mid  = 1'b0;
+      end
+    end
+    selected_mid = target_mid == 16'h0000 || match_mid;
+
+    // New packet decision
+    new_record = 1'b0;
+    new_forward = 1'b0;
+    new_quiet = 1'b0;
+    if (s1_start) begin
+      if (new_code == CMD_TARGET) begin
+        new_forward = 1'b1;
+        new_record  = selected_mid || new_id == target_mid;
+        new_quiet   = new_id != target_mid;
+      end else if (new_code == CMD_CONFIG) begin
+        new_record  = target_mid == 16'h0000;
+        new_forward = target_mid != 16'h0000;
+      end else if (new_code >= RSP_CONFIGR && new_code <= RSP_BONDR) begin
+        new_forward = 1'b1;
+      end else begin
+        new_record  = selected_mid;
+        new_forward = !selected_mid;
+      end
+    end
+
+    // New packet end in the same word
+    target_next = target_mid;
+    match_next  = match_mid;
+    if (s1_end_new && s1_good_new && s1_ok_new) begin
+      if (new_code == CMD_TARGET) begin
+        match_next = new_id == target_mid;
+      end else if (new_code == CMD_CONFIG && new_record) begin
+        target_next = new_id;
+        match_next  = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdicts and errors
+  // ---------------------------------------------------------------------------
+  logic           old_verdict;
+  verdict_e       old_kind;
+  logic           new_verdict;
+  verdict_e       new_kind;
+  verdict_t       verdict_next;
+  logic           any_fail;
+  logic           hold_mid;
+  logic     [1:0] format_next;
+
+  always_comb begin
+    // A record cut by a CLEAR while its S column still waits in the carry never
+    // reached the RX buffer, so it gets no verdict
+    old_verdict = cur_record_q && (s1_end_old || s1_drop_old) &&
+        !(s1_restart && carry_valid_q && carry_first_q);
+    if (s1_end_old) begin
+      old_kind = (s1_good_old && s1_ok_old) ? VERDICT_GOOD : VERDICT_FAIL;
+    end else begin
+      old_kind = s1_drop_fail ? VERDICT_FAIL : VERDICT_DROP;
+    end
+    new_verdict = new_record && s1_end_new;
+    new_kind    = (s1_good_new && s1_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
+
+    verdict_next = '0;
+    if (old_verdict) begin
+      verdict_next.valid[0] = 1'b1;
+      verdict_next.kind[0]  = old_kind;
+      verdict_next.valid[1] = new_verdict;
+      verdict_next.kind[1]  = new_kind;
+    end else begin
+      verdict_next.valid[0] = new_verdict;
+      verdict_next.kind[0]  = new_kind;
+    end
+
+    any_fail    = (old_verdict && old_kind == VERDICT_FAIL) || (new_verdict && new_kind == VERDICT_FAIL);
+    hold_mid = s1_restart ? 1'b0 : hold_q;
+    format_next = 2'(cur_record_q && s1_end_old && s1_good_old && !s1_ok_old) +
+        2'(new_record && s1_end_new && s1_good_new && !s1_ok_new);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record columns
+  // ---------------------------------------------------------------------------
+  // Record columns leave one column late, so a CRC column in column 7 can be
+  // taken back when its T turns up in column 0 of the next word.
+  mask_t   record_mask;
+  mask_t   first_mask;
+  cols_t   record_cols;
+  logic    carry_out;
+  rec_wr_t rec_wr_next;
+
+  always_comb begin
+    record_mask = (cur_record_q ? s1_old_body : '0) | (new_record ? s1_new_body : '0);
+    first_mask  = new_record ? mask_t'(1 << s1_start_col) : '0;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      record_cols[c] = s1_frm.word[c].data;
+    end
+    // The SOP byte of a TARGET record tells the executor whether to answer,
+    // because the selection may have moved on by the time it executes.
+    if (new_record) begin
+      record_cols[s1_start_col][7:0] = new_quiet ? 8'h00 : CHAR_SOP;
+    end
+
+    carry_out = carry_valid_q && s1_frm.valid && !s1_restart && !(s1_end_old && s1_end_old_first);
+
+    rec_wr_next = '0;
+    rec_wr_next.clear_mark = s1_restart;
+    if (s1_frm.valid) begin
+      rec_wr_next.col_valid = {record_mask[WORD_COLS-2:0], carry_out};
+      rec_wr_next.col_first = {first_mask[WORD_COLS-2:0], carry_out && carry_first_q};
+      rec_wr_next.data = {record_cols[WORD_COLS-2:0], carry_data_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      target_id_q   <= '0;
+      match_q       <= 1'b0;
+      cur_record_q  <= 1'b0;
+      cur_forward_q <= 1'b0;
+      cur_code_q    <= '0;
+      cur_id_q      <= '0;
+      hold_q        <= 1'b0;
+      carry_valid_q <= 1'b0;
+      carry_first_q <= 1'b0;
+      carry_data_q  <= '0;
+      fwd           <= '0;
+      rec_wr_valid  <= 1'b0;
+      rec_wr        <= '0;
+      verdict       <= '0;
+      error_word    <= 1'b0;
+      format_errors <= '0;
+      good_record   <= 1'b0;
+    end else begin
+      target_id_q <= target_next;
+      match_q     <= match_next;
+      if (s1_start) begin
+        cur_record_q  <= new_record;
+        cur_forward_q <= new_forward;
+        cur_code_q    <= new_code;
+        cur_id_q      <= new_id;
+      end
+      hold_q     <= hold_mid || any_fail;
+      error_word <= any_fail && !hold_mid;
+
+      // One column of delay on the record stream
+      if (s1_frm.valid) begin
+        carry_valid_q <= record_mask[WORD_COLS-1];
+        carry_first_q <= first_mask[WORD_COLS-1];
+        carry_data_q  <= record_cols[WORD_COLS-1];
+      end else if (s1_restart) begin
+        carry_valid_q <= 1'b0;
+      end
+
+      fwd.frm <= s1_frm;
+      fwd.fwd       <= (cur_forward_q ? s1_frm.pkt & s1_before_start : '0) |
+          (new_forward ? s1_frm.pkt & ~s1_before_start : '0);
+      rec_wr_valid <= rec_wr_next.col_valid != '0 || rec_wr_next.clear_mark;
+      rec_wr <= rec_wr_next;
+      verdict <= verdict_next;
+      format_errors <= format_next;
+      good_record   <= (old_verdict && old_kind == VERDICT_GOOD) || (new_verdict && new_kind == VERDICT_GOOD);
+    end
+  end
+
+  assign hold      = hold_q;
+  assign selected  = target_id_q == 16'h0000 || match_q;
+  assign target_id = target_id_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // The framer and the packet tracking agree on open packets
+  assert property (frm.valid && frm.eop[0] && !end_old |-> end_new);
+  assert property (frm.eop[1] |-> end_old && end_new);
+  assert property (frm.valid && frm.sop && open_q |-> end_old || frm.abort);
+  assert property (frm.abort |-> open_q);
+  // At most one S column per word and two verdicts
+  assert property ($onehot0(rec_wr.col_first));
+  assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
+  assert property (verdict.valid[1] |-> verdict.valid[0]);
+  assert property (error_word |=> !error_word);
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,206 @@
+// =============================================================================
+// ppr_rx_buffer_prefetch.sv : committed record FIFO in front of the executor
+// =============================================================================
+module ppr_rx_buffer_prefetch
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input  logic      core_clk,
+    input  logic      core_rst_n,
+    input  logic      in_valid,
+    input  rec_beat_t in_beat,
+    output logic      in_ready,
+    output logic      out_valid,
+    output rec_beat_t out_beat,
+    input  logic      out_ready
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  // Beats alternate between two single-port banks, so a read and a write meet
+  // on one bank only when both pointers have the same parity.
+  localparam int unsigned DEPTH = 32'(CFG.prefetch_words);
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned ROWS = DEPTH / BANKS;
+  localparam int unsigned ROW_AW = $clog2(ROWS);
+  localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(WORD_COLS + 1);
+  localparam int unsigned SIDE_BITS = 2 + 2 + COUNT_W;
+
+  typedef struct packed {
+    rec_kind_e          kind;
+    logic               first;
+    logic               last;
+    logic [COUNT_W-1:0] cols;
+  } side_t;
+
+  // ---------------------------------------------------------------------------
+  // Pointers and arbitration
+  // ---------------------------------------------------------------------------
+  logic [ PTR_W-1:0] wr_ptr_q;
+  logic [ PTR_W-1:0] rd_ptr_q;
+  logic [ PTR_W-1:0] used;
+  logic              rd_fire;
+  logic              wr_fire;
+  logic [OUT_CW-1:0] out_count_q;
+  logic              inflight_q;
+
+  assign used     = wr_ptr_q - rd_ptr_q;
+  assign rd_fire  = used != '0 && 32'(out_count_q) + 32'(inflight_q) < OUT_DEPTH;
+  assign in_ready = 32'(used) < DEPTH && !(rd_fire && rd_ptr_q[0] == wr_ptr_q[0]);
+  assign wr_fire  = in_valid && in_ready;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      if (wr_fire) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (rd_fire) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      inflight_q <= rd_fire;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Side information
+  // ---------------------------------------------------------------------------
+  side_t in_side;
+
+  always_comb begin
+    in_side.kind  = in_beat.kind;
+    in_side.first = in_beat.beat.first;
+    in_side.last  = in_beat.beat.last;
+    in_side.cols  = '0;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      if (in_beat.beat.col_valid[c]) begin
+        in_side.cols = COUNT_W'(c + 1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  logic [BANKS-1:0][WORD_BITS-1:0] bank_data;
+  logic [BANKS-1:0][SIDE_BITS-1:0] bank_side;
+  logic                            rd_bank_q;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic              bank_write;
+    logic              bank_read;
+    logic [ROW_AW-1:0] bank_addr;
+
+    assign bank_write = wr_fire && wr_ptr_q[0] == 1'(b);
+    assign bank_read  = rd_fire && rd_ptr_q[0] == 1'(b);
+    assign bank_addr  = bank_write ? wr_ptr_q[ROW_AW:1] : rd_ptr_q[ROW_AW:1];
+
+    ppr_ram_sp #(
+        .DEPTH(ROWS),
+        .WIDTH(WORD_BITS)
+    ) u_data (
+        .clk  (core_clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(in_beat.beat.data),
+        .rdata(bank_data[b])
+    );
+
+    ppr_ram_sp #(
+        .DEPTH(ROWS),
+        .WIDTH(SIDE_BITS)
+    ) u_side (
+        .clk  (core_clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_addr),
+        .wdata(in_side),
+        .rdata(bank_side[b])
+    );
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rd_bank_q <= 1'b0;
+    end else if (rd_fire) begin
+      rd_bank_q <= rd_ptr_q[0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+  side_t                     rd_side;
+  rec_beat_t                 rd_beat;
+  rec_beat_t [OUT_DEPTH-1:0] out_q;
+  logic      [   OUT_CW-1:0] out_head_q;
+  logic      [   OUT_CW-1:0] out_tail_q;
+  logic                      out_pop;
+
+  assign rd_side = side_t'(bank_side[rd_bank_q]);
+
+  always_comb begin
+    rd_beat                = '0;
+    rd_beat.kind           = rd_side.kind;
+    rd_beat.beat.first     = rd_side.first;
+    rd_beat.beat.last      = rd_side.last;
+    rd_beat.beat.col_valid = WORD_COLS'((1 << rd_side.cols) - 1);
+    rd_beat.beat.data      = bank_data[rd_bank_q];
+  end
+
+  assign out_valid = out_count_q != '0;
+  assign out_beat  = out_q[out_head_q];
+  assign out_pop   = out_valid && out_ready;
+
+  function automatic logic [OUT_CW-1:0] out_next(logic [OUT_CW-1:0] index);
+    return (32'(index) == OUT_DEPTH - 1) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+      out_q       <= '0;
+    end else begin
+      if (inflight_q) begin
+        out_q[out_tail_q] <= rd_beat;
+        out_tail_q        <= out_next(out_tail_q);
+      end
+      if (out_pop) begin
+        out_head_q <= out_next(out_head_q);
+      end
+      out_count_q <= out_count_q + OUT_CW'(inflight_q) - OUT_CW'(out_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  assert property (32'(used) <= DEPTH);
+  assert property (32'(out_count_q) <= OUT_DEPTH);
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_beat));
+  // Valid columns of a beat are contiguous from column 0
+  assert property (in_valid |-> (in_beat.beat.col_valid & (in_beat.beat.col_valid + 1'b1)) == '0);
+  assert property (in_valid && in_beat.kind != REC_PACKET |->
+      in_beat.beat.first && in_beat.beat.last && in_beat.beat.col_valid == '0);
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

@@ -1,0 +1,395 @@
+// =============================================================================
+// ppr_rx_buffer_write.sv : column packing, verdicts and markers
+// =============================================================================
+module ppr_rx_buffer_write
+  import ppr_pkg::*;
+#(
+    parameter  ppr_cfg_t    CFG         = CFG_BUILD,
+    localparam int unsigned BUFFER_COLS = 32'(CFG.rx_buffer_words) * WORD_COLS,
+    localparam int unsigned PTR_W       = $clog2(BUFFER_COLS) + 1,
+    localparam int unsigned WORD_AW     = $clog2(32'(CFG.rx_buffer_words))
+) (
+    input  logic                                core_clk,
+    input  logic                                core_rst_n,
+    input  logic                                rec_wr_valid,
+    input  rec_wr_t                             rec_wr,
+    input  verdict_t                            verdict,
+    input  logic     [PTR_W-1:0]                read_col,
+    output logic     [PTR_W-1:0]                write_col,
+    output logic     [PTR_W-1:0]                commit_col,
+    output logic     [      1:0]                ram_wr_valid,
+    output logic     [      1:0][  WORD_AW-1:0] ram_wr_word,
+    output logic     [      1:0][WORD_BITS-1:0] ram_wr_data,
+    output logic                                overflow
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  // Markers sit in the column stream as one column each, told apart from an S
+  // column by their first byte, and the reader takes record lengths from the
+  // headers, so no descriptor store is needed.
+  // Data columns always leave two columns free, so the FAIL and CLEAR markers
+  // that follow an overflow still fit. A FAIL marker is left out while the last
+  // marker written is a FAIL, because the executor already holds from there to
+  // the next CLEAR.
+  localparam int unsigned RESERVE_COLS = 2;
+  localparam int unsigned LIST_COLS = WORD_COLS + 1;
+  localparam int unsigned CAT_COLS = 2 * WORD_COLS;
+  localparam int unsigned COUNT_W = $clog2(LIST_COLS + 1);
+  localparam logic [COL_BITS-1:0] FAIL_MARK_COL = COL_DATA_E;
+  localparam logic [COL_BITS-1:0] CLEAR_MARK_COL = {4{CHAR_CLEAR}};
+
+  typedef logic [WORD_COLS-1:0][COL_BITS-1:0] cols_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: split at the S column and compact
+  // ---------------------------------------------------------------------------
+  logic   [WORD_COLS-1:0] valid_mask;
+  logic   [WORD_COLS-1:0] below_first;
+  logic                   has_first;
+  cols_t                  in_cols;
+  cols_t                  packed_cols;
+  count_t                 old_count;
+  count_t                 new_count;
+
+  assign valid_mask = rec_wr_valid ? rec_wr.col_valid : '0;
+  assign has_first  = rec_wr_valid && (rec_wr.col_first != '0);
+  assign in_cols    = cols_t'(rec_wr.data);
+
+  always_comb begin
+    below_first = '1;
+    for (int i = WORD_COLS - 1; i >= 0; i--) begin
+      if (rec_wr.col_first[i]) begin
+        below_first = WORD_COLS'((1 << i) - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    old_count = '0;
+    new_count = '0;
+    for (int i = 0; i < WORD_COLS; i++) begin
+      if (valid_mask[i] && below_first[i]) begin
+        old_count = old_count + 1'b1;
+      end
+      if (valid_mask[i] && !below_first[i]) begin
+        new_count = new_count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    count_t position;
+    packed_cols = '0;
+    position    = '0;
+    for (int i = 0; i < WORD_COLS; i++) begin
+      if (valid_mask[i]) begin
+        packed_cols[position[COL_IDX_BITS-1:0]] = in_cols[i];
+        position = position + 1'b1;
+      end
+    end
+  end
+
+  logic     s1_has_first;
+  logic     s1_clear;
+  cols_t    s1_cols;
+  count_t   s1_old_count;
+  count_t   s1_new_count;
+  verdict_t s1_verdict;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s1_has_first <= 1'b0;
+      s1_clear     <= 1'b0;
+      s1_cols      <= '0;
+      s1_old_count <= '0;
+      s1_new_count <= '0;
+      s1_verdict   <= '0;
+    end else begin
+      s1_has_first <= has_first;
+      s1_clear     <= rec_wr_valid && rec_wr.clear_mark;
+      s1_cols      <= packed_cols;
+      s1_old_count <= old_count;
+      s1_new_count <= new_count;
+      s1_verdict   <= verdict;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 state
+  // ---------------------------------------------------------------------------
+  logic  [PTR_W-1:0] wr_q;
+  logic  [PTR_W-1:0] commit_q;
+  logic              open_q;
+  logic              open_fail_q;
+  logic              fail_marked_q;
+  logic  [PTR_W-1:0] open_start_q;
+  cols_t             assembly_q;
+  cols_t             snapshot_q;
+
+  // ---------------------------------------------------------------------------
+  // Space
+  // ---------------------------------------------------------------------------
+  // The writer may not touch the word that holds the oldest unread column, so
+  // the limit is one buffer length past the start of that word.
+  logic  [PTR_W-1:0] limit_col;
+  logic  [PTR_W-1:0] space_wr;
+  logic  [PTR_W-1:0] space_start;
+
+  assign limit_col   = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
+  assign space_wr    = limit_col - wr_q;
+  assign space_start = limit_col - open_start_q;
+
+  // ---------------------------------------------------------------------------
+  // Verdicts and keep decisions
+  // ---------------------------------------------------------------------------
+  logic                 old_close;
+  verdict_e             old_kind;
+  logic                 new_close;
+  verdict_e             new_kind;
+  logic                 old_keep_try;
+  logic                 old_overflow;
+  logic                 old_bad;
+  logic                 keep_old;
+  logic                 old_mark;
+  logic     [PTR_W-1:0] base;
+  logic     [PTR_W-1:0] space_base;
+  logic                 clear_mark;
+  logic                 new_keep_try;
+  logic                 new_overflow;
+  logic                 keep_new;
+  logic                 new_bad;
+  logic                 new_mark;
+  count_t               old_len;
+  count_t               mid_len;
+  count_t               new_len;
+  count_t               list_len;
+  logic                 marker_lost;
+  logic                 fail_marked_mid;
+  logic                 fail_marked_next;
+
+  function automatic logic fits(count_t cols, logic [PTR_W-1:0] space);
+    return PTR_W'(cols) <= space;
+  endfunction
+
+  always_comb begin
+    old_close = open_q && s1_verdict.valid[0];
+    old_kind = s1_verdict.kind[0];
+    new_close = s1_has_first && (open_q ? s1_verdict.valid[1] : s1_verdict.valid[0]);
+    new_kind = open_q ? s1_verdict.kind[1] : s1_verdict.kind[0];
+
+    // Old record
+    old_keep_try = open_q && !open_fail_q && !(old_close && old_kind != VERDICT_GOOD);
+    old_overflow = old_keep_try && s1_old_count != '0 &&
+        !fits(s1_old_count + count_t'(RESERVE_COLS), space_wr);
+    old_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow);
+    keep_old = old_keep_try && !old_overflow;
+    base = old_bad ? open_start_q : wr_q;
+    space_base = old_bad ? space_start : space_wr;
+    old_len = keep_old ? s1_old_count : '0;
+    marker_lost = 1'b0;
+
+    // Markers between the records
+    old_mark = old_bad && old_kind != VERDICT_DROP && !fail_marked_q;
+    if (old_mark && !fits(old_len + 1'b1, space_base)) begin
+      old_mark    = 1'b0;
+      marker_lost = 1'b1;
+    end
+    clear_mark = s1_clear;
+    if (clear_mark && !fits(old_len + count_t'(old_mark) + 1'b1, space_base)) begin
+      clear_mark  = 1'b0;
+      marker_lost = 1'b1;
+    end
+    mid_len = count_t'(old_mark) + count_t'(clear_mark);
+    fail_marked_mid = clear_mark ? 1'b0 : (fail_marked_q || old_mark);
+
+    // New record
+    new_keep_try = s1_has_first && !(new_close && new_kind != VERDICT_GOOD);
+    new_overflow = new_keep_try &&
+        !fits(old_len + mid_len + s1_new_count + count_t'(RESERVE_COLS), space_base);
+    keep_new = new_keep_try && !new_overflow;
+    new_bad = new_close && (new_kind != VERDICT_GOOD || new_overflow);
+    new_len = keep_new ? s1_new_count : '0;
+    new_mark = new_bad && new_kind != VERDICT_DROP && !fail_marked_mid;
+    if (new_mark && !fits(old_len + mid_len + 1'b1, space_base)) begin
+      new_mark    = 1'b0;
+      marker_lost = 1'b1;
+    end
+    fail_marked_next = fail_marked_mid || new_mark;
+    list_len = old_len + mid_len + new_len + count_t'(new_mark);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Column list of this cycle
+  // ---------------------------------------------------------------------------
+  logic [LIST_COLS-1:0][COL_BITS-1:0] list_cols;
+
+  always_comb begin
+    for (int j = 0; j < LIST_COLS; j++) begin
+      list_cols[j] = '0;
+      if (count_t'(j) < old_len) begin
+        list_cols[j] = s1_cols[j%WORD_COLS];
+      end else if (count_t'(j) < old_len + mid_len) begin
+        list_cols[j] = (count_t'(j) == old_len && old_mark) ? FAIL_MARK_COL : CLEAR_MARK_COL;
+      end else if (count_t'(j) < old_len + mid_len + new_len) begin
+        list_cols[j] = s1_cols[(32'(j)-32'(mid_len)-32'(old_len)+32'(s1_old_count))%WORD_COLS];
+      end else if (new_mark) begin
+        list_cols[j] = FAIL_MARK_COL;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Append to the assembly word
+  // ---------------------------------------------------------------------------
+  logic  [COL_IDX_BITS-1:0]               base_offset;
+  cols_t                                  base_cols;
+  logic  [    CAT_COLS-1:0][COL_BITS-1:0] cat_cols;
+  cols_t                                  low_word;
+  cols_t                                  high_word;
+  logic  [COL_IDX_BITS+1:0]               cat_end;
+  logic                                   low_full;
+  logic                                   high_full;
+  logic  [       PTR_W-1:0]               wr_next;
+  logic  [       PTR_W-1:0]               new_start;
+  logic                                   new_start_high;
+
+  assign base_offset = base[COL_IDX_BITS-1:0];
+  assign base_cols   = old_bad ? snapshot_q : assembly_q;
+
+  always_comb begin
+    for (int p = 0; p < CAT_COLS; p++) begin
+      if (p < WORD_COLS && p < 32'(base_offset)) begin
+        cat_cols[p] = base_cols[p%WORD_COLS];
+      end else if (p - 32'(base_offset) < LIST_COLS) begin
+        cat_cols[p] = list_cols[(p-32'(base_offset))%LIST_COLS];
+      end else begin
+        cat_cols[p] = '0;
+      end
+    end
+  end
+
+  assign low_word       = cat_cols[WORD_COLS-1:0];
+  assign high_word      = cat_cols[CAT_COLS-1:WORD_COLS];
+  assign cat_end        = (COL_IDX_BITS + 2)'(base_offset) + (COL_IDX_BITS + 2)'(list_len);
+  assign low_full       = cat_end >= (COL_IDX_BITS + 2)'(WORD_COLS);
+  assign high_full      = cat_end >= (COL_IDX_BITS + 2)'(CAT_COLS);
+  assign wr_next        = base + PTR_W'(list_len);
+  assign new_start      = base + PTR_W'(old_len) + PTR_W'(mid_len);
+  assign new_start_high = (32'(base_offset) + 32'(old_len) + 32'(mid_len)) >= WORD_COLS;
+
+  // ---------------------------------------------------------------------------
+  // Record state and commit point
+  // ---------------------------------------------------------------------------
+  logic             open_next;
+  logic             open_fail_next;
+  logic [PTR_W-1:0] open_start_next;
+  logic [PTR_W-1:0] commit_next;
+  logic             partial_write;
+
+  always_comb begin
+    open_next       = open_q && !old_close;
+    open_fail_next  = open_fail_q || old_overflow;
+    open_start_next = open_start_q;
+    if (s1_has_first && !new_close) begin
+      open_next       = 1'b1;
+      open_fail_next  = new_overflow;
+      open_start_next = new_start;
+    end
+  end
+
+  assign commit_next = open_next ? open_start_next : wr_next;
+
+  // The word that holds a committed tail is written at once, so the reader can
+  // reach it, and written again when the next record fills it.
+  assign partial_write = commit_next != commit_q &&
+      commit_next[COL_IDX_BITS-1:0] != '0 &&
+      commit_next[PTR_W-1:COL_IDX_BITS] == wr_next[PTR_W-1:COL_IDX_BITS];
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  logic [1:0] overflow_pending_q;
+  logic [1:0] overflow_events;
+
+  assign overflow_events = 2'(old_overflow) + 2'(new_overflow) + 2'(marker_lost);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_q               <= '0;
+      commit_q           <= '0;
+      open_q             <= 1'b0;
+      open_fail_q        <= 1'b0;
+      fail_marked_q      <= 1'b0;
+      open_start_q       <= '0;
+      assembly_q         <= '0;
+      snapshot_q         <= '0;
+      ram_wr_valid       <= '0;
+      ram_wr_word        <= '0;
+      ram_wr_data        <= '0;
+      overflow_pending_q <= '0;
+      overflow           <= 1'b0;
+    end else begin
+      wr_q          <= wr_next;
+      commit_q      <= commit_next;
+      open_q        <= open_next;
+      open_fail_q   <= open_fail_next;
+      fail_marked_q <= fail_marked_next;
+      open_start_q  <= open_start_next;
+      assembly_q    <= low_full ? high_word : low_word;
+      if (s1_has_first) begin
+        snapshot_q <= new_start_high ? high_word : low_word;
+      end
+
+      // Word writes
+      ram_wr_valid[0] <= low_full || partial_write;
+      ram_wr_valid[1] <= high_full || (partial_write && low_full);
+      ram_wr_word[0]  <= base[PTR_W-2:COL_IDX_BITS];
+      ram_wr_word[1]  <= base[PTR_W-2:COL_IDX_BITS] + 1'b1;
+      ram_wr_data[0]  <= low_word;
+      ram_wr_data[1]  <= high_word;
+
+      // Overflow pulses, one per failed record
+      if (overflow_pending_q + overflow_events != '0) begin
+        overflow           <= 1'b1;
+        overflow_pending_q <= overflow_pending_q + overflow_events - 1'b1;
+      end else begin
+        overflow <= 1'b0;
+      end
+    end
+  end
+
+  assign write_col  = wr_q;
+  assign commit_col = commit_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // At most one S column per word, and it is a valid column
+  assert property (rec_wr_valid |-> $onehot0(rec_wr.col_first));
+  assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
+  // A verdict always has an open record to go to
+  assert property (s1_verdict.valid[1] |-> s1_verdict.valid[0]);
+  assert property (s1_verdict.valid[0] |-> open_q || s1_has_first);
+  assert property (s1_verdict.valid[1] |-> open_q && s1_has_first);
+  // A CLEAR ends the open record first
+  assert property (s1_clear && open_q |-> old_close && old_kind == VERDICT_DROP);
+  // No more than two words are touched in a cycle
+  assert property (32'(base_offset) + 32'(list_len) <= CAT_COLS);
+  // The writer never passes the oldest unread column
+  assert property (PTR_W'(wr_q - read_col) <= PTR_W'(BUFFER_COLS));
+  assert property (PTR_W'(commit_q - read_col) <= PTR_W'(wr_q - read_col));
+  assert property (overflow_pending_q != 2'b11);
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
