@@ -1,0 +1,350 @@
+// =============================================================================
+// tb.sv : forwarder against the stream model, default and lean builds
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb;
+  import ppr_pkg::*;
+  import fwd_stream_pkg::*;
+
+  localparam int unsigned PASS_LATENCY = 1;
+  localparam int unsigned FIFO_WORDS = CFG_DEFAULT.fwd_fifo_words;
+  localparam int unsigned MIN_CHECKS = 40000;
+  localparam longint MAX_CYCLES = 400_000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and forwarders
+  // ---------------------------------------------------------------------------
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b1;
+  fwd_word_t       fwd_in = '0;
+
+  logic            out_valid;
+  fwd_out_t        out;
+  logic            out_ready = 1'b1;
+  logic      [8:0] fifo_free;
+  logic            discard;
+
+  logic            lean_valid;
+  fwd_out_t        lean_out;
+  logic            lean_ready = 1'b1;
+  logic      [8:0] lean_free;
+  logic            lean_discard;
+
+  always #1.28 clk = ~clk;
+  initial #0.5 rst_n = 1'b0;
+
+  ppr_forward #(
+      .CFG(CFG_DEFAULT)
+  ) dut (
+      .core_clk  (clk),
+      .core_rst_n(rst_n),
+      .fwd_in    (fwd_in),
+      .out_valid (out_valid),
+      .out       (out),
+      .out_ready (out_ready),
+      .fifo_free (fifo_free),
+      .discard   (discard)
+  );
+
+  ppr_forward #(
+      .CFG(CFG_LEAN)
+  ) lean (
+      .core_clk  (clk),
+      .core_rst_n(rst_n),
+      .fwd_in    (fwd_in),
+      .out_valid (lean_valid),
+      .out       (lean_out),
+      .out_ready (lean_ready),
+      .fifo_free (lean_free),
+      .discard   (lean_discard)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // The cycle count moves just after each edge, so an output taken at the edge
+  // after the one that took its input shows a latency of one.
+  fwd_source   src;
+  link_e       lean_expected         [$];
+  int unsigned errors = 0;
+  longint      checks = 0;
+  longint      cycle = 0;
+  bit          check_latency = 0;
+  int unsigned latency_min = '1;
+  int unsigned latency_max = 0;
+  longint      latency_words = 0;
+  int unsigned out_words = 0;
+  int unsigned close_words = 0;
+  int unsigned discards = 0;
+  int unsigned lean_events = 0;
+  int unsigned min_free = FIFO_WORDS;
+  int unsigned fwd_starts = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void compare_out();
+    exp_item_t exp;
+    if (src.expected.size() == 0) begin
+      check(0, $sformatf(
+            "unexpected output: valid %b evt %s %s", out.valid, out.evt.name(), word_text(out.word)
+            ));
+      return;
+    end
+    exp = src.expected.pop_front();
+    check(out.valid == exp.valid && out.evt == exp.evt && out.open == exp.open, $sformatf(
+          "item %0d: valid %b evt %s open %b, expected %b %s %b",
+          out_words,
+          out.valid,
+          out.evt.name(),
+          out.open,
+          exp.valid,
+          exp.evt.name(),
+          exp.open
+          ));
+    if (exp.valid) begin
+      check(out.word == exp.word, $sformatf(
+            "item %0d: word\n  got      %s\n  expected %s",
+            out_words,
+            word_text(
+                out.word
+            ),
+            word_text(
+                exp.word
+            )
+            ));
+    end
+    if (check_latency) begin
+      int unsigned latency = int'(cycle - exp.in_cycle);
+      check(latency == PASS_LATENCY, $sformatf("item %0d: latency %0d", out_words, latency));
+      latency_words++;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+    end
+    if (exp.close) close_words++;
+    out_words++;
+  endfunction
+
+  // Items inside the forwarder, for the FIFO level check
+  function automatic void check_level();
+    int unsigned held = 0;
+    int unsigned closes = 0;
+    int unsigned used = FIFO_WORDS - fifo_free;
+    foreach (src.expected[i]) begin
+      if (src.expected[i].in_cycle < cycle) begin
+        held++;
+        if (src.expected[i].close) closes++;
+      end
+    end
+    check(used <= held && used + closes + 3 >= held, $sformatf(
+          "FIFO holds %0d, with %0d items (%0d closes) inside", used, held, closes));
+    if (fifo_free < min_free) min_free = fifo_free;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_valid && out_ready) compare_out();
+      if (lean_valid && lean_ready) begin
+        lean_events++;
+        check(!lean_out.valid, "lean build forwarded a word");
+        if (lean_expected.size() == 0)
+          check(0, $sformatf("lean: unexpected %s", lean_out.evt.name()));
+        else
+          check(lean_out.evt == lean_expected.pop_front(), $sformatf(
+                "lean: event %s", lean_out.evt.name()));
+      end
+      if (discard) check(0, "default build discarded a packet");
+      if (lean_discard) discards++;
+      check_level();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  // Drives the next input; events go to the lean model and forwarded starts
+  // to the expected discard count
+  task automatic drive();
+    int unsigned first_new = src.expected.size();
+    fwd_in = src.next_cycle();
+    for (int unsigned i = first_new; i < src.expected.size(); i++) begin
+      if (src.expected[i].evt != LINK_NONE) lean_expected.push_back(src.expected[i].evt);
+    end
+    if (fwd_in.frm.valid) begin
+      for (int unsigned c = 0; c < WORD_COLS; c++) begin
+        if (fwd_in.fwd[c] && fwd_in.frm.word[c].kind == COL_S && fwd_in.frm.sop
+            && fwd_in.frm.sop_col == COL_IDX_BITS'(c)) begin
+          fwd_starts++;
+        end
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    drive();
+  endtask
+
+  task automatic run(int unsigned cycles, int unsigned ready_permille);
+    repeat (cycles) begin
+      step();
+      out_ready  = $urandom_range(999) < ready_permille;
+      lean_ready = ready_permille == 1000 || $urandom_range(1);
+    end
+  endtask
+
+  // Completes the packet in progress, then waits for everything to come out
+  task automatic drain();
+    int unsigned guard = 0;
+    bit          events = src.events_on;
+    int unsigned gaps = src.gap_permille;
+    src.events_on    = 0;
+    src.gap_permille = 0;
+    while (!src.at_boundary()) begin
+      step();
+      out_ready  = 1'b1;
+      lean_ready = 1'b1;
+    end
+    src.events_on    = events;
+    src.gap_permille = gaps;
+    while ((src.expected.size() != 0 || lean_expected.size() != 0) && guard < 5000) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      fwd_in = '0;
+      src.cycle++;
+      out_ready  = 1'b1;
+      lean_ready = 1'b1;
+      guard++;
+    end
+    repeat (4) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      src.cycle++;
+    end
+    check(src.expected.size() == 0, $sformatf("%0d items never came out", src.expected.size()));
+    check(lean_expected.size() == 0, $sformatf(
+          "lean: %0d events never came out", lean_expected.size()));
+  endtask
+
+  // Reset in mid-traffic, then a forwarded packet starts in the first cycle
+  task automatic reset_in_traffic();
+    bit          events = src.events_on;
+    int unsigned gaps = src.gap_permille;
+    int unsigned share = src.fwd_permille;
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    src.cycle++;
+    rst_n  = 1'b0;
+    fwd_in = '0;
+    src.reset();
+    lean_expected.delete();
+    repeat (3) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      src.cycle++;
+    end
+    rst_n            = 1'b1;
+    out_ready        = 1'b1;
+    lean_ready       = 1'b1;
+    discards         = 0;
+    fwd_starts       = 0;
+    src.events_on    = 0;
+    src.gap_permille = 0;
+    src.fwd_permille = 1000;
+    src.fill_max     = 0;
+    drive();
+    check(src.expected.size() != 0 && src.expected[0].word[0].kind == COL_S,
+          "no forwarded start in the first cycle after reset");
+    check_latency = 1;
+    step();
+    check_latency    = 0;
+    src.events_on    = events;
+    src.gap_permille = gaps;
+    src.fwd_permille = share;
+    src.fill_max     = 12;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    src = new();
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+
+    // Pass-through in x4, x2 and x1 timing, latency checked on every item
+    $display("phase: pass-through");
+    src.cut_permille  = 100;
+    src.bond_permille = 5;
+    check_latency     = 1;
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      src.cycles_per_word = 1 << mode;
+      run(mode == 0 ? 30000 : 12000, 1000);
+    end
+    src.cycles_per_word = 1;
+    drain();
+    check_latency = 0;
+
+    // Merging with backpressure, CLEAR and restarts in forwarded packets
+    $display("phase: backpressure");
+    src.gap_permille    = 350;
+    src.clear_permille  = 15;
+    src.break_permille  = 5;
+    src.attach_permille = 300;
+    run(40000, 750);
+    reset_in_traffic();
+    run(20000, 700);
+    drain();
+
+    // A long stall fills the FIFO, then it drains through gaps
+    $display("phase: stall");
+    src.gap_permille = 20;
+    out_ready        = 1'b0;
+    while (src.expected.size() < FIFO_WORDS - 8) begin
+      step();
+      out_ready = 1'b0;
+    end
+    src.gap_permille = 500;
+    run(3000, 1000);
+    drain();
+
+    // Report
+    $display(
+        "forwarder: %0d items out, %0d close words (%0d T only), %0d cuts, %0d CLEARs and %0d restarts",
+        out_words, close_words, src.cut_t_only, src.cuts, src.clears_open, src.breaks_open);
+    $display("forwarder: pass-through latency %0d..%0d cycles over %0d items", latency_min,
+             latency_max, latency_words);
+    $display("forwarder: lowest FIFO free %0d of %0d, lean events %0d, discards %0d", min_free,
+             FIFO_WORDS, lean_events, discards);
+    check(discards == fwd_starts, $sformatf(
+          "lean discards %0d, forwarded starts %0d since reset", discards, fwd_starts));
+    check(min_free < 16, $sformatf("FIFO never filled, lowest free %0d", min_free));
+    check(close_words >= 20 && src.cut_t_only >= 1, "too few CLEAR or restart closes");
+    check(latency_words > 20000, "too few latency samples");
+    if (errors == 0 && checks > MIN_CHECKS) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(MAX_CYCLES * 2.56);
+    $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+endmodule

@@ -1,0 +1,779 @@
+// =============================================================================
+// tb.sv : forwarder and TX builder against the lane receiver model
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb;
+  import ppr_pkg::*;
+  import fwd_stream_pkg::*;
+  import tx_tb_pkg::*;
+
+  // Forwarder one cycle, TX slot one cycle, encode register one cycle
+  localparam int unsigned LATENCY = 3;
+  // The build without forwarding runs the same checks where they apply
+  localparam ppr_cfg_t CFG = CFG_BUILD;
+  localparam bit LEAN = !CFG.has_forward;
+  localparam int unsigned FIFO_WORDS = CFG.fwd_fifo_words;
+  localparam int unsigned IDLE_LIMIT = 4096;
+  localparam int unsigned RESEND_SLACK = 1500;
+  localparam int unsigned FLOW_SETTLE = 3000;
+  localparam int unsigned ATE_REACTION = 40;
+  localparam int unsigned FLOW_IN_RESPONSE = 12;
+  localparam longint MIN_CHECKS = 100000;
+  localparam longint MAX_CYCLES = 3_000_000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b1;
+  logic                                      rst_sampled = 1'b0;
+  lanes_e                                    lanes = LANES_X4;
+  fwd_word_t                                 fwd_in = '0;
+  logic                                      fwd_valid;
+  fwd_out_t                                  fwd;
+  logic                                      fwd_ready;
+  logic      [          8:0]                 fwd_fifo_free;
+  logic                                      discard;
+  logic                                      resp_valid = 1'b0;
+  resp_col_t                                 resp = '0;
+  logic                                      resp_ready;
+  logic                                      pay_valid = 1'b0;
+  colword_t                                  pay = '0;
+  logic                                      pay_ready;
+  logic      [          1:0]                 pay_complete = '0;
+  logic                                      own_xoff = 1'b0;
+  logic                                      desel_pending = 1'b0;
+  logic                                      error_word = 1'b0;
+  logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data;
+  logic                                      flow_xoff;
+
+  always #1.28 clk = ~clk;
+  initial #0.5 rst_n = 1'b0;
+
+  ppr_forward #(
+      .CFG(CFG)
+  ) u_forward (
+      .core_clk  (clk),
+      .core_rst_n(rst_n),
+      .fwd_in    (fwd_in),
+      .out_valid (fwd_valid),
+      .out       (fwd),
+      .out_ready (fwd_ready),
+      .fifo_free (fwd_fifo_free),
+      .discard   (discard)
+  );
+
+  ppr_tx #(
+      .CFG(CFG)
+  ) dut (
+      .core_clk     (clk),
+      .core_rst_n   (rst_n),
+      .lanes        (lanes),
+      .fwd_valid    (fwd_valid),
+      .fwd          (fwd),
+      .fwd_ready    (fwd_ready),
+      .fwd_fifo_free(fwd_fifo_free),
+      .resp_valid   (resp_valid),
+      .resp         (resp),
+      .resp_ready   (resp_ready),
+      .pay_valid    (pay_valid),
+      .pay          (pay),
+      .pay_ready    (pay_ready),
+      .pay_complete (pay_complete),
+      .own_xoff     (own_xoff),
+      .desel_pending(desel_pending),
+      .error_word   (error_word),
+      .tx_data      (tx_data),
+      .flow_xoff    (flow_xoff)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Models and state
+  // ---------------------------------------------------------------------------
+  fwd_source     fsrc;
+  resp_source    rsrc;
+  lane_receiver  rx;
+  fwd_token_t    fwd_exp                     [$];
+  fwd_word_exp_t fwd_words                   [$];
+  cols_t         acc;
+  bit            acc_open = 0;
+
+  longint        cycle = 0;
+  bit            latency_mode = 0;
+  bit            flow_value_check = 0;
+  bit            flow_track_check = 0;
+  bit            resp_taken = 0;
+  longint        last_error_at = 0;
+  bit            paused = 0;
+  bit            ate_xoff = 0;
+  bit            ate_follows_flow = 0;
+  int unsigned   latency_min = '1;
+  int unsigned   latency_max = 0;
+  longint        latency_words = 0;
+  int unsigned   min_free = FIFO_WORDS;
+  int unsigned   own_seen = 0;
+  int unsigned   fwd_packets_seen = 0;
+  int unsigned   clears_seen = 0;
+  int unsigned   bonds_seen = 0;
+  int unsigned   flows_seen = 0;
+  int unsigned   flow_markers = 0;
+  int unsigned   error_words_sent = 0;
+  int unsigned   error_words_seen = 0;
+  int unsigned   own_stable = 0;
+  bit            last_flow = 0;
+  bit            flow_known = 0;
+  longint        flows_since                 [$];
+  bit            flow_vals_since             [$];
+  longint        items_at_flow = 0;
+  int unsigned   resend_max = 0;
+  longint        own_starts                  [$];
+  longint        xoff_windows_start          [$];
+  longint        xoff_windows_stop           [$];
+  longint        xoff_open_at = -1;
+  int unsigned   releases = 0;
+  bit            release_seen = 0;
+  bit            expect_own_next = 0;
+  int unsigned   own_first_after_release = 0;
+  int unsigned   desel_xoff_words = 0;
+  longint        ate_flow_at                 [$];
+  bit            ate_flow_val                [$];
+
+  function automatic void check(bit ok, string what);
+    tb_log::check(ok, what);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected forwarded stream
+  // ---------------------------------------------------------------------------
+  function automatic void absorb_items();
+    while (fsrc.expected.size() != 0) begin
+      exp_item_t  it = fsrc.expected.pop_front();
+      fwd_token_t t;
+      t.in_cycle = it.in_cycle;
+      if (it.evt inside {LINK_XOFF, LINK_XON}) begin
+        t.kind = FWD_FLOW;
+        t.xoff = it.evt == LINK_XOFF;
+        fwd_exp.push_back(t);
+        flow_markers++;
+      end else if (it.evt == LINK_CLEAR) begin
+        t.kind = FWD_CLEAR;
+        fwd_exp.push_back(t);
+      end else if (it.evt == LINK_BOND) begin
+        t.kind = FWD_BOND;
+        fwd_exp.push_back(t);
+      end
+      if (it.valid && !LEAN) begin
+        fwd_word_exp_t w;
+        w.word     = it.word;
+        w.in_cycle = it.in_cycle;
+        fwd_words.push_back(w);
+        for (int c = 0; c < WORD_COLS; c++) begin
+          case (it.word[c].kind)
+            COL_S: begin
+              acc      = {it.word[c]};
+              acc_open = 1;
+            end
+            COL_D, COL_E: if (acc_open) acc.push_back(it.word[c]);
+            COL_T: begin
+              if (acc_open) begin
+                fwd_token_t p;
+                acc.push_back(it.word[c]);
+                p.kind     = FWD_PACKET;
+                p.cols     = acc;
+                p.in_cycle = it.in_cycle;
+                fwd_exp.push_back(p);
+                acc_open = 0;
+              end
+            end
+            default:      ;
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Token checks
+  // ---------------------------------------------------------------------------
+  // A received XOFF or XON must leave a flow word between the forwarded
+  // tokens around it, carrying the merged state.
+  function automatic void take_flow_markers();
+    while (fwd_exp.size() != 0 && fwd_exp[0].kind == FWD_FLOW) begin
+      fwd_token_t m = fwd_exp.pop_front();
+      check(flows_since.size() != 0, "no flow word in the slot of a received XOFF or XON");
+      if (flows_since.size() != 0) begin
+        if (flow_value_check) begin
+          bit merged = m.xoff || own_xoff || desel_pending;
+          check(flow_vals_since[$] == merged, $sformatf(
+                "flow word %b in the slot of a received %s, merged state %b",
+                flow_vals_since[$],
+                m.xoff ? "XOFF" : "XON",
+                merged
+                ));
+        end
+        // The window is kept inside the true one: the last flow word of the
+        // XOFF's interval to the first of the XON's
+        if (m.xoff && xoff_open_at < 0) begin
+          xoff_open_at = flows_since[$];
+        end else if (!m.xoff && xoff_open_at >= 0) begin
+          xoff_windows_start.push_back(xoff_open_at);
+          xoff_windows_stop.push_back(flows_since[0]);
+          xoff_open_at = -1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void forwarded_token(fwd_kind_e kind, token_t t);
+    take_flow_markers();
+    flows_since.delete();
+    flow_vals_since.delete();
+    if (fwd_exp.size() == 0) begin
+      check(0, $sformatf("unexpected forwarded %s: %s", kind.name(), cols_text(t.cols)));
+      return;
+    end
+    check(fwd_exp[0].kind == kind && (kind != FWD_PACKET || same_cols(fwd_exp[0].cols, t.cols)),
+          $sformatf(
+          "forwarded token %s %s, expected %s %s",
+          kind.name(),
+          cols_text(
+              t.cols
+          ),
+          fwd_exp[0].kind.name(),
+          cols_text(
+              fwd_exp[0].cols
+          )
+          ));
+    void'(fwd_exp.pop_front());
+  endfunction
+
+  function automatic void take_token(token_t t);
+    case (t.kind)
+      TOK_PACKET: begin
+        if (rsrc.expected.size() != 0 && same_cols(rsrc.expected[0].packet, t.cols)) begin
+          own_resp r = rsrc.expected.pop_front();
+          own_seen++;
+          own_starts.push_back(t.start);
+          check(t.start_col == 0 && t.tail_fill, $sformatf(
+                "own response %0d starts in column %0d, fill after T %b",
+                r.id,
+                t.start_col,
+                t.tail_fill
+                ));
+          check(r.complete_at >= 0 && r.complete_at + 2 < t.start, $sformatf(
+                "own response %0d started at %0d, payload complete at %0d",
+                r.id,
+                t.start,
+                r.complete_at
+                ));
+          if (expect_own_next) own_first_after_release++;
+          expect_own_next = 0;
+        end else begin
+          // After a released packet ends, the response takes the first word
+          // that starts with no packet open
+          check(!(expect_own_next && t.at_boundary),
+                "a forwarded packet went ahead of the pending response");
+          forwarded_token(FWD_PACKET, t);
+          fwd_packets_seen++;
+          if (release_seen) begin
+            release_seen    = 0;
+            expect_own_next = rsrc.expected.size() != 0;
+          end
+        end
+      end
+      TOK_CLEAR: begin
+        forwarded_token(FWD_CLEAR, t);
+        clears_seen++;
+      end
+      TOK_BOND: begin
+        forwarded_token(FWD_BOND, t);
+        bonds_seen++;
+      end
+      TOK_FLOW: begin
+        flows_seen++;
+        flows_since.push_back(t.start);
+        flow_vals_since.push_back(t.xoff);
+        last_flow  = t.xoff;
+        flow_known = 1;
+        begin
+          longint items = rx.column_words + rx.link_words;
+          if (items - items_at_flow > resend_max) resend_max = items - items_at_flow;
+          items_at_flow = items;
+        end
+        ate_flow_at.push_back(cycle);
+        ate_flow_val.push_back(t.xoff);
+        if (desel_pending) begin
+          if (t.xoff) begin
+            desel_xoff_words++;
+          end else if (!own_xoff) begin
+            check(paused && fsrc.exp_open,
+                  "XOFF hold released without a forwarded packet open and the stream stopped");
+            releases++;
+            release_seen = 1;
+          end
+        end
+      end
+      TOK_ERROR: error_words_seen++;
+      default:   ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  // tx_data is quiet from the reset edge through the first edge after it
+  always @(posedge clk) begin
+    rx.cycle_in(tx_data, !(rst_n && rst_sampled));
+    rst_sampled = rst_n;
+    while (rx.tokens.size() != 0) take_token(rx.tokens.pop_front());
+
+    // Every column word against the forwarded word expected next
+    while (rx.words.size() != 0) begin
+      automatic word_t  w = rx.words.pop_front();
+      automatic longint at = rx.word_cycle.pop_front();
+      if (latency_mode) begin
+        if (fwd_words.size() == 0) begin
+          check(0, $sformatf("column word without a forwarded word: %s", word_text(w)));
+        end else begin
+          automatic fwd_word_exp_t e = fwd_words.pop_front();
+          automatic int unsigned   latency = int'(at - e.in_cycle);
+          check(w == e.word, $sformatf(
+                "forwarded word\n  got      %s\n  expected %s", word_text(w), word_text(e.word)));
+          check(latency == LATENCY, $sformatf("forwarding latency %0d", latency));
+          latency_words++;
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end
+    end
+
+    resp_taken = resp_valid && resp_ready && rst_n;
+    if (rst_n) begin
+      if (resp_valid && resp_ready) rsrc.header_taken();
+      if (pay_valid && pay_ready) rsrc.payload_taken();
+      if (fwd_fifo_free < min_free) min_free = fwd_fifo_free;
+      check(fwd_fifo_free != 0, "forward FIFO full");
+      if (latency_mode) check(fwd_fifo_free == FIFO_WORDS, "forward backlog in pass-through");
+      check(!own_xoff || flow_xoff, "flow status off without own XOFF");
+
+      // The merged state follows own_xoff once it has been stable
+      own_stable++;
+      if (flow_track_check && own_stable > FLOW_SETTLE && flow_known) begin
+        check(last_flow == (own_xoff || desel_pending), $sformatf(
+              "last flow word %b, merged state %b", last_flow, own_xoff));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  task automatic drive_cycle();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    tb_log::cycle = cycle;
+
+    // The ATE stops and restarts on the flow words it receives
+    if (ate_follows_flow) begin
+      while (ate_flow_at.size() != 0 && ate_flow_at[0] + ATE_REACTION <= cycle) begin
+        void'(ate_flow_at.pop_front());
+        ate_xoff = ate_flow_val.pop_front();
+      end
+      // This ATE breaks the TARGET rule and stops only inside a packet
+      if (!ate_xoff) paused = 0;
+      else if (fsrc.exp_open) paused = 1;
+    end else begin
+      ate_flow_at.delete();
+      ate_flow_val.delete();
+    end
+
+    if (paused && fsrc.busy == 0) begin
+      fwd_in = '0;
+      fsrc.cycle++;
+    end else begin
+      fwd_in = fsrc.next_cycle();
+    end
+    absorb_items();
+
+    rsrc.write_cycle();
+    if (!resp_valid || resp_taken) rsrc.drive_header(resp_valid, resp);
+    rsrc.drive_payload(pay_valid, pay);
+    pay_complete = rsrc.completes();
+    error_word   = 1'b0;
+  endtask
+
+  task automatic run(int unsigned cycles, int unsigned own_toggle_permille = 0,
+                     int unsigned resp_permille = 0, int unsigned error_permille = 0);
+    repeat (cycles) begin
+      drive_cycle();
+      if ($urandom_range(99_999) < own_toggle_permille) begin
+        own_xoff   = !own_xoff;
+        own_stable = 0;
+      end
+      if ($urandom_range(99_999) < resp_permille && rsrc.queued.size() < 4) begin
+        rsrc.add(rsrc.make());
+      end
+      // One ERROR word per entry into error hold, so pulses stay apart
+      if ($urandom_range(99_999) < error_permille && cycle > last_error_at + 2000) begin
+        error_word    = 1'b1;
+        last_error_at = cycle;
+        error_words_sent++;
+      end
+    end
+  endtask
+
+  // Stops all sources at a packet boundary and waits for the link to go quiet
+  task automatic drain();
+    int unsigned guard = 0;
+    bit          events = fsrc.events_on;
+    int unsigned gaps = fsrc.gap_permille;
+    fsrc.events_on    = 0;
+    fsrc.gap_permille = 0;
+    paused            = 0;
+    // Upstream ends in XON, or no response could start
+    if (fsrc.flow_state) begin
+      fsrc.inject.push_back(LINK_XON);
+      fsrc.flow_state = 0;
+    end
+    while (!fsrc.at_boundary() || fsrc.inject.size() != 0) drive_cycle();
+    fsrc.events_on    = events;
+    fsrc.gap_permille = gaps;
+    paused            = 1;
+    while ((fwd_exp.size() != 0 || !rsrc.idle() || rsrc.expected.size() != 0) && guard < 20000) begin
+      drive_cycle();
+      guard++;
+    end
+    repeat (40) drive_cycle();
+    take_flow_markers();
+    check(fwd_exp.size() == 0, $sformatf("%0d forwarded tokens never arrived", fwd_exp.size()));
+    check(rsrc.expected.size() == 0 && rsrc.queued.size() == 0, $sformatf(
+          "%0d own responses never arrived", rsrc.expected.size() + rsrc.queued.size()));
+    fwd_words.delete();
+    fwd_exp.delete();
+    paused = 0;
+  endtask
+
+  task automatic set_mode(lanes_e mode);
+    drain();
+    lanes = mode;
+    rx.set_lanes(mode == LANES_X4 ? 4 : mode == LANES_X2 ? 2 : 1);
+    fsrc.cycles_per_word = mode == LANES_X4 ? 1 : mode == LANES_X2 ? 2 : 4;
+    paused = 1;
+    repeat (20) drive_cycle();
+    paused = 0;
+  endtask
+
+  // Reset in mid-traffic, then a forwarded packet and a response in the first cycle
+  task automatic reset_in_traffic();
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    tb_log::cycle = cycle;
+    rst_n         = 1'b0;
+    fwd_in        = '0;
+    resp_valid    = 1'b0;
+    pay_valid     = 1'b0;
+    fsrc.reset();
+    rsrc.reset();
+    fwd_exp.delete();
+    fwd_words.delete();
+    acc_open = 0;
+    flows_since.delete();
+    flow_vals_since.delete();
+    xoff_open_at = -1;
+    repeat (4) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      tb_log::cycle = cycle;
+      fsrc.cycle++;
+    end
+    rst_n = 1'b1;
+    begin
+      int unsigned share = fsrc.fwd_permille;
+      int unsigned gaps = fsrc.gap_permille;
+      bit          events = fsrc.events_on;
+      fsrc.fwd_permille = 1000;
+      fsrc.gap_permille = 0;
+      fsrc.events_on    = 0;
+      rsrc.valid_permille = 1000;
+      rsrc.add(rsrc.make(3, 1));
+      fwd_in = fsrc.next_cycle();
+      absorb_items();
+      rsrc.write_cycle();
+      rsrc.drive_header(resp_valid, resp);
+      check(resp_valid && fwd_in.frm.valid, "no access in the first cycle after reset");
+      fsrc.fwd_permille   = share;
+      fsrc.gap_permille   = gaps;
+      fsrc.events_on      = events;
+      rsrc.valid_permille = 800;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  // Forwarding at line rate with own flow words only in the gaps (DR-6)
+  task automatic soak(lanes_e mode, int unsigned cycles);
+    $display("phase: soak %s", mode.name());
+    set_mode(mode);
+    fsrc.fwd_permille   = 1000;
+    fsrc.gap_permille   = mode == LANES_X4 ? 1 : 2;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.cut_permille   = 0;
+    fsrc.bond_permille  = 1;
+    fsrc.fill_max       = 4;
+    flow_value_check    = 1;
+    flow_track_check    = 1;
+    latency_mode        = 1;
+    resend_max          = 0;
+    rx.idle_gap_max     = 0;
+    run(cycles, 40);
+    latency_mode = 0;
+    drain();
+    $display(
+        "  latency %0d..%0d over %0d words, IDLE spacing up to %0d blocks, flow re-send after %0d",
+        latency_min, latency_max, latency_words, rx.idle_gap_max, resend_max);
+    check(rx.idle_gap_max <= IDLE_LIMIT, $sformatf("IDLE spacing %0d blocks", rx.idle_gap_max));
+    check(resend_max <= 4096 + RESEND_SLACK, $sformatf("flow word spacing %0d", resend_max));
+    flow_value_check = 0;
+    flow_track_check = 0;
+  endtask
+
+  // Responses, forwarded packets and every kind of event together
+  task automatic mixed(lanes_e mode, int unsigned cycles, bit with_reset);
+    $display("phase: mixed %s", mode.name());
+    set_mode(mode);
+    fsrc.fwd_permille   = 600;
+    fsrc.gap_permille   = 100;
+    fsrc.flow_permille  = 6;
+    fsrc.clear_permille = 3;
+    fsrc.break_permille = 2;
+    fsrc.bond_permille  = 2;
+    fsrc.cut_permille   = 60;
+    fsrc.fill_max       = 12;
+    rx.idle_gap_max     = 0;
+    if (with_reset) begin
+      run(cycles / 2, 30, 300, 20);
+      reset_in_traffic();
+      run(cycles / 2, 30, 300, 20);
+    end else begin
+      run(cycles, 30, 300, 20);
+    end
+    drain();
+    check(rx.idle_gap_max <= IDLE_LIMIT, $sformatf("IDLE spacing %0d blocks", rx.idle_gap_max));
+  endtask
+
+  // XOFF received in the middle of an own SCANR (DR-7)
+  task automatic xoff_in_response();
+    own_resp first;
+    own_resp second;
+    int unsigned guard = 0;
+    $display("phase: XOFF during an own response");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    fsrc.fwd_permille   = 1000;
+    fsrc.gap_permille   = 0;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    fsrc.fill_max       = 2;
+    rsrc.write_permille = 1000;
+    flow_value_check    = 1;
+    min_free            = FIFO_WORDS;
+
+    // The response waits for a gap at a packet boundary
+    first               = rsrc.make(1024, 1);
+    rsrc.add(first);
+    while (!(rx.in_packet && rx.packet_col == 0 && rx.packet[0].data[31:8] == first.packet[0].data[31:8])
+           && guard < 20000) begin
+      run(1);
+      if (fsrc.at_boundary() && first.complete_at >= 0) paused = 1;
+      guard++;
+    end
+    check(guard < 20000, "own SCANR never started");
+    paused = 0;
+
+    // Forwarded words at line rate and an XOFF while it runs
+    run(40);
+    fsrc.inject.push_back(LINK_XOFF);
+    run(20);
+    second = rsrc.make(40, 1);
+    rsrc.add(second);
+    run(3000);
+    check(rsrc.expected.size() + rsrc.queued.size() != 0, "second response went out under XOFF");
+    fsrc.inject.push_back(LINK_XON);
+    fsrc.gap_permille = 50;
+    run(3000);
+    drain();
+    $display("  lowest forward FIFO free %0d of %0d", min_free, FIFO_WORDS);
+    check(min_free < FIFO_WORDS - 100, $sformatf(
+          "forward FIFO never absorbed, lowest free %0d", min_free));
+    flow_value_check = 0;
+  endtask
+
+  // Long responses back to back in x1 leave no gap, so IDLE goes inside them
+  task automatic responses_back_to_back();
+    int unsigned idle_before = rx.idle_in_packet;
+    $display("phase: responses back to back");
+    set_mode(LANES_X1);
+    paused              = 1;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    rx.idle_gap_max     = 0;
+    for (int i = 0; i < 12; i++) rsrc.add(rsrc.make(1024, 1));
+
+    // Own flow changes go out between response words, not after the response
+    for (int i = 0; i < 6; i++) begin
+      longint changed;
+      repeat ($urandom_range(700, 300)) drive_cycle();
+      own_xoff   = !own_xoff;
+      own_stable = 0;
+      changed    = cycle;
+      while (!(flow_known && last_flow == own_xoff) && cycle < changed + 200) drive_cycle();
+      check(cycle <= changed + FLOW_IN_RESPONSE, $sformatf(
+            "flow word %0d cycles after the change inside a response", cycle - changed));
+    end
+    own_xoff = 1'b0;
+    while (rsrc.expected.size() + rsrc.queued.size() != 0) drive_cycle();
+    drain();
+    $display("  IDLE spacing up to %0d blocks, %0d IDLE sets inside responses", rx.idle_gap_max,
+             rx.idle_in_packet - idle_before);
+    check(rx.idle_gap_max <= IDLE_LIMIT, $sformatf("IDLE spacing %0d blocks", rx.idle_gap_max));
+    check(rx.idle_in_packet - idle_before >= 1, "no IDLE set inside own responses");
+    rsrc.valid_permille = 800;
+  endtask
+
+  // Deselected with responses pending while the ATE breaks the TARGET rule (DR-5)
+  task automatic deselected_pending();
+    $display("phase: deselected with responses pending");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    fsrc.fwd_permille   = 1000;
+    fsrc.gap_permille   = 5;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    fsrc.long_permille  = 300;
+    fsrc.fill_max       = 2;
+    rsrc.write_permille = 1000;
+
+    // An ATE that keeps the rule sends nothing until the responses are in
+    paused              = 1;
+    desel_pending       = 1'b1;
+    for (int i = 0; i < 3; i++) rsrc.add(rsrc.make($urandom_range(200, 20), 1));
+    while (rsrc.expected.size() + rsrc.queued.size() != 0) drive_cycle();
+    desel_pending = 1'b0;
+    repeat (200) drive_cycle();
+    check(last_flow == 1'b0, "XON not sent after the last pending response");
+
+    // One that breaks it keeps forwarding; each response goes out at the end
+    // of the packet the hold release lets the ATE finish
+    for (int i = 0; i < 8; i++) rsrc.add(rsrc.make($urandom_range(300, 20), 1));
+    desel_pending    = 1'b1;
+    paused           = 0;
+    ate_xoff         = 0;
+    ate_follows_flow = 1;
+    repeat (60000) begin
+      drive_cycle();
+      if (rsrc.expected.size() + rsrc.queued.size() == 0) break;
+    end
+    check(rsrc.expected.size() + rsrc.queued.size() == 0, "pending responses never went out");
+    desel_pending = 1'b0;
+    repeat (300) drive_cycle();
+    ate_follows_flow = 0;
+    drain();
+    $display("  %0d hold releases, %0d responses first after a release, %0d XOFF words held",
+             releases, own_first_after_release, desel_xoff_words);
+    check(releases >= 5 && own_first_after_release >= 5, "too few hold releases");
+    check(last_flow == 1'b0, "XON not sent once the responses were out");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  initial begin
+    fsrc = new();
+    rsrc = new();
+    rx   = new();
+    rx.set_lanes(4);
+    repeat (6) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      tb_log::cycle = cycle;
+    end
+    rst_n = 1'b1;
+    fsrc.attach_permille = 0;
+    fsrc.gap_max = 1000;
+    fsrc.cycle = cycle;
+
+    if (LEAN) begin
+      $display("build without forwarding");
+      mixed(LANES_X4, 60000, 1);
+      mixed(LANES_X2, 30000, 0);
+      mixed(LANES_X1, 30000, 0);
+      responses_back_to_back();
+    end else begin
+      soak(LANES_X4, 120000);
+      soak(LANES_X2, 50000);
+      soak(LANES_X1, 50000);
+      mixed(LANES_X4, 60000, 1);
+      mixed(LANES_X2, 30000, 0);
+      mixed(LANES_X1, 30000, 0);
+      xoff_in_response();
+      responses_back_to_back();
+      deselected_pending();
+    end
+
+    // Windows between a received XOFF and XON hold no own response start
+    foreach (own_starts[i]) begin
+      foreach (xoff_windows_start[w]) begin
+        check(!(own_starts[i] > xoff_windows_start[w] && own_starts[i] < xoff_windows_stop[w]),
+              $sformatf(
+              "own response started at %0d under a received XOFF (%0d..%0d)",
+              own_starts[i],
+              xoff_windows_start[w],
+              xoff_windows_stop[w]
+              ));
+      end
+    end
+
+    $display("tx: %0d own responses, %0d forwarded packets, %0d CLEAR and %0d BOND sets", own_seen,
+             fwd_packets_seen, clears_seen, bonds_seen);
+    $display(
+        "tx: %0d flow words (%0d in received slots), %0d ERROR words of %0d, %0d XOFF windows",
+        flows_seen, flow_markers, error_words_seen, error_words_sent, xoff_windows_start.size());
+    if (latency_words != 0) begin
+      $display("tx: forwarding latency %0d..%0d cycles over %0d words", latency_min, latency_max,
+               latency_words);
+    end
+    $display("tx: %0d link words inside packets", rx.links_in_packet);
+    check(error_words_seen == error_words_sent && error_words_sent >= 5, $sformatf(
+          "%0d ERROR words seen, %0d sent", error_words_seen, error_words_sent));
+    check(own_seen > 100 && clears_seen > 10 && bonds_seen > 10, "too little traffic");
+    check(LEAN ? fwd_packets_seen == 0 : fwd_packets_seen > 5000, $sformatf(
+          "%0d forwarded packets", fwd_packets_seen));
+    check(xoff_windows_start.size() > 10, "too few received XOFF windows");
+    if (tb_log::errors == 0 && tb_log::checks > MIN_CHECKS) begin
+      $display("TEST PASSED (%0d checks)", tb_log::checks);
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors in %0d checks", tb_log::errors, tb_log::checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(MAX_CYCLES * 2.56);
+    $fatal(1, "watchdog: no end after %0d cycles", MAX_CYCLES);
+  end
+
+endmodule

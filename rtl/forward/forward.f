@@ -1,0 +1,1 @@
+rtl/forward/ppr_forward.sv

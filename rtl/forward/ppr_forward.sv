@@ -1,0 +1,328 @@
+// =============================================================================
+// ppr_forward.sv : forward path with pass-through and merge FIFO
+// =============================================================================
+module ppr_forward
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Framed words with forward marks
+    input fwd_word_t fwd_in,
+
+    // Forwarded stream to the transmitter
+    output logic     out_valid,
+    output fwd_out_t out,
+    input  logic     out_ready,
+
+    // Status
+    output logic [8:0] fifo_free,
+    output logic       discard
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  // A build without forwarding keeps a small FIFO for link events only.
+  localparam int unsigned LEAN_WORDS = 8;
+  localparam int unsigned FIFO_WORDS = CFG.has_forward ? int'(CFG.fwd_fifo_words) : LEAN_WORDS;
+  localparam int unsigned AW = $clog2(FIFO_WORDS);
+  localparam int unsigned FREE_MAX = 511;
+
+  localparam col_t FILL_COL = '{kind: COL_P, data: COL_DATA_P};
+  localparam col_t END_COL = '{kind: COL_T, data: COL_DATA_T};
+  localparam col_t ERROR_COL = '{kind: COL_E, data: COL_DATA_E};
+  localparam col_t CUT_COL = '{kind: COL_D, data: '0};
+
+  typedef enum logic [1:0] {
+    LINE_CLOSED,
+    LINE_OPEN,
+    LINE_NEED_T
+  } line_e;
+
+  // What goes out ahead of an item to close a forwarded packet
+  typedef enum logic [1:0] {
+    CLOSE_NONE,
+    CLOSE_E_T,
+    CLOSE_T
+  } close_e;
+
+  typedef struct packed {
+    close_e close;
+    logic   valid;
+    word_t  word;
+    link_e  evt;
+    logic   open;
+  } item_t;
+
+  localparam int unsigned ITEM_BITS = $bits(item_t);
+
+  // ---------------------------------------------------------------------------
+  // Column walk
+  // ---------------------------------------------------------------------------
+  // Only columns from a forwarded S through its T pass, everything else turns
+  // into fill. A forwarded packet that ends without its T is closed with E and
+  // T. The close goes ahead of the word when the framer ends the packet (CLEAR,
+  // a restart, an S taken inside it, an oversize cut), and in place when its
+  // columns stop being forwarded.
+  line_e                  line_q;
+  line_e                  line;
+  close_e                 close;
+  logic   [WORD_COLS-1:0] fwd_cols;
+  logic                   evt_pass;
+  logic                   restart;
+  word_t                  out_word;
+  logic                   any_col;
+  logic                   after_start;
+  logic                   push;
+  item_t                  in_item;
+
+  assign fwd_cols = CFG.has_forward ? fwd_in.fwd : '0;
+  assign evt_pass = fwd_in.frm.evt inside {LINK_XOFF, LINK_XON, LINK_CLEAR, LINK_BOND};
+
+  assign restart  = fwd_in.frm.evt == LINK_CLEAR || fwd_in.frm.abort;
+
+  always_comb begin
+    line  = line_q;
+    close = CLOSE_NONE;
+    if (restart && line_q != LINE_CLOSED) begin
+      close = (line_q == LINE_OPEN) ? CLOSE_E_T : CLOSE_T;
+      line  = LINE_CLOSED;
+    end
+
+    any_col     = 1'b0;
+    after_start = 1'b0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      out_word[c] = FILL_COL;
+      if (fwd_in.frm.valid) begin
+        unique case (line)
+          LINE_OPEN: begin
+            if (fwd_cols[c]) begin
+              out_word[c] = fwd_in.frm.word[c];
+              if (fwd_in.frm.word[c].kind == COL_T) begin
+                line = LINE_CLOSED;
+              end
+            end else if (c % 2 == 1 && after_start) begin
+              // No block carries an S followed by a character, so a cut right
+              // after the S puts one filler data column ahead of the E
+              out_word[c] = CUT_COL;
+            end else begin
+              out_word[c] = ERROR_COL;
+              line        = LINE_NEED_T;
+            end
+          end
+          LINE_NEED_T: begin
+            if (fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S) begin
+              out_word[c] = fwd_in.frm.word[c];
+              line        = LINE_OPEN;
+            end else begin
+              out_word[c] = END_COL;
+              line        = LINE_CLOSED;
+            end
+          end
+          default: begin
+            if (fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S) begin
+              out_word[c] = fwd_in.frm.word[c];
+              line        = LINE_OPEN;
+            end
+          end
+        endcase
+      end
+      any_col     = any_col || out_word[c].kind != COL_P;
+      after_start = out_word[c].kind == COL_S;
+    end
+  end
+
+  assign push          = any_col || evt_pass || close != CLOSE_NONE;
+  assign in_item.close = close;
+  assign in_item.valid = any_col;
+  assign in_item.word  = out_word;
+  assign in_item.evt   = evt_pass ? fwd_in.frm.evt : LINK_NONE;
+  assign in_item.open  = line != LINE_CLOSED;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      line_q <= LINE_CLOSED;
+    end else begin
+      line_q <= line;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Discards of a build without forwarding
+  // ---------------------------------------------------------------------------
+  // A packet is counted at its accepted S. An S the framer rejects inside a
+  // packet belongs to that packet.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      discard <= 1'b0;
+    end else begin
+      discard <= !CFG.has_forward && fwd_in.frm.valid && fwd_in.frm.sop
+                 && fwd_in.fwd[fwd_in.frm.sop_col];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffer and FIFO control
+  // ---------------------------------------------------------------------------
+  // Two output entries sit behind the RAM. While the RAM is empty an item goes
+  // straight into them, which is the fixed one-cycle pass-through.
+  item_t [   1:0] buf_q;
+  logic  [   1:0] buf_count_q;
+  logic           read_pending_q;
+  logic  [  AW:0] ram_count_q;
+  logic  [AW-1:0] wr_ptr_q;
+  logic  [AW-1:0] rd_ptr_q;
+  item_t          ram_rd_data;
+
+  item_t          head;
+  logic           head_rest;
+  logic           take;
+  logic           pop;
+  logic           close_done;
+  logic  [   1:0] held;
+  logic           bypass;
+  logic           ram_full;
+  logic           write;
+  logic           read;
+  logic           drop;
+
+  assign head       = buf_q[0];
+  assign head_rest  = head.valid || head.evt != LINK_NONE;
+  assign out_valid  = buf_count_q != '0;
+  assign take       = out_valid && out_ready;
+
+  // A close goes out as a word of its own ahead of the rest of its item
+  assign close_done = take && head.close != CLOSE_NONE && head_rest;
+  assign pop        = take && !close_done;
+
+  always_comb begin
+    out.valid = head.valid;
+    out.word  = head.word;
+    out.evt   = head.evt;
+    out.open  = head.open;
+    if (head.close != CLOSE_NONE) begin
+      out.valid = 1'b1;
+      out.evt   = LINK_NONE;
+      out.open  = 1'b0;
+      for (int unsigned c = 0; c < WORD_COLS; c++) begin
+        out.word[c] = FILL_COL;
+      end
+      if (head.close == CLOSE_E_T) begin
+        out.word[0] = ERROR_COL;
+        out.word[1] = END_COL;
+      end else begin
+        out.word[0] = END_COL;
+      end
+    end
+  end
+
+  assign held     = buf_count_q - 2'(pop);
+  assign ram_full = ram_count_q == (AW + 1)'(FIFO_WORDS);
+  assign bypass   = push && ram_count_q == '0 && (held + 2'(read_pending_q)) < 2'd2;
+  assign drop     = push && !bypass && ram_full;
+  assign write    = push && !bypass && !ram_full;
+  assign read     = ram_count_q != '0 && (held + 2'(read_pending_q)) < 2'd2;
+
+  function automatic logic [AW-1:0] next_ptr(logic [AW-1:0] ptr);
+    return (ptr == AW'(FIFO_WORDS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      buf_q          <= '0;
+      buf_count_q    <= '0;
+      read_pending_q <= 1'b0;
+      ram_count_q    <= '0;
+      wr_ptr_q       <= '0;
+      rd_ptr_q       <= '0;
+    end else begin
+      automatic item_t [1:0] next_buf = buf_q;
+      automatic logic  [1:0] count = buf_count_q;
+
+      if (close_done) begin
+        next_buf[0].close = CLOSE_NONE;
+      end
+      if (pop) begin
+        next_buf[0] = buf_q[1];
+        count       = count - 1'b1;
+      end
+      if (read_pending_q) begin
+        next_buf[count[0]] = ram_rd_data;
+        count              = count + 1'b1;
+      end
+      if (bypass) begin
+        next_buf[count[0]] = in_item;
+        count              = count + 1'b1;
+      end
+      buf_q          <= next_buf;
+      buf_count_q    <= count;
+      read_pending_q <= read;
+      ram_count_q    <= ram_count_q + (AW + 1)'(write) - (AW + 1)'(read);
+      if (write) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (read) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+    end
+  end
+
+  always_comb begin
+    automatic int unsigned free_words = FIFO_WORDS - int'(ram_count_q);
+    fifo_free = (free_words > FREE_MAX) ? 9'(FREE_MAX) : 9'(free_words);
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIFO RAM
+  // ---------------------------------------------------------------------------
+  ppr_ram_1r1w #(
+      .DEPTH(FIFO_WORDS),
+      .WIDTH(ITEM_BITS)
+  ) u_fifo_ram (
+      .clk    (core_clk),
+      .wr_en  (write),
+      .wr_addr(wr_ptr_q),
+      .wr_data(in_item),
+      .rd_en  (read),
+      .rd_addr(rd_ptr_q),
+      .rd_data(ram_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_no_drop :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !drop);
+
+  a_buffer_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   buf_count_q + 2'(read_pending_q) <= 2'd2);
+
+  a_ram_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   ram_count_q <= (AW + 1)'(FIFO_WORDS));
+
+  a_out_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   out_valid && !out_ready |=> out_valid && $stable(
+      out
+  ));
+
+  a_bypass_in_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   bypass |-> ram_count_q == '0 && !write);
+
+  if (!CFG.has_forward) begin : g_lean_checks
+    a_lean_no_words :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n) !(out_valid && out.valid));
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,132 @@
+// =============================================================================
+// ppr_tx.sv : TX builder
+// =============================================================================
+module ppr_tx
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input logic   core_clk,
+    input logic   core_rst_n,
+    input lanes_e lanes,
+
+    // Forwarded stream
+    input  logic           fwd_valid,
+    input  fwd_out_t       fwd,
+    output logic           fwd_ready,
+    input  logic     [8:0] fwd_fifo_free,
+
+    // Own response header columns
+    input  logic      resp_valid,
+    input  resp_col_t resp,
+    output logic      resp_ready,
+
+    // SCANR payload
+    input  logic           pay_valid,
+    input  colword_t       pay,
+    output logic           pay_ready,
+    input  logic     [1:0] pay_complete,
+
+    // Flow and error
+    input logic own_xoff,
+    input logic desel_pending,
+    input logic error_word,
+
+    // Lanes and status
+    output logic [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data,
+    output logic                                 flow_xoff
+);
+
+  // ---------------------------------------------------------------------------
+  // Response framing
+  // ---------------------------------------------------------------------------
+  logic        frame_ready;
+  logic  [8:0] frame_words;
+  logic        frame_start;
+  logic        frame_valid;
+  word_t       frame_word;
+  logic        frame_last;
+  logic        frame_pop;
+
+  ppr_tx_frame u_frame (
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .resp_valid  (resp_valid),
+      .resp        (resp),
+      .resp_ready  (resp_ready),
+      .pay_valid   (pay_valid),
+      .pay         (pay),
+      .pay_ready   (pay_ready),
+      .pay_complete(pay_complete),
+      .frame_ready (frame_ready),
+      .frame_words (frame_words),
+      .frame_start (frame_start),
+      .frame_valid (frame_valid),
+      .frame_word  (frame_word),
+      .frame_last  (frame_last),
+      .frame_pop   (frame_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+  word_t        slot_word;
+  link_e        slot_link;
+  logic   [1:0] slot_blk;
+  lanes_e       slot_lanes;
+
+  ppr_tx_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .lanes        (lanes),
+      .fwd_valid    (fwd_valid),
+      .fwd          (fwd),
+      .fwd_ready    (fwd_ready),
+      .fwd_fifo_free(fwd_fifo_free),
+      .frame_ready  (frame_ready),
+      .frame_words  (frame_words),
+      .frame_start  (frame_start),
+      .frame_valid  (frame_valid),
+      .frame_word   (frame_word),
+      .frame_last   (frame_last),
+      .frame_pop    (frame_pop),
+      .own_xoff     (own_xoff),
+      .desel_pending(desel_pending),
+      .error_word   (error_word),
+      .flow_xoff    (flow_xoff),
+      .slot_word    (slot_word),
+      .slot_link    (slot_link),
+      .slot_blk     (slot_blk),
+      .slot_lanes   (slot_lanes)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Encode
+  // ---------------------------------------------------------------------------
+  ppr_tx_encode u_encode (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .slot_word (slot_word),
+      .slot_link (slot_link),
+      .slot_blk  (slot_blk),
+      .slot_lanes(slot_lanes),
+      .tx_data   (tx_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_quiet_in_reset :
+  assert property (@(posedge core_clk) !core_rst_n |-> tx_data == '0);
+
+  a_no_transfer_in_reset :
+  assert property (@(posedge core_clk) !core_rst_n |-> !fwd_ready && !resp_ready && !pay_ready);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,440 @@
+// =============================================================================
+// ppr_tx_arb.sv : TX slot arbitration, flow merge and pacing
+// =============================================================================
+module ppr_tx_arb
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input logic   core_clk,
+    input logic   core_rst_n,
+    input lanes_e lanes,
+
+    // Forwarded stream
+    input  logic           fwd_valid,
+    input  fwd_out_t       fwd,
+    output logic           fwd_ready,
+    input  logic     [8:0] fwd_fifo_free,
+
+    // Own responses
+    input  logic        frame_ready,
+    input  logic  [8:0] frame_words,
+    output logic        frame_start,
+    input  logic        frame_valid,
+    input  word_t       frame_word,
+    input  logic        frame_last,
+    output logic        frame_pop,
+
+    // Flow and error
+    input  logic own_xoff,
+    input  logic desel_pending,
+    input  logic error_word,
+    output logic flow_xoff,
+
+    // Slot to the encoder
+    output word_t        slot_word,
+    output link_e        slot_link,
+    output logic   [1:0] slot_blk,
+    output lanes_e       slot_lanes
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int unsigned FIFO_WORDS = int'(CFG.fwd_fifo_words);
+
+  // Room kept in the forward FIFO beyond the response length, for link events
+  // and for the IDLE and flow slots placed inside the response.
+  localparam int unsigned FIFO_MARGIN = 8;
+
+  // An IDLE set is due after this many blocks and then takes the next gap
+  // ahead of a flow word. With the ATE's one IDLE in 1,024 blocks the next
+  // gap comes in time for the device minimum of one in 4,096.
+  localparam int unsigned IDLE_BLOCKS = 3000;
+  localparam int unsigned IDLE_BITS = $clog2(IDLE_BLOCKS + 1);
+
+  // The merged flow state is re-sent after this many items
+  localparam int unsigned FLOW_WORDS = 4096;
+  localparam int unsigned FLOW_BITS = $clog2(FLOW_WORDS + 1);
+
+  // Cycles without a forwarded item after which the forward path counts as
+  // drained for the release of the XOFF hold
+  localparam int unsigned STALL_CYCLES = 16;
+  localparam int unsigned STALL_BITS = $clog2(STALL_CYCLES + 1);
+
+  localparam col_t ERROR_COL = '{kind: COL_E, data: COL_DATA_E};
+
+  typedef struct packed {
+    link_e link;
+    word_t word;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    SRC_IDLE,
+    SRC_FLOW,
+    SRC_QUEUE,
+    SRC_FWD,
+    SRC_ERROR,
+    SRC_FRAME
+  } src_e;
+
+  // ---------------------------------------------------------------------------
+  // Slot pacing
+  // ---------------------------------------------------------------------------
+  // A word takes four cycles on lane 0 in x1 and two on lanes 0 and 1 in x2,
+  // a link word one cycle and a BOND set two, so a new item is taken only in
+  // the last cycle of the current one.
+  logic [1:0] slot_last_q;
+  logic       slot_done;
+  logic       alive_q;
+
+  assign slot_done = slot_blk == slot_last_q;
+
+  function automatic logic [1:0] item_blocks(link_e link, lanes_e mode);
+    if (link == LINK_BOND) begin
+      return 2'd1;
+    end else if (link != LINK_NONE) begin
+      return 2'd0;
+    end
+    unique case (mode)
+      LANES_X4: return 2'd0;
+      LANES_X2: return 2'd1;
+      default:  return 2'd3;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Forwarded item queue
+  // ---------------------------------------------------------------------------
+  // A forwarded item (event, word or both) that meets a busy slot waits here,
+  // so blocks keep a fixed latency in x1 and x2 when link events fall inside a
+  // word time.
+  entry_t [QUEUE_DEPTH-1:0] queue_q;
+  logic   [   QUEUE_AW-1:0] queue_rd_q;
+  logic   [   QUEUE_AW-1:0] queue_wr_q;
+  logic   [     QUEUE_AW:0] queue_count_q;
+
+  logic                     fwd_take;
+  logic                     fwd_has_evt;
+  entry_t                   fwd_first;
+  entry_t                   fwd_second;
+  logic                     fwd_two;
+  logic                     queue_pop;
+  logic                     direct;
+  logic   [            1:0] queue_pushes;
+
+  assign fwd_has_evt     = fwd.evt != LINK_NONE;
+  assign fwd_first.link  = fwd.evt;
+  assign fwd_first.word  = fwd.word;
+  assign fwd_second.link = LINK_NONE;
+  assign fwd_second.word = fwd.word;
+  assign fwd_two         = fwd_has_evt && fwd.valid;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic                  own_active_q;
+  logic                  fwd_open_q;
+  logic                  rx_xoff_q;
+  logic                  flow_sent_q;
+  logic [ FLOW_BITS-1:0] flow_count_q;
+  logic [ IDLE_BITS-1:0] idle_count_q;
+  logic                  error_pending_q;
+  logic                  release_q;
+  logic [STALL_BITS-1:0] stall_count_q;
+  logic                  resp_first_q;
+
+  // ---------------------------------------------------------------------------
+  // Start decisions
+  // ---------------------------------------------------------------------------
+  logic                  gap;
+  logic                  boundary;
+  logic                  room;
+  logic                  error_go;
+  logic                  resp_go;
+  logic                  path_empty;
+
+  assign gap      = !fwd_valid && queue_count_q == '0;
+  assign boundary = !fwd_open_q && queue_count_q == '0;
+
+  if (CFG.has_forward) begin : g_room
+    assign room = {1'b0, fwd_fifo_free} >= {1'b0, frame_words} + 10'(FIFO_MARGIN);
+    assign path_empty = gap && {23'd0, fwd_fifo_free} == 32'(FIFO_WORDS);
+  end else begin : g_no_room
+    // Without forwarding the FIFO holds link events only and is not checked
+    logic unused_fifo;
+    assign unused_fifo = ^{fwd_fifo_free, frame_words};
+    assign room        = 1'b1;
+    assign path_empty  = gap;
+  end
+
+  assign error_go = alive_q && slot_done && !own_active_q && boundary && gap && error_pending_q;
+  assign resp_go  = alive_q && slot_done && !own_active_q && boundary && !error_go
+                  && frame_ready && !rx_xoff_q && room && (gap || resp_first_q);
+
+  assign fwd_ready = alive_q && !own_active_q && !resp_go
+                   && queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH - 2);
+  assign fwd_take = fwd_valid && fwd_ready;
+
+  // ---------------------------------------------------------------------------
+  // Flow state
+  // ---------------------------------------------------------------------------
+  // A deselected device with responses pending holds XOFF, except while a
+  // forwarded packet is open and the forward path has drained, so that the
+  // ATE can finish that packet. The response then goes first at the next
+  // boundary. The path counts as drained after STALL_CYCLES without a
+  // forwarded item, because in pass-through the FIFO is always empty and a
+  // single removed IDLE must not release the hold.
+  logic hold;
+  logic merged;
+  logic flow_change;
+  logic idle_due;
+  logic resend_due;
+
+  assign hold        = desel_pending && !release_q;
+  assign flow_xoff   = own_xoff || rx_xoff_q || hold;
+  assign flow_change = flow_xoff != flow_sent_q;
+  assign idle_due    = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
+  assign resend_due  = flow_count_q >= FLOW_BITS'(FLOW_WORDS);
+
+  // ---------------------------------------------------------------------------
+  // Slot selection
+  // ---------------------------------------------------------------------------
+  src_e   src;
+  entry_t chosen;
+  link_e  load_link;
+  word_t  load_word;
+  logic   rx_xoff_next;
+
+  always_comb begin
+    src = SRC_IDLE;
+    if (own_active_q) begin
+      if (idle_due) begin
+        src = SRC_IDLE;
+      end else if (flow_change) begin
+        src = SRC_FLOW;
+      end else if (frame_valid) begin
+        src = SRC_FRAME;
+      end
+    end else if (queue_count_q != '0) begin
+      src = SRC_QUEUE;
+    end else if (fwd_take) begin
+      src = SRC_FWD;
+    end else if (error_go) begin
+      src = SRC_ERROR;
+    end else if (resp_go) begin
+      src = SRC_FRAME;
+    end else if (idle_due) begin
+      src = SRC_IDLE;
+    end else if (flow_change) begin
+      src = SRC_FLOW;
+    end else if (resend_due) begin
+      src = SRC_FLOW;
+    end
+  end
+
+  assign chosen = (src == SRC_QUEUE) ? queue_q[queue_rd_q] : (fwd_has_evt ? fwd_first : fwd_second);
+
+  // A received XOFF or XON takes effect in its slot and carries the merged state
+  always_comb begin
+    rx_xoff_next = rx_xoff_q;
+    if (slot_done && (src == SRC_QUEUE || src == SRC_FWD)) begin
+      if (chosen.link == LINK_XOFF) begin
+        rx_xoff_next = 1'b1;
+      end else if (chosen.link == LINK_XON) begin
+        rx_xoff_next = 1'b0;
+      end
+    end
+  end
+
+  assign merged = own_xoff || rx_xoff_next || hold;
+
+  always_comb begin
+    load_word = chosen.word;
+    load_link = LINK_IDLE;
+    unique case (src)
+      SRC_QUEUE, SRC_FWD: begin
+        load_link = chosen.link;
+        if (chosen.link inside {LINK_XOFF, LINK_XON}) begin
+          load_link = merged ? LINK_XOFF : LINK_XON;
+        end
+      end
+      SRC_FLOW: load_link = merged ? LINK_XOFF : LINK_XON;
+      SRC_ERROR: begin
+        load_link = LINK_NONE;
+        for (int unsigned c = 0; c < WORD_COLS; c++) begin
+          load_word[c] = ERROR_COL;
+        end
+      end
+      SRC_FRAME: begin
+        load_link = LINK_NONE;
+        load_word = frame_word;
+      end
+      default:  load_link = LINK_IDLE;
+    endcase
+  end
+
+  assign queue_pop   = slot_done && src == SRC_QUEUE;
+  assign direct      = slot_done && src == SRC_FWD;
+  assign frame_pop   = slot_done && src == SRC_FRAME;
+  assign frame_start = resp_go && !own_active_q && src == SRC_FRAME;
+
+  always_comb begin
+    queue_pushes = '0;
+    if (fwd_take) begin
+      queue_pushes = direct ? 2'(fwd_two) : 2'(fwd_has_evt) + 2'(fwd.valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      alive_q         <= 1'b0;
+      slot_word       <= '0;
+      slot_link       <= LINK_IDLE;
+      slot_blk        <= '0;
+      slot_last_q     <= '0;
+      slot_lanes      <= LANES_X1;
+      queue_q         <= '0;
+      queue_rd_q      <= '0;
+      queue_wr_q      <= '0;
+      queue_count_q   <= '0;
+      own_active_q    <= 1'b0;
+      fwd_open_q      <= 1'b0;
+      rx_xoff_q       <= 1'b0;
+      flow_sent_q     <= 1'b0;
+      flow_count_q    <= FLOW_BITS'(FLOW_WORDS);
+      idle_count_q    <= '0;
+      error_pending_q <= 1'b0;
+      release_q       <= 1'b0;
+      stall_count_q   <= '0;
+      resp_first_q    <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+
+      // Slot
+      if (slot_done) begin
+        slot_word   <= load_word;
+        slot_link   <= load_link;
+        slot_blk    <= '0;
+        slot_last_q <= item_blocks(load_link, lanes);
+        slot_lanes  <= lanes;
+      end else begin
+        slot_blk <= slot_blk + 1'b1;
+      end
+
+      // Queue
+      begin
+        automatic logic [QUEUE_AW-1:0] wr = queue_wr_q;
+        if (fwd_take) begin
+          if (fwd_has_evt && !direct) begin
+            queue_q[wr] <= fwd_first;
+            wr = wr + 1'b1;
+          end
+          if (fwd.valid && (fwd_has_evt || !direct)) begin
+            queue_q[wr] <= fwd_second;
+            wr = wr + 1'b1;
+          end
+        end
+        queue_wr_q <= wr;
+      end
+      if (queue_pop) begin
+        queue_rd_q <= queue_rd_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + (QUEUE_AW + 1)'(queue_pushes) - (QUEUE_AW + 1)'(queue_pop);
+
+      // Own responses
+      if (frame_start) begin
+        own_active_q <= !frame_last;
+      end else if (own_active_q && frame_pop && frame_last) begin
+        own_active_q <= 1'b0;
+      end
+
+      // Forwarded packet state
+      if (fwd_take) begin
+        fwd_open_q <= fwd.open;
+      end
+
+      // Flow words
+      rx_xoff_q <= rx_xoff_next;
+      if (slot_done && load_link inside {LINK_XOFF, LINK_XON}) begin
+        flow_sent_q  <= load_link == LINK_XOFF;
+        flow_count_q <= '0;
+      end else if (slot_done && !resend_due) begin
+        flow_count_q <= flow_count_q + 1'b1;
+      end
+
+      // IDLE spacing in blocks
+      if (slot_done && load_link == LINK_IDLE) begin
+        idle_count_q <= '0;
+      end else if (!idle_due) begin
+        idle_count_q <= idle_count_q + 1'b1;
+      end
+
+      // ERROR word
+      if (error_word) begin
+        error_pending_q <= 1'b1;
+      end else if (error_go) begin
+        error_pending_q <= 1'b0;
+      end
+
+      // Hold release and response priority
+      if (!path_empty) begin
+        stall_count_q <= '0;
+      end else if (stall_count_q != STALL_BITS'(STALL_CYCLES)) begin
+        stall_count_q <= stall_count_q + 1'b1;
+      end
+      if (!desel_pending || !fwd_open_q) begin
+        release_q <= 1'b0;
+      end else if (stall_count_q == STALL_BITS'(STALL_CYCLES)) begin
+        release_q <= 1'b1;
+      end
+      if (!desel_pending || frame_start) begin
+        resp_first_q <= 1'b0;
+      end else if (release_q && fwd_take && !fwd.open) begin
+        resp_first_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_fwd_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fwd_valid && !fwd_ready |=> fwd_valid && $stable(
+      fwd
+  ));
+
+  a_queue_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH));
+
+  a_no_forward_in_response :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) own_active_q |-> !fwd_ready);
+
+  a_start_complete :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   frame_start |-> frame_valid && boundary && !rx_xoff_q && room);
+
+  a_response_contiguous :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   own_active_q |-> queue_count_q == '0);
+
+  a_slot_index :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) slot_blk <= slot_last_q);
+
+  a_fwd_item_nonempty :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fwd_valid |-> fwd.valid || fwd_has_evt);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
