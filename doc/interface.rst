@@ -168,9 +168,11 @@ a device inserts IDLE sets at the device rate.
 ---------------------
 
 The LINK register enables one, two or four lanes (x1, x2, x4). After core reset
-the device runs on lane 0 alone. In x1 a word is assembled from four consecutive
-column blocks of lane 0, in x2 from two blocks of each lane and in x4 from one
-block of each lane, in logical lane order.
+the device runs on lane 0 alone. A word is four blocks, and block k of a word
+(columns 2k and 2k + 1) travels on logical lane k mod n as that lane's block
+k / n of the word, where n is the number of active lanes. In x1 a word is
+therefore four consecutive column blocks of lane 0, in x2 two blocks of each
+lane and in x4 one block of each lane.
 
 Bonding uses BOND packets. The ATE sends a BOND set on every enabled lane at
 once, each a complete three-column packet (S, CRC, T, sent as two blocks, the
@@ -281,7 +283,7 @@ CH-SELECT  N >= 1, the length matches N and the pad rule, and GROUP is 1 to 32 w
            or GROUP is 0 or 0x00FE with N = 1 (for GROUP 0 the entry is 0x0000 or 0x0001, and 0x00FE
            needs on-chip compare to be built)
 SCAN       ID is 0 to 32, 0xFE (with compare built) or 0xFF, the high nibble of byte 3 is 0,
-           FRAMES <= 1,024, the length is 3 + FRAMES columns after S, and either S = 1 and
+           FRAMES <= 1,024, the length is 2 + FRAMES columns after S, and either S = 1 and
            CYCLES >= 1, or S = 0 and CYCLES = 0 and FRAMES = 0
 other      never: any other code from a selected device's stream is a format error
 ========== ==========================================================================================
@@ -359,15 +361,16 @@ of an ATE that keeps the rule.
 
 The ingress side writes every acted-on packet as a record into the RX buffer. A
 record holds the packet's columns from S to the last payload column, without the
-CRC and T columns. Records are packed back to back at column granularity, and a
-descriptor queue keeps the start and length of each, so a record never takes more
-space than its packet took on the link.
+CRC and T columns. Records are packed back to back at column granularity, and
+the reader takes each record's length from its own header, so a record never
+takes more space than its packet took on the link.
 
 A record gets its verdict at its CRC result. A good record is committed. A failed
 record is never acted on. Its space is reclaimed without disturbing the record
-written after it, and it leaves a FAIL marker in the descriptor queue. A CLEAR
-leaves a CLEAR marker in stream order, and a packet in progress when CLEAR
-arrives is dropped without a marker.
+written after it, and it leaves a FAIL marker of one column in the record stream
+(none when the marker before it is already a FAIL). A CLEAR leaves a CLEAR marker
+in stream order, and a packet in progress when CLEAR arrives is dropped without a
+marker.
 
 6.2 Execution order
 -------------------
@@ -508,12 +511,20 @@ CAPTURE timeout                                     sticky status naming the til
                                                     returned to the scan clock, late acknowledge discarded by tag
 ================================================== ==============================================================
 
-Framing errors are found by the framer. An S column inside a packet ends the open
-packet as failed and starts a new one. A T column outside a packet is counted and
-ignored. An S column less than eight columns after the previous accepted S (which
-includes a second S in one word) is rejected, and its packet is dropped up to its
-T. An E column inside a packet marks it failed. A packet longer than 1,032 columns
-is failed at its 1,033rd column and the rest up to T is dropped.
+Framing errors are found by the framer, and each counts once.
+
+* An S column at least eight columns after the previous accepted S is accepted.
+  If a packet is still open, that packet ends there as failed, without a T.
+* An S column less than eight columns after the previous accepted S (which
+  includes a second S in one word) is rejected. Inside an open packet it fails
+  that packet, which runs on to its T. Outside a packet it is dropped with
+  everything up to its T, and that T is no further error.
+* A T column outside a packet is counted and ignored.
+* An E or P column inside a packet fails it.
+* A packet longer than 1,032 columns ends as failed at its 1,033rd column, and
+  the rest up to its T is dropped.
+* A CLEAR set, a loss of alignment and a lost block lock on lane 0 in x1 end an
+  open packet as failed, without a T, ahead of the next word.
 
 8.2 Error hold and CLEAR
 ------------------------
@@ -814,8 +825,8 @@ The readings fixed here are listed below.
 The block departs from its architecture plan in the points below, each to close a
 fault found in a review of the plan.
 
-* Records are packed at column granularity with a descriptor queue, instead of
-  starting on a word boundary, because short SCANs otherwise gained up to 1.45
+* Records are packed at column granularity, instead of starting on a word
+  boundary, because short SCANs otherwise gained up to 1.45
   buffer words per link word and overflowed the buffer although the ATE obeyed
   XOFF.
 * A prefetch FIFO of 16 KiB sits behind the RX buffer (section 9.2), because the

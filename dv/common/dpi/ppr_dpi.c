@@ -4,6 +4,10 @@
 #include <stdint.h>
 #include <zlib.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* running CRC over bytes; start with crc = 0 */
 unsigned int ppr_crc32_byte(unsigned int crc, unsigned char byte)
 {
@@ -19,3 +23,7 @@ unsigned int ppr_crc32_col(unsigned int crc, unsigned int col, int n)
         bytes[i] = (unsigned char)(col >> (8 * i));
     return (unsigned int)crc32((uLong)crc, bytes, (uInt)n);
 }
+
+#ifdef __cplusplus
+}
+#endif
