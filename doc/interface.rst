@@ -340,7 +340,9 @@ counts it in the STATUS register.
 -------------------
 
 Responses carry no device identity. The ATE must therefore send a TARGET naming
-another device only after every response of the current target has arrived.
+another device only after every response of the current target has arrived, and
+send the next CONFIG only after the CONFIGR of the previous one has arrived.
+Otherwise the CONFIGRs of two devices can reach the ATE out of command order.
 
 A device deselected with responses still pending keeps them in order and holds
 its flow state at XOFF until they are sent. It starts each of them only at a
