@@ -1,0 +1,5 @@
+rtl/pkg/ppr_pkg.sv
+rtl/common/ppr_clock_gate.sv
+-f rtl/scan/scan_dist.f
+dv/unit/scan_dist/scan_dist_tb_pkg.sv
+dv/unit/scan_dist/tb.sv

@@ -1,0 +1,471 @@
+// =============================================================================
+// ppr_scan_collect.sv : scan-out collection into SCANR payload
+// =============================================================================
+module ppr_scan_collect
+  import ppr_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Jobs from the distribution side
+    input  logic      job_valid,
+    input  scan_job_t job,
+    output logic      job_ready,
+
+    // Scan-out
+    input logic                 sample,
+    input logic [NUM_CHANS-1:0] chan_scan_out,
+
+    // Payload to the response buffer
+    output logic     wr_valid,
+    output colword_t wr,
+    input  logic     wr_ready,
+
+    output logic collect_idle
+);
+
+  localparam int unsigned SAMPLE_DEPTH = 64;
+  localparam int unsigned SAMPLE_PTR_W = $clog2(SAMPLE_DEPTH);
+  localparam int unsigned LEVELS = $clog2(NUM_CHANS);
+  localparam int unsigned HALF_CHANS = NUM_CHANS / 2;
+  localparam int unsigned CYCLES_W = $bits(job.desc.cycles);
+  localparam int unsigned CHUNK_COUNT_W = $clog2(MAX_ROUND_BITS / WORD_BITS) + 1;
+
+  typedef struct packed {
+    logic [1:0]              ilv;
+    logic [ROUND_BITS_W-1:0] round_bits;
+    logic [ROUND_BITS_W-1:0] used_bits;
+  } layout_t;
+
+  typedef struct packed {
+    logic    first;
+    logic    last;
+    layout_t layout;
+  } vec_side_t;
+
+  typedef enum logic [2:0] {
+    JOB_EMPTY   = 3'd0,
+    JOB_CHECK   = 3'd1,
+    JOB_SETUP   = 3'd2,
+    JOB_READY   = 3'd3,
+    JOB_LOADING = 3'd4
+  } job_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Job intake
+  // ---------------------------------------------------------------------------
+  // One job is prepared at a time. Its controls stay in the setup block until
+  // its first vector has entered the last network stage, so the next job is
+  // taken only then. A SCAN without shifts is taken and dropped.
+  job_state_e                                    state_q;
+  logic                                          job_take;
+  logic                                          job_shifts;
+  logic       [   NUM_CHANS-1:0]                 job_sel_q;
+  logic                                          job_bcast_q;
+  logic       [             1:0]                 job_ilv_q;
+  logic       [ROUND_BITS_W-1:0]                 job_round_bits_q;
+  logic       [             2:0]                 job_cycles_low_q;
+  logic                                          setup_start;
+  logic                                          setup_busy;
+  logic                                          setup_done;
+  logic       [   NUM_CHANS-1:0]                 setup_sel;
+  logic       [CHAN_COUNT_W-1:0]                 setup_count;
+  logic       [      LEVELS-1:0][HALF_CHANS-1:0] setup_ctrl;
+  logic                                          bank_valid_q;
+  logic                                          reuse;
+  logic       [   NUM_CHANS-1:0]                 sel_eff;
+  logic                                          pop;
+  logic                                          pop_first;
+  logic                                          ctrl_released;
+  logic                                          hold_q;
+
+  assign job_ready  = core_rst_n && state_q == JOB_EMPTY && !hold_q;
+  assign job_take   = job_valid && job_ready;
+  assign job_shifts = job.desc.icsu[ICSU_S] && job.desc.cycles != '0;
+
+  always_ff @(posedge core_clk) begin
+    if (job_take && job_shifts) begin
+      job_sel_q        <= job.sel;
+      job_bcast_q      <= CFG.has_compare && job.desc.id == SCAN_ID_BCAST;
+      job_ilv_q        <= job.ilv;
+      job_round_bits_q <= job.round_bits;
+      job_cycles_low_q <= job.desc.cycles[2:0];
+    end
+  end
+
+  // Reference tile
+  logic [NUM_GROUPS-1:0] group_any;
+  logic [NUM_GROUPS-1:0] group_lowest;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      group_any[group] = |job_sel_q[group*GROUP_CHANS+:GROUP_CHANS];
+    end
+  end
+
+  assign group_lowest = group_any & ~(group_any - 1'b1);
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      sel_eff[group*GROUP_CHANS+:GROUP_CHANS] =
+          job_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{!job_bcast_q || group_lowest[group]}};
+    end
+  end
+
+  // Consecutive SCANs on one selection keep the controls already computed.
+  assign reuse       = bank_valid_q && sel_eff == setup_sel;
+  assign setup_start = state_q == JOB_CHECK && !reuse;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q      <= JOB_EMPTY;
+      bank_valid_q <= 1'b0;
+    end else begin
+      if (setup_start) begin
+        bank_valid_q <= 1'b0;
+      end else if (setup_done) begin
+        bank_valid_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        JOB_EMPTY: begin
+          if (job_take && job_shifts) begin
+            state_q <= JOB_CHECK;
+          end
+        end
+        JOB_CHECK: begin
+          state_q <= reuse ? JOB_READY : JOB_SETUP;
+        end
+        JOB_SETUP: begin
+          if (setup_done) begin
+            state_q <= JOB_READY;
+          end
+        end
+        JOB_READY: begin
+          if (pop_first) begin
+            state_q <= JOB_LOADING;
+          end
+        end
+        JOB_LOADING: begin
+          if (ctrl_released) begin
+            state_q <= JOB_EMPTY;
+          end
+        end
+        default: begin
+          state_q <= JOB_EMPTY;
+        end
+      endcase
+    end
+  end
+
+  ppr_scan_compress_setup u_setup (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .start     (setup_start),
+      .sel       (sel_eff),
+      .busy      (setup_busy),
+      .done      (setup_done),
+      .held_sel  (setup_sel),
+      .count     (setup_count),
+      .ctrl      (setup_ctrl)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Sample intake
+  // ---------------------------------------------------------------------------
+  // Samples are counted against the Cycle-Count of their job to mark the
+  // first and last vector of every job.
+  logic [CYCLES_W-1:0] remaining_q;
+  logic                next_valid_q;
+  logic [CYCLES_W-1:0] next_cycles_q;
+  logic [CYCLES_W-1:0] start_cycles;
+  logic                sample_first;
+  logic                sample_last;
+  logic                next_used;
+
+  assign sample_first = remaining_q == '0;
+  assign start_cycles = next_valid_q ? next_cycles_q : job.desc.cycles;
+  assign sample_last  = sample_first ? start_cycles == CYCLES_W'(1) : remaining_q == CYCLES_W'(1);
+  assign next_used    = sample && sample_first;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      remaining_q   <= '0;
+      next_valid_q  <= 1'b0;
+      next_cycles_q <= '0;
+    end else begin
+      if (sample) begin
+        remaining_q <= (sample_first ? start_cycles : remaining_q) - 1'b1;
+      end
+
+      if (job_take && job_shifts && !(next_used && !next_valid_q)) begin
+        next_valid_q  <= 1'b1;
+        next_cycles_q <= job.desc.cycles;
+      end else if (next_used) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample FIFO
+  // ---------------------------------------------------------------------------
+  // Absorbs the setup time of a new job, and the samples of the next SCAN
+  // that arrive while the last rounds of a SCAN still leave. The head is read
+  // again every cycle, so the RAM output holds it until it is taken. A sample
+  // becomes the head one cycle after its write, because a read of the row
+  // written in the same cycle returns the old data.
+  logic [SAMPLE_DEPTH-1:0] fifo_first_q;
+  logic [SAMPLE_DEPTH-1:0] fifo_last_q;
+  logic [  SAMPLE_PTR_W:0] fifo_wr_ptr_q;
+  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_q;
+  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_next;
+  logic [  SAMPLE_PTR_W:0] fifo_count;
+  logic                    fifo_head_valid_q;
+  logic                    fifo_head_first;
+  logic                    fifo_read;
+  logic [   NUM_CHANS-1:0] fifo_head_data;
+  logic                    compress_ready;
+
+  assign fifo_count = fifo_wr_ptr_q - fifo_rd_ptr_q;
+  assign fifo_head_first = fifo_first_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]];
+  assign pop = fifo_head_valid_q && compress_ready && (!fifo_head_first || state_q == JOB_READY);
+  assign pop_first = pop && fifo_head_first;
+  assign fifo_rd_ptr_next = fifo_rd_ptr_q + (SAMPLE_PTR_W + 1)'(pop);
+  assign fifo_read = fifo_wr_ptr_q != fifo_rd_ptr_next;
+
+  ppr_ram_1r1w #(
+      .DEPTH(SAMPLE_DEPTH),
+      .WIDTH(NUM_CHANS)
+  ) u_sample_ram (
+      .clk    (core_clk),
+      .wr_en  (sample),
+      .wr_addr(fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]),
+      .wr_data(chan_scan_out),
+      .rd_en  (fifo_read),
+      .rd_addr(fifo_rd_ptr_next[SAMPLE_PTR_W-1:0]),
+      .rd_data(fifo_head_data)
+  );
+
+  always_ff @(posedge core_clk) begin
+    if (sample) begin
+      fifo_first_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]] <= sample_first;
+      fifo_last_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]]  <= sample_last;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fifo_wr_ptr_q     <= '0;
+      fifo_rd_ptr_q     <= '0;
+      fifo_head_valid_q <= 1'b0;
+    end else begin
+      if (sample) begin
+        fifo_wr_ptr_q <= fifo_wr_ptr_q + 1'b1;
+      end
+      fifo_rd_ptr_q     <= fifo_rd_ptr_next;
+      fifo_head_valid_q <= fifo_read;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compress network
+  // ---------------------------------------------------------------------------
+  layout_t                   job_layout;
+  layout_t                   layout_q;
+  vec_side_t                 in_side;
+  vec_side_t                 out_side;
+  logic                      compress_busy;
+  logic                      vec_valid;
+  logic                      vec_ready;
+  logic      [NUM_CHANS-1:0] vec_data;
+
+  assign job_layout = '{
+          ilv: job_ilv_q,
+          round_bits: job_round_bits_q,
+          used_bits: ROUND_BITS_W'(setup_count) << job_ilv_q
+      };
+
+  always_ff @(posedge core_clk) begin
+    if (pop_first) begin
+      layout_q <= job_layout;
+    end
+  end
+
+  assign in_side = '{
+          first: fifo_head_first,
+          last: fifo_last_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]],
+          layout: fifo_head_first ? job_layout : layout_q
+      };
+
+  ppr_scan_compress #(
+      .side_t(vec_side_t)
+  ) u_compress (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .ctrl         (setup_ctrl),
+      .ctrl_released(ctrl_released),
+      .in_valid     (pop),
+      .in_ready     (compress_ready),
+      .in_first     (fifo_head_first),
+      .in_data      (fifo_head_data),
+      .in_side      (in_side),
+      .out_valid    (vec_valid),
+      .out_ready    (vec_ready),
+      .out_data     (vec_data),
+      .out_side     (out_side),
+      .busy         (compress_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rounds and payload
+  // ---------------------------------------------------------------------------
+  logic pack_idle;
+
+  ppr_scan_pack u_pack (
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_n),
+      .in_valid     (vec_valid),
+      .in_ready     (vec_ready),
+      .in_data      (vec_data),
+      .in_first     (out_side.first),
+      .in_last      (out_side.last),
+      .in_ilv       (out_side.layout.ilv),
+      .in_round_bits(out_side.layout.round_bits),
+      .in_used_bits (out_side.layout.used_bits),
+      .wr_valid     (wr_valid),
+      .wr           (wr),
+      .wr_ready     (wr_ready),
+      .idle         (pack_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slow layouts
+  // ---------------------------------------------------------------------------
+  // A round leaves at 256 bits per cycle. When a round takes longer to leave
+  // than its shifts took to arrive, the distribution side can run ahead of
+  // the packer by its whole shift FIFO, and the next SCAN could then shift
+  // faster than the sample FIFO drains. The next job is taken only once such
+  // a SCAN has left the collector. The last round is the shortest, so it is
+  // the one compared.
+  logic [CHUNK_COUNT_W-1:0] round_chunks;
+  logic [              3:0] last_planes;
+  logic                     slow_layout;
+  logic                     drained;
+
+  assign round_chunks = CHUNK_COUNT_W'((job_round_bits_q + ROUND_BITS_W'(WORD_BITS - 1)) >> $clog2(
+      WORD_BITS
+  ));
+  assign last_planes = 4'((job_cycles_low_q - 1'b1) & 3'((1 << job_ilv_q) - 1)) + 1'b1;
+  assign slow_layout = round_chunks > CHUNK_COUNT_W'(last_planes) << 1;
+  assign drained = remaining_q == '0 && fifo_count == '0 && !compress_busy && pack_idle;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hold_q <= 1'b0;
+    end else if (pop_first) begin
+      hold_q <= slow_layout;
+    end else if (drained) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  assign collect_idle = state_q == JOB_EMPTY && !next_valid_q && remaining_q == '0 && fifo_count == '0
+                        && !compress_busy && !setup_busy && pack_idle;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+      {state_q, job_ready, remaining_q, next_valid_q, fifo_count, collect_idle}
+  ));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown({job_valid, sample}));
+
+  // Job handshake and job fields
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_take && job.desc.icsu[ICSU_S] |-> job.desc.cycles != '0 && job.desc.frames != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_take && !job.desc.icsu[ICSU_S] |-> job.desc.cycles == '0 && job.desc.frames == '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_take |-> CFG.has_compare || job.desc.id != SCAN_ID_BCAST);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   state_q == JOB_CHECK |-> sel_eff != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   pop_first |-> job_layout.used_bits <= job_layout.round_bits
+                                 && job_layout.round_bits <= ROUND_BITS_W'(MAX_ROUND_BITS));
+
+  // Samples: every one belongs to a job, and none is lost
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   sample |-> !sample_first || next_valid_q || (job_take && job_shifts));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   sample |-> fifo_count < (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fifo_count <= (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
+
+  // Payload handshake
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr
+  ));
+
+  // Samples and columns of every job
+  logic        [   CYCLES_W-1:0] check_cycles_q  [$];
+  logic        [FRAMES_BITS-1:0] check_frames_q  [$];
+  int unsigned                   check_samples_q;
+  int unsigned                   check_columns_q;
+  int unsigned                   check_samples;
+  int unsigned                   check_columns;
+
+  assign check_samples = check_samples_q + 1;
+  assign check_columns = check_columns_q + $countones(wr.col_valid);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      check_cycles_q.delete();
+      check_frames_q.delete();
+      check_samples_q <= 0;
+      check_columns_q <= 0;
+    end else begin
+      if (job_take && job_shifts) begin
+        check_cycles_q.push_back(job.desc.cycles);
+        check_frames_q.push_back(job.desc.frames);
+      end
+
+      if (sample) begin
+        check_samples_q <= sample_last ? 0 : check_samples;
+        if (sample_last) begin
+          assert (check_cycles_q.size() != 0 && CYCLES_W'(check_samples) == check_cycles_q[0])
+          else $error("ppr_scan_collect: job took %0d samples, not its Cycle-Count", check_samples);
+          if (check_cycles_q.size() != 0) begin
+            void'(check_cycles_q.pop_front());
+          end
+        end
+      end
+
+      if (wr_valid && wr_ready) begin
+        check_columns_q <= wr.last ? 0 : check_columns;
+        assert (wr.first == (check_columns_q == 0))
+        else $error("ppr_scan_collect: first flag out of place");
+        if (wr.last) begin
+          assert (check_frames_q.size() != 0 && FRAMES_BITS'(check_columns) == check_frames_q[0])
+          else $error("ppr_scan_collect: job wrote %0d columns, not its FRAMES", check_columns);
+          if (check_frames_q.size() != 0) begin
+            void'(check_frames_q.pop_front());
+          end
+        end
+      end
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,463 @@
+// =============================================================================
+// ppr_scan_dist.sv : scan distribution from SCAN payload to channels
+// =============================================================================
+module ppr_scan_dist
+  import ppr_pkg::*;
+#(
+    // The build options do not change the distribution path
+    // verilator lint_off UNUSEDPARAM
+    parameter ppr_cfg_t CFG = CFG_BUILD
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Settings, static while scan_idle is low; only the scan fields apply
+    // verilator lint_off UNUSEDSIGNAL
+    input regs_t regs,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Tables
+    input  logic       chsel_valid,
+    input  chsel_wr_t  chsel,
+    output sel_count_t sel_count,
+    output logic       scan_idle,
+
+    // SCANs from the executor
+    input  logic       scan_desc_valid,
+    input  scan_desc_t scan_desc,
+    output logic       scan_desc_ready,
+    input  logic       payload_valid,
+    input  colword_t   payload,
+    output logic       payload_ready,
+
+    // Collector
+    output logic      job_valid,
+    output scan_job_t job,
+    input  logic      job_ready,
+    output logic      sample,
+    input  logic      collect_idle,
+
+    // Chains and tiles
+    output logic [ NUM_CHANS-1:0] chan_clk,
+    output logic [ NUM_CHANS-1:0] chan_scan_in,
+    output logic [NUM_GROUPS-1:0] tile_scan_en,
+    output logic [NUM_GROUPS-1:0] tile_scan_update,
+    output logic                  shift_active
+);
+
+  localparam int unsigned CTX_DEPTH = 4;
+  localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned EXPAND_STAGES = $clog2(NUM_CHANS);
+  localparam int unsigned PAIRS = NUM_CHANS / 2;
+  localparam int unsigned ROUND_COUNT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
+  localparam int unsigned CHUNKS = MAX_ROUND_BITS / WORD_BITS;
+  localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam int unsigned CHUNK_BITS_W = $clog2(WORD_BITS) + 1;
+  localparam int unsigned PLANE_W = 4;
+  localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
+  localparam int unsigned ROUND_LAST_W = $clog2(MAX_ROUND_BITS);
+
+  // SCAN as held between acceptance and its last scan cycle
+  typedef struct packed {
+    scan_desc_t               desc;
+    logic [ROUND_BITS_W-1:0]  round_bits;
+    logic [ROUND_COUNT_W-1:0] rounds;
+    logic [CHUNK_IDX_W-1:0]   last_chunk;
+    logic [CHUNK_BITS_W-1:0]  last_bits;
+    logic [PLANE_W-1:0]       last_planes;
+    logic                     all;
+    logic [GROUP_CHANS-1:0]   mask;
+  } scan_ctx_t;
+
+  // ---------------------------------------------------------------------------
+  // Out of reset
+  // ---------------------------------------------------------------------------
+  // The ports accept nothing until the cycle after reset release.
+  logic active_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tables and expand controls
+  // ---------------------------------------------------------------------------
+  logic [   NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry;
+  logic [  GROUP_CHANS-1:0]                  bcast;
+  logic [EXPAND_STAGES-1:0][      PAIRS-1:0] swap;
+  logic                                      ctrl_busy;
+
+  // The bridge entry is kept for group 0, which has no channel here
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                      bridge;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ppr_scan_tables u_tables (
+      .core_clk   (core_clk),
+      .core_rst_n (core_rst_n),
+      .chsel_valid(chsel_valid),
+      .chsel      (chsel),
+      .entry      (entry),
+      .bcast      (bcast),
+      .bridge     (bridge),
+      .sel_count  (sel_count)
+  );
+
+  ppr_scan_expand_ctrl u_expand_ctrl (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .start     (chsel_valid),
+      .mask      (entry),
+      .swap      (swap),
+      .busy      (ctrl_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SCAN queue
+  // ---------------------------------------------------------------------------
+  // One entry per SCAN, read in order by the extractor, the job output and
+  // the sequencer, and freed when the sequencer has planned its last cycle.
+  scan_ctx_t                    ctx_q          [CTX_DEPTH];
+  scan_ctx_t                    ctx_new;
+  logic      [     CTX_PTR_W:0] wr_ptr_q;
+  logic      [     CTX_PTR_W:0] ext_ptr_q;
+  logic      [     CTX_PTR_W:0] job_ptr_q;
+  logic      [     CTX_PTR_W:0] job_done_ptr_q;
+  logic      [     CTX_PTR_W:0] seq_ptr_q;
+  logic                         accept;
+  logic                         ext_done;
+  logic                         seq_done;
+  logic                         job_load;
+  logic                         job_valid_q;
+
+  logic      [ GROUP_IDX_W-1:0] new_group;
+  logic      [CHAN_COUNT_W-1:0] new_count;
+  logic      [ROUND_BITS_W-1:0] new_round_bits;
+  logic      [ROUND_LAST_W-1:0] new_round_last;
+  logic      [     PLANE_W-1:0] plane_mask;
+  logic      [            32:0] padded_cycles;
+
+  assign scan_desc_ready = active_q && wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH) && !ctrl_busy
+      && !chsel_valid;
+  assign accept = scan_desc_valid && scan_desc_ready;
+
+  // Layout of the new SCAN
+  always_comb begin
+    new_group = GROUP_IDX_W'(scan_desc.id - 8'd1);
+    if (scan_desc.id == SCAN_ID_ALL) begin
+      new_count = sel_count.all;
+    end else if (scan_desc.id == SCAN_ID_BCAST) begin
+      new_count = CHAN_COUNT_W'(sel_count.bcast);
+    end else begin
+      new_count = CHAN_COUNT_W'(sel_count.group[new_group]);
+    end
+    new_round_bits = regs.round_bits != '0 ? regs.round_bits : ROUND_BITS_W'(new_count) << regs.ilv;
+    new_round_last = ROUND_LAST_W'(new_round_bits - 1'b1);
+    plane_mask = PLANE_W'((1 << regs.ilv) - 1);
+    padded_cycles = 33'(scan_desc.cycles) + 33'(plane_mask);
+
+    ctx_new.desc = scan_desc;
+    ctx_new.round_bits = new_round_bits;
+    ctx_new.rounds = ROUND_COUNT_W'(padded_cycles >> regs.ilv);
+    ctx_new.last_chunk = new_round_last[$clog2(WORD_BITS)+:CHUNK_IDX_W];
+    ctx_new.last_bits = CHUNK_BITS_W'(new_round_last[$clog2(WORD_BITS)-1:0]) + 1'b1;
+    ctx_new.last_planes = (PLANE_W'(scan_desc.cycles - 1'b1) & plane_mask) + 1'b1;
+    ctx_new.all = scan_desc.id == SCAN_ID_ALL;
+    ctx_new.mask = scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group];
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (accept) begin
+      ctx_q[wr_ptr_q[CTX_PTR_W-1:0]] <= ctx_new;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_ptr_q       <= '0;
+      ext_ptr_q      <= '0;
+      job_ptr_q      <= '0;
+      job_done_ptr_q <= '0;
+      seq_ptr_q      <= '0;
+    end else begin
+      wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(accept);
+      ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
+      job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load);
+      job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'(job_valid_q && job_ready);
+      seq_ptr_q      <= seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+  logic      [ CTX_PTR_W-1:0] job_idx;
+  logic      [ NUM_CHANS-1:0] job_sel;
+  logic      [NUM_GROUPS-1:0] job_tiles;
+  scan_job_t                  job_q;
+
+  assign job_idx  = job_ptr_q[CTX_PTR_W-1:0];
+  assign job_load = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready);
+
+  ppr_scan_select u_job_select (
+      .id       (ctx_q[job_idx].desc.id),
+      .entry    (entry),
+      .bcast    (bcast),
+      .group_set(regs.group_set),
+      .sel      (job_sel),
+      .tiles    (job_tiles)
+  );
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      job_valid_q <= 1'b0;
+    end else if (job_load) begin
+      job_valid_q <= 1'b1;
+    end else if (job_ready) begin
+      job_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (job_load) begin
+      job_q.desc       <= ctx_q[job_idx].desc;
+      job_q.sel        <= job_sel;
+      job_q.ilv        <= regs.ilv;
+      job_q.round_bits <= ctx_q[job_idx].round_bits;
+    end
+  end
+
+  assign job_valid = job_valid_q;
+  assign job       = job_q;
+
+  // ---------------------------------------------------------------------------
+  // Datapath
+  // ---------------------------------------------------------------------------
+  logic [     CTX_PTR_W-1:0] ext_idx;
+  logic                      round_valid;
+  logic                      round_ready;
+  logic [MAX_ROUND_BITS-1:0] round_data;
+  logic [       PLANE_W-1:0] round_planes;
+  logic                      round_last;
+  logic                      round_all;
+  logic [   GROUP_CHANS-1:0] round_mask;
+  logic                      vec_valid;
+  logic [     NUM_CHANS-1:0] vec_data;
+  logic                      vec_bypass;
+  logic                      vec_last;
+  logic                      net_valid;
+  logic [     NUM_CHANS-1:0] net_data;
+  logic                      net_last;
+  logic                      vec_pop;
+  logic                      extract_idle;
+  logic                      plane_idle;
+  logic                      expand_idle;
+  logic                      extract_ready;
+
+  assign ext_idx       = ext_ptr_q[CTX_PTR_W-1:0];
+  assign payload_ready = extract_ready && active_q;
+
+  ppr_scan_extract u_extract (
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .ilv             (regs.ilv),
+      .scan_valid      (ext_ptr_q != wr_ptr_q),
+      .scan_shift      (ctx_q[ext_idx].desc.icsu[ICSU_S]),
+      .scan_rounds     (ctx_q[ext_idx].rounds),
+      .scan_last_chunk (ctx_q[ext_idx].last_chunk),
+      .scan_last_bits  (ctx_q[ext_idx].last_bits),
+      .scan_last_planes(ctx_q[ext_idx].last_planes),
+      .scan_all        (ctx_q[ext_idx].all),
+      .scan_mask       (ctx_q[ext_idx].mask),
+      .scan_done       (ext_done),
+      .payload_valid   (payload_valid && active_q),
+      .payload         (payload),
+      .payload_ready   (extract_ready),
+      .round_valid     (round_valid),
+      .round_ready     (round_ready),
+      .round_data      (round_data),
+      .round_planes    (round_planes),
+      .round_last      (round_last),
+      .round_all       (round_all),
+      .round_mask      (round_mask),
+      .idle            (extract_idle)
+  );
+
+  ppr_scan_plane #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_plane (
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .ilv         (regs.ilv),
+      .round_valid (round_valid),
+      .round_ready (round_ready),
+      .round_data  (round_data),
+      .round_planes(round_planes),
+      .round_last  (round_last),
+      .round_all   (round_all),
+      .round_mask  (round_mask),
+      .vec_pop     (vec_pop),
+      .vec_valid   (vec_valid),
+      .vec_data    (vec_data),
+      .vec_bypass  (vec_bypass),
+      .vec_last    (vec_last),
+      .idle        (plane_idle)
+  );
+
+  ppr_scan_expand u_expand (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .swap      (swap),
+      .in_valid  (vec_valid),
+      .in_data   (vec_data),
+      .in_bypass (vec_bypass),
+      .in_last   (vec_last),
+      .out_valid (net_valid),
+      .out_data  (net_data),
+      .out_last  (net_last),
+      .idle      (expand_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shift sequencer
+  // ---------------------------------------------------------------------------
+  logic [CTX_PTR_W-1:0] seq_idx;
+  logic                 seq_valid;
+  logic                 shift_idle;
+
+  // A SCAN without shifts waits until the extractor has passed it, so the
+  // sequencer never frees an entry that the extractor still reads.
+  assign seq_idx = seq_ptr_q[CTX_PTR_W-1:0];
+  assign seq_valid = seq_ptr_q != job_done_ptr_q && (ctx_q[seq_idx].desc.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
+
+  ppr_scan_shift #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_shift (
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .divider         (regs.divider),
+      .se_settle       (regs.se_settle),
+      .entry           (entry),
+      .bcast           (bcast),
+      .group_set       (regs.group_set),
+      .vec_valid       (net_valid),
+      .vec_data        (net_data),
+      .vec_last        (net_last),
+      .vec_pop         (vec_pop),
+      .scan_valid      (seq_valid),
+      .scan_id         (ctx_q[seq_idx].desc.id),
+      .scan_capture    (ctx_q[seq_idx].desc.icsu[ICSU_C]),
+      .scan_shift      (ctx_q[seq_idx].desc.icsu[ICSU_S]),
+      .scan_update     (ctx_q[seq_idx].desc.icsu[ICSU_U]),
+      .scan_cycles     (ctx_q[seq_idx].desc.cycles),
+      .scan_done       (seq_done),
+      .sample          (sample),
+      .shift_active    (shift_active),
+      .chan_clk        (chan_clk),
+      .chan_scan_in    (chan_scan_in),
+      .tile_scan_en    (tile_scan_en),
+      .tile_scan_update(tile_scan_update),
+      .idle            (shift_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  // Low from the cycle after a table write or an accepted SCAN until the
+  // engine, the collector and the expand controls are all quiet.
+  logic scan_idle_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      scan_idle_q <= 1'b0;
+    end else begin
+      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !chsel_valid && !ctrl_busy && !job_valid_q
+          && extract_idle && plane_idle && expand_idle && shift_idle && collect_idle;
+    end
+  end
+
+  assign scan_idle = scan_idle_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic       [CTX_PTR_W:0] ctx_count;
+  logic       [CTX_PTR_W:0] ext_ahead;
+  logic       [CTX_PTR_W:0] job_ahead;
+  logic       [CTX_PTR_W:0] done_ahead;
+
+  logic                     desc_waits_q;
+  scan_desc_t               desc_before_q;
+  logic                     job_waits_q;
+  scan_job_t                job_before_q;
+  regs_t                    regs_before_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      desc_waits_q <= 1'b0;
+      job_waits_q  <= 1'b0;
+    end else begin
+      desc_waits_q <= scan_desc_valid && !scan_desc_ready;
+      job_waits_q  <= job_valid && !job_ready;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    desc_before_q <= scan_desc;
+    job_before_q  <= job;
+    regs_before_q <= regs;
+  end
+
+  assign ctx_count  = wr_ptr_q - seq_ptr_q;
+  assign ext_ahead  = ext_ptr_q - seq_ptr_q;
+  assign job_ahead  = job_ptr_q - seq_ptr_q;
+  assign done_ahead = job_done_ptr_q - seq_ptr_q;
+
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_desc_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      desc_waits_q |-> scan_desc_valid && scan_desc === desc_before_q);
+
+  a_job_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      job_waits_q |-> job_valid && job === job_before_q);
+
+  a_queue_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ctx_count <= (CTX_PTR_W + 1)'(CTX_DEPTH) && ext_ahead <= ctx_count && job_ahead <= ctx_count
+          && done_ahead <= job_ahead);
+
+  a_engine_empty_when_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      scan_idle |-> extract_idle && plane_idle && expand_idle && shift_idle);
+
+  a_tile_target :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      accept |-> scan_desc.id == SCAN_ID_ALL || scan_desc.id == SCAN_ID_BCAST
+          || (scan_desc.id >= 8'd1 && scan_desc.id <= 8'(NUM_GROUPS)));
+
+  a_layout_in_range :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      accept && scan_desc.icsu[ICSU_S] |-> new_count != '0
+          && new_round_bits >= ROUND_BITS_W'(new_count) << regs.ilv
+          && new_round_bits <= ROUND_BITS_W'(MAX_ROUND_BITS));
+
+  a_no_change_in_flight :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ctx_count != '0 |-> !chsel_valid && regs === regs_before_q);
+
+  a_job_tiles :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      job_load && ctx_q[job_idx].desc.icsu[ICSU_S] |-> job_tiles != '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,227 @@
+// =============================================================================
+// ppr_scan_expand_ctrl.sv : butterfly controls for the all-groups mask
+// =============================================================================
+module ppr_scan_expand_ctrl
+  import ppr_pkg::*;
+#(
+    localparam int unsigned EXPAND_STAGES = $clog2(NUM_CHANS),
+    localparam int unsigned PAIRS         = NUM_CHANS / 2
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Restart after a table write; the mask is read from the next cycle on
+    input logic                 start,
+    input logic [NUM_CHANS-1:0] mask,
+
+    output logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap,
+    output logic                                busy
+);
+
+  localparam int unsigned CHUNK = 32;
+  localparam int unsigned CHUNKS = NUM_CHANS / CHUNK;
+  localparam int unsigned STEP_W = $clog2(CHUNKS) + 1;
+  localparam int unsigned PREFIX_W = EXPAND_STAGES;
+  localparam int unsigned LOCAL_W = $clog2(CHUNK) + 1;
+
+  // A prefix count is kept only at the block midpoints of each stage, modulo
+  // the block size of that stage: 2^s values of (9 - s) bits for stage s.
+  function automatic int unsigned mid_width(int unsigned stage);
+    return EXPAND_STAGES - stage;
+  endfunction
+
+  function automatic int unsigned mid_offset(int unsigned stage);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned s = 0; s < stage; s++) begin
+      offset += (1 << s) * mid_width(s);
+    end
+    return offset;
+  endfunction
+
+  function automatic int unsigned trailing_zeros(int unsigned value);
+    int unsigned count;
+    count = 0;
+    while (count < 31 && value[count] == 1'b0) begin
+      count++;
+    end
+    return count;
+  endfunction
+
+  localparam int unsigned MID_BITS = mid_offset(EXPAND_STAGES);
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  // Steps 0 to CHUNKS-1 walk the mask one chunk at a time, step CHUNKS
+  // turns the counts into controls.
+  logic [  STEP_W-1:0] step_q;
+  logic                busy_q;
+  logic [PREFIX_W-1:0] base_q;
+  logic                scan_step;
+  logic                ctrl_step;
+  logic [   CHUNK-1:0] chunk_bits;
+
+  assign chunk_bits = mask[step_q[STEP_W-2:0]*CHUNK+:CHUNK];
+
+  assign scan_step  = busy_q && step_q < STEP_W'(CHUNKS);
+  assign ctrl_step  = busy_q && step_q == STEP_W'(CHUNKS);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      step_q <= '0;
+      busy_q <= 1'b0;
+      base_q <= '0;
+    end else if (start) begin
+      step_q <= '0;
+      busy_q <= 1'b1;
+      base_q <= '0;
+    end else if (busy_q) begin
+      step_q <= step_q + 1'b1;
+      busy_q <= !ctrl_step;
+      base_q <= base_q + PREFIX_W'($countones(chunk_bits));
+    end
+  end
+
+  assign busy = busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Prefix counts of one chunk
+  // ---------------------------------------------------------------------------
+  logic [CHUNK-1:0][ LOCAL_W-1:0] local_count;
+  logic [CHUNK-1:0][PREFIX_W-1:0] prefix;
+
+  // Kogge-Stone over the chunk, exclusive at the output
+  localparam int unsigned SCAN_LEVELS = $clog2(CHUNK);
+
+  logic [SCAN_LEVELS:0][CHUNK-1:0][LOCAL_W-1:0] scan_sum;
+
+  for (genvar bit_idx = 0; bit_idx < CHUNK; bit_idx++) begin : g_leaf
+    assign scan_sum[0][bit_idx] = LOCAL_W'(chunk_bits[bit_idx]);
+  end
+
+  for (genvar level = 1; level <= SCAN_LEVELS; level++) begin : g_level
+    localparam int unsigned DIST = 1 << (level - 1);
+    for (genvar bit_idx = 0; bit_idx < CHUNK; bit_idx++) begin : g_bit
+      if (bit_idx >= DIST) begin : g_add
+        assign scan_sum[level][bit_idx] = scan_sum[level-1][bit_idx] + scan_sum[level-1][bit_idx-DIST];
+      end else begin : g_pass
+        assign scan_sum[level][bit_idx] = scan_sum[level-1][bit_idx];
+      end
+    end
+  end
+
+  always_comb begin
+    local_count[0] = '0;
+    for (int unsigned bit_idx = 1; bit_idx < CHUNK; bit_idx++) begin
+      local_count[bit_idx] = scan_sum[SCAN_LEVELS][bit_idx-1];
+    end
+    for (int unsigned bit_idx = 0; bit_idx < CHUNK; bit_idx++) begin
+      prefix[bit_idx] = base_q + PREFIX_W'(local_count[bit_idx]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Midpoint counts
+  // ---------------------------------------------------------------------------
+  logic [MID_BITS-1:0] mid_q;
+  logic [MID_BITS-1:0] mid_d;
+
+  for (genvar position = 1; position < NUM_CHANS; position++) begin : g_mid
+    localparam int unsigned STAGE = EXPAND_STAGES - 1 - trailing_zeros(position);
+    localparam int unsigned BLOCK = position >> (trailing_zeros(position) + 1);
+    localparam int unsigned WIDTH = mid_width(STAGE);
+    localparam int unsigned LSB = mid_offset(STAGE) + BLOCK * WIDTH;
+
+    assign mid_d[LSB+:WIDTH] = scan_step && step_q == STEP_W'(position / CHUNK)
+        ? prefix[position%CHUNK][WIDTH-1:0] : mid_q[LSB+:WIDTH];
+  end
+
+  always_ff @(posedge core_clk) begin
+    mid_q <= mid_d;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Controls
+  // ---------------------------------------------------------------------------
+  // In a block of n positions whose first input sits rotated by r = P(start)
+  // and whose low half takes c = P(mid) - P(start) packed bits (P the prefix
+  // count, modulo n), pair p swaps when a = (p - r) mod n satisfies
+  // a[top] ^ (a mod n/2 >= c). The packed bits of the block then leave the
+  // stage with the low c in the low half and the rest in the high half,
+  // rotated by P(mid), which is the same problem one stage down.
+  logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_q;
+  logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_d;
+
+  for (genvar stage = 0; stage < EXPAND_STAGES; stage++) begin : g_ctrl
+    localparam int unsigned SIZE = NUM_CHANS >> stage;
+    localparam int unsigned HALF = SIZE / 2;
+    localparam int unsigned WIDTH = mid_width(stage);
+    localparam logic [PREFIX_W-1:0] SIZE_MASK = PREFIX_W'(SIZE - 1);
+    localparam logic [PREFIX_W-1:0] HALF_MASK = PREFIX_W'(HALF - 1);
+
+    for (genvar block = 0; block < (1 << stage); block++) begin : g_block
+      logic [PREFIX_W-1:0] rotate;
+      logic [PREFIX_W-1:0] low_count;
+
+      // P(start) is the midpoint count of an earlier stage, or zero
+      if (block == 0) begin : g_first
+        assign rotate = '0;
+      end else begin : g_later
+        localparam int unsigned START_TZ = trailing_zeros(block);
+        localparam int unsigned START_STAGE = stage - 1 - START_TZ;
+        localparam int unsigned START_BLOCK = block >> (START_TZ + 1);
+        localparam int unsigned START_LSB = mid_offset(
+            START_STAGE
+        ) + START_BLOCK * mid_width(
+            START_STAGE
+        );
+        assign rotate = PREFIX_W'(mid_q[START_LSB+:WIDTH]);
+      end
+
+      assign low_count = (PREFIX_W'(mid_q[mid_offset(
+          stage
+      )+block*WIDTH+:WIDTH]) - rotate) & SIZE_MASK;
+
+      for (genvar pair = 0; pair < HALF; pair++) begin : g_pair
+        logic [PREFIX_W-1:0] offset;
+        assign offset = (PREFIX_W'(pair) - rotate) & SIZE_MASK;
+
+        assign swap_d[stage][block*HALF+pair] = (offset >= PREFIX_W'(HALF))
+            ^ ((offset & HALF_MASK) >= low_count);
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      swap_q <= '0;
+    end else if (ctrl_step) begin
+      swap_q <= swap_d;
+    end
+  end
+
+  assign swap = swap_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_step_in_range :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      busy_q |-> step_q <= STEP_W'(CHUNKS));
+
+  a_ends_after_ctrl :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) ctrl_step && !start |=> !busy_q);
+
+  a_restarts :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) start |=> busy_q && step_q == '0);
+
+  a_ctrl_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !busy_q |-> !$isunknown(swap_q));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,446 @@
+// =============================================================================
+// ppr_scan_shift.sv : shift FIFO, scan sequencer and channel clocks
+// =============================================================================
+module ppr_scan_shift
+  import ppr_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 8
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Settings, static while a SCAN is in flight
+    input logic [            3:0]                  divider,
+    input logic [            3:0]                  se_settle,
+    input logic [ NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry,
+    input logic [GROUP_CHANS-1:0]                  bcast,
+    input logic [ NUM_GROUPS-1:0]                  group_set,
+
+    // Vectors from the expand network
+    input  logic                 vec_valid,
+    input  logic [NUM_CHANS-1:0] vec_data,
+    input  logic                 vec_last,
+    output logic                 vec_pop,
+
+    // SCAN at the head of the queue, its job accepted
+    input  logic        scan_valid,
+    input  logic [ 7:0] scan_id,
+    input  logic        scan_capture,
+    input  logic        scan_shift,
+    input  logic        scan_update,
+    input  logic [31:0] scan_cycles,
+    output logic        scan_done,
+
+    // Chains and tiles
+    output logic                  sample,
+    output logic                  shift_active,
+    output logic [ NUM_CHANS-1:0] chan_clk,
+    output logic [ NUM_CHANS-1:0] chan_scan_in,
+    output logic [NUM_GROUPS-1:0] tile_scan_en,
+    output logic [NUM_GROUPS-1:0] tile_scan_update,
+
+    output logic idle
+);
+
+  localparam int unsigned SHIFT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned DIV_W = 4;
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE  = 2'd0,
+    SEQ_LOW   = 2'd1,
+    SEQ_HIGH  = 2'd2,
+    SEQ_SHIFT = 2'd3
+  } seq_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Scan clock phase
+  // ---------------------------------------------------------------------------
+  // A scan cycle is D core cycles, phase 0 to D-1. Every output changes at
+  // the core edge that opens phase 0, chan_clk rises at the edge that opens
+  // phase 1, and the next scan cycle is planned in phase D-2.
+  logic [DIV_W-1:0] div_last;
+  logic [DIV_W-1:0] phase_q;
+  logic             plan_tick;
+  logic             apply_tick;
+
+  assign div_last   = divider < DIV_W'(2) ? DIV_W'(1) : divider - 1'b1;
+  assign plan_tick  = phase_q == div_last - 1'b1;
+  assign apply_tick = phase_q >= div_last;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= apply_tick ? '0 : phase_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shift FIFO
+  // ---------------------------------------------------------------------------
+  // All channels shift together, so one pair of pointers serves every channel.
+  logic [ NUM_CHANS-1:0] fifo_q      [FIFO_DEPTH];
+  logic [FIFO_DEPTH-1:0] fifo_last_q;
+  logic [       PTR_W:0] wr_ptr_q;
+  logic [       PTR_W:0] rd_ptr_q;
+  logic [       PTR_W:0] fifo_count;
+  logic                  pop;
+
+  assign fifo_count = wr_ptr_q - rd_ptr_q;
+
+  always_ff @(posedge core_clk) begin
+    if (vec_valid) begin
+      fifo_q[wr_ptr_q[PTR_W-1:0]]      <= vec_data;
+      fifo_last_q[wr_ptr_q[PTR_W-1:0]] <= vec_last;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+    end else begin
+      wr_ptr_q <= wr_ptr_q + (PTR_W + 1)'(vec_valid);
+      rd_ptr_q <= rd_ptr_q + (PTR_W + 1)'(pop);
+    end
+  end
+
+  assign vec_pop = pop;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  // One step per scan cycle plans the next one: SE low and its settle, the
+  // capture pulse, SE high and its settle, then the shifts. The update of a
+  // SCAN is owed to the scan cycle after its last edge, which carries no
+  // edge of its own but may already hold the next SCAN's SE low.
+  seq_state_e                  state_q;
+  seq_state_e                  state_d;
+  seq_state_e                  state_now;
+  logic       [     DIV_W-1:0] settle_q;
+  logic       [     DIV_W-1:0] settle_d;
+  logic       [     DIV_W-1:0] settle_now;
+  logic       [   SHIFT_W-1:0] shifts_q;
+  logic       [   SHIFT_W-1:0] shifts_d;
+  logic       [   SHIFT_W-1:0] shifts_now;
+  logic                        upd_owed_q;
+  logic                        upd_owed_d;
+  logic       [NUM_GROUPS-1:0] upd_tiles_q;
+  logic       [NUM_GROUPS-1:0] upd_tiles_d;
+  logic                        start;
+  logic                        done;
+  logic       [ NUM_CHANS-1:0] cur_sel;
+  logic       [NUM_GROUPS-1:0] cur_tiles;
+
+  // Plan of the next scan cycle
+  logic                        plan_shift_q;
+  logic                        plan_capture_q;
+  logic                        plan_last_q;
+  logic       [           7:0] plan_id_q;
+  logic       [NUM_GROUPS-1:0] plan_se_low_q;
+  logic       [NUM_GROUPS-1:0] plan_upd_q;
+  logic                        shift_d;
+  logic                        capture_d;
+  logic                        last_d;
+  logic       [NUM_GROUPS-1:0] se_low_d;
+  logic       [NUM_GROUPS-1:0] upd_d;
+
+  ppr_scan_select u_cur_select (
+      .id       (scan_id),
+      .entry    (entry),
+      .bcast    (bcast),
+      .group_set(group_set),
+      .sel      (cur_sel),
+      .tiles    (cur_tiles)
+  );
+
+  always_comb begin
+    // An update alone waits out an update already owed, to keep the two apart
+    start      = state_q == SEQ_IDLE && scan_valid
+        && !(upd_owed_q && !scan_capture && !scan_shift && scan_update);
+    state_now = state_q;
+    settle_now = settle_q;
+    shifts_now = shifts_q;
+    if (start) begin
+      settle_now = '0;
+      shifts_now = SHIFT_W'(scan_cycles);
+      if (scan_capture) begin
+        state_now = SEQ_LOW;
+      end else if (scan_shift) begin
+        state_now = SEQ_SHIFT;
+      end
+    end
+    if (state_now == SEQ_HIGH && settle_now >= se_settle && scan_shift) begin
+      state_now = SEQ_SHIFT;
+    end
+
+    state_d     = state_now;
+    settle_d    = settle_now;
+    shifts_d    = shifts_now;
+    upd_owed_d  = 1'b0;
+    upd_tiles_d = upd_tiles_q;
+    shift_d     = 1'b0;
+    capture_d   = 1'b0;
+    last_d      = 1'b0;
+    done        = 1'b0;
+    se_low_d    = plan_se_low_q;
+    upd_d       = upd_owed_q ? upd_tiles_q : '0;
+
+    // No capture and no shift: only an update, if any
+    if (start && !scan_capture && !scan_shift) begin
+      done = 1'b1;
+      if (scan_update) begin
+        upd_owed_d  = 1'b1;
+        upd_tiles_d = cur_tiles;
+      end
+    end
+
+    unique case (state_now)
+      SEQ_LOW: begin
+        se_low_d = plan_se_low_q | cur_tiles;
+        if (settle_now < se_settle) begin
+          settle_d = settle_now + 1'b1;
+        end else if (!upd_owed_q) begin
+          capture_d = 1'b1;
+          state_d   = SEQ_HIGH;
+          settle_d  = '0;
+          if (!scan_shift && scan_update) begin
+            upd_owed_d  = 1'b1;
+            upd_tiles_d = cur_tiles;
+          end
+        end
+      end
+      SEQ_HIGH: begin
+        // Reached with the settle pending, or settled in a SCAN without shifts
+        se_low_d = plan_se_low_q & ~cur_tiles;
+        if (settle_now < se_settle) begin
+          settle_d = settle_now + 1'b1;
+        end else begin
+          done    = 1'b1;
+          state_d = SEQ_IDLE;
+        end
+      end
+      SEQ_SHIFT: begin
+        se_low_d = plan_se_low_q & ~cur_tiles;
+        if (!upd_owed_q && fifo_count != '0) begin
+          shift_d  = 1'b1;
+          shifts_d = shifts_now - 1'b1;
+          if (shifts_now == SHIFT_W'(1)) begin
+            last_d  = 1'b1;
+            done    = 1'b1;
+            state_d = SEQ_IDLE;
+            if (scan_update) begin
+              upd_owed_d  = 1'b1;
+              upd_tiles_d = cur_tiles;
+            end
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign scan_done = plan_tick && done;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q        <= SEQ_IDLE;
+      settle_q       <= '0;
+      shifts_q       <= '0;
+      upd_owed_q     <= 1'b0;
+      upd_tiles_q    <= '0;
+      plan_shift_q   <= 1'b0;
+      plan_capture_q <= 1'b0;
+      plan_last_q    <= 1'b0;
+      plan_id_q      <= '0;
+      plan_se_low_q  <= '0;
+      plan_upd_q     <= '0;
+    end else if (plan_tick) begin
+      state_q        <= state_d;
+      settle_q       <= settle_d;
+      shifts_q       <= shifts_d;
+      upd_owed_q     <= upd_owed_d;
+      upd_tiles_q    <= upd_tiles_d;
+      plan_shift_q   <= shift_d;
+      plan_capture_q <= capture_d;
+      plan_last_q    <= last_d;
+      plan_id_q      <= scan_id;
+      plan_se_low_q  <= se_low_d;
+      plan_upd_q     <= upd_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan cycle outputs
+  // ---------------------------------------------------------------------------
+  logic [ NUM_CHANS-1:0] plan_sel;
+  logic [NUM_GROUPS-1:0] plan_tiles;
+  logic [ NUM_CHANS-1:0] chan_en_q;
+  logic                  chan_any_q;
+  logic [ NUM_CHANS-1:0] scan_in_q;
+  logic [NUM_GROUPS-1:0] se_low_q;
+  logic [NUM_GROUPS-1:0] upd_q;
+  logic                  shift_active_q;
+  logic                  sample_q;
+
+  ppr_scan_select u_plan_select (
+      .id       (plan_id_q),
+      .entry    (entry),
+      .bcast    (bcast),
+      .group_set(group_set),
+      .sel      (plan_sel),
+      .tiles    (plan_tiles)
+  );
+
+  assign pop = apply_tick && plan_shift_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      chan_en_q      <= '0;
+      chan_any_q     <= 1'b0;
+      scan_in_q      <= '0;
+      se_low_q       <= '0;
+      upd_q          <= '0;
+      shift_active_q <= 1'b0;
+      sample_q       <= 1'b0;
+    end else begin
+      if (apply_tick) begin
+        chan_en_q      <= plan_shift_q || plan_capture_q ? plan_sel : '0;
+        chan_any_q     <= plan_shift_q || plan_capture_q;
+        se_low_q       <= plan_se_low_q;
+        upd_q          <= plan_upd_q;
+        shift_active_q <= plan_shift_q;
+      end
+      if (pop) begin
+        scan_in_q <= fifo_q[rd_ptr_q[PTR_W-1:0]] & plan_sel;
+      end
+      sample_q <= plan_tick && shift_d;
+    end
+  end
+
+  assign sample           = sample_q;
+  assign shift_active     = shift_active_q;
+  assign chan_scan_in     = scan_in_q;
+  assign tile_scan_en     = ~se_low_q;
+  assign tile_scan_update = upd_q;
+
+  // ---------------------------------------------------------------------------
+  // Clock gates
+  // ---------------------------------------------------------------------------
+  // The scan clock pulses at the edge opening phase 1 of a scan cycle with an
+  // edge. The channel enables change at the edge opening phase 0, while the
+  // scan clock is low, so a channel gets whole pulses or none.
+  logic scan_clk;
+
+  ppr_clock_gate u_scan_gate (
+      .clk    (core_clk),
+      .en     (chan_any_q && phase_q == '0),
+      .test_en(1'b0),
+      .gclk   (scan_clk)
+  );
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
+    ppr_clock_gate u_gate (
+        .clk    (scan_clk),
+        .en     (chan_en_q[chan]),
+        .test_en(1'b0),
+        .gclk   (chan_clk[chan])
+    );
+  end
+
+  assign idle = state_q == SEQ_IDLE && !upd_owed_q && !plan_shift_q && !plan_capture_q
+      && plan_se_low_q == '0 && plan_upd_q == '0 && !chan_any_q && se_low_q == '0
+      && upd_q == '0 && fifo_count == '0 && !sample_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [   SHIFT_W-1:0] shifts_seen_q;
+  logic                  apply_before_q;
+  logic [ NUM_CHANS-1:0] chan_en_before_q;
+  logic [ NUM_CHANS-1:0] scan_in_before_q;
+  logic [NUM_GROUPS-1:0] se_low_before_q;
+  logic [NUM_GROUPS-1:0] upd_before_q;
+  logic                  sel_known;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      shifts_seen_q <= '0;
+    end else if (plan_tick && shift_d) begin
+      shifts_seen_q <= last_d ? '0 : shifts_seen_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    apply_before_q   <= apply_tick;
+    chan_en_before_q <= chan_en_q;
+    scan_in_before_q <= scan_in_q;
+    se_low_before_q  <= se_low_q;
+    upd_before_q     <= upd_q;
+  end
+
+  assign sel_known = !$isunknown(plan_sel);
+
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_fifo_no_overflow :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      vec_valid |-> fifo_count < (PTR_W + 1)'(FIFO_DEPTH));
+
+  a_fifo_no_underflow :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) pop |-> fifo_count != '0);
+
+  // Every SCAN takes exactly Cycle-Count vectors, its last one tagged.
+  a_exact_shift_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      plan_tick && last_d |-> shifts_seen_q + 1'b1 == SHIFT_W'(scan_cycles));
+
+  a_last_vector_matches :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      pop |-> fifo_last_q[rd_ptr_q[PTR_W-1:0]] == plan_last_q);
+
+  a_cycles_in_range :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      start && scan_shift |-> scan_cycles != '0
+          && scan_cycles <= 32'(MAX_PAYLOAD_FRAMES * COL_BITS));
+
+  // Clock enables, scan data and tile controls move only at scan cycle
+  // boundaries.
+  a_enable_at_boundary :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      chan_en_q !== chan_en_before_q |-> apply_before_q);
+
+  a_data_at_boundary :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      scan_in_q !== scan_in_before_q |-> apply_before_q);
+
+  a_tiles_at_boundary :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      se_low_q !== se_low_before_q || upd_q !== upd_before_q |-> apply_before_q);
+
+  // Two updates of one tile are separated by a cycle with the strobe low.
+  a_updates_apart :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      apply_tick |-> (upd_q & plan_upd_q) == '0);
+
+  a_no_edge_under_update :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) chan_any_q |-> upd_q == '0);
+
+  a_sample_before_shift :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      sample_q |-> apply_tick && plan_shift_q);
+
+  a_scan_selects :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      start && (scan_capture || scan_shift) |-> cur_sel != '0);
+
+  a_select_known :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      plan_shift_q || plan_capture_q |-> sel_known && plan_tiles != '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
