@@ -224,7 +224,9 @@ module ppr_cmd_exec
   end
 
   assign check_change = check_in != check_in_q;
-  assign check_done   = (check_head || check_next) && stable_q == 2'd2 && !check_change && !tables_pending_q;
+  // The layout check has three register stages, so its result belongs to the
+  // inputs once they have been steady for three cycles.
+  assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -234,7 +236,7 @@ module ppr_cmd_exec
       check_in_q <= check_in;
       if (check_change || !(check_head || check_next)) begin
         stable_q <= '0;
-      end else if (stable_q != 2'd2) begin
+      end else if (stable_q != 2'd3) begin
         stable_q <= stable_q + 1'b1;
       end
     end
