@@ -40,12 +40,314 @@ module ppr_hstap
   output logic [NUM_GROUPS-1:0]                tile_scan_update
 );
 
-  assign tx_data          = '0;
-  assign tdo              = 1'b0;
-  assign tdo_en           = 1'b0;
-  assign chan_clk         = '0;
-  assign chan_scan_in     = '0;
-  assign tile_scan_en     = '1;
-  assign tile_scan_update = '0;
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  logic                 core_rst_sync_n;
+  logic [NUM_LANES-1:0] rx_rst_sync_n;
+
+  ppr_reset_sync u_core_reset_sync (
+    .clk   (core_clk),
+    .arst_n(core_rst_n),
+    .rst_n (core_rst_sync_n)
+  );
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rx_reset
+    ppr_reset_sync u_rx_reset_sync (
+      .clk   (rx_clk[lane]),
+      .arst_n(rx_rst_n[lane]),
+      .rst_n (rx_rst_sync_n[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // The TAP and register file are not built, so every setting holds its reset
+  // value.
+  regs_t regs;
+  assign regs = REGS_RESET;
+
+  // ---------------------------------------------------------------------------
+  // Lane receive
+  // ---------------------------------------------------------------------------
+  logic   [NUM_LANES-1:0] lane_blk_valid;
+  block_t [NUM_LANES-1:0] lane_blk;
+  logic   [NUM_LANES-1:0] lane_locked;
+  logic   [NUM_LANES-1:0] lane_code_err;
+  logic   [NUM_LANES-1:0] lane_lock_lost;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    ppr_lane_rx #(
+      .CFG(CFG)
+    ) u_lane_rx (
+      .rx_clk    (rx_clk[lane]),
+      .rx_rst_n  (rx_rst_sync_n[lane]),
+      .rx_data   (rx_data[lane]),
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_sync_n),
+      .blk_valid (lane_blk_valid[lane]),
+      .blk       (lane_blk[lane]),
+      .locked    (lane_locked[lane]),
+      .code_err  (lane_code_err[lane]),
+      .lock_lost (lane_lock_lost[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deskew and framing
+  // ---------------------------------------------------------------------------
+  wstream_t ws;
+  logic     ws_break;
+  logic     aligned;
+  logic     align_lost;
+  frm_t     frm;
+  logic     crc_error;
+  logic     frame_error;
+
+  ppr_deskew #(
+    .CFG(CFG)
+  ) u_deskew (
+    .core_clk  (core_clk),
+    .core_rst_n(core_rst_sync_n),
+    .blk_valid (lane_blk_valid),
+    .blk       (lane_blk),
+    .locked    (lane_locked),
+    .lanes     (regs.lanes),
+    .ws        (ws),
+    .ws_break  (ws_break),
+    .aligned   (aligned),
+    .align_lost(align_lost)
+  );
+
+  ppr_framer #(
+    .CFG(CFG)
+  ) u_framer (
+    .core_clk   (core_clk),
+    .core_rst_n (core_rst_sync_n),
+    .ws         (ws),
+    .ws_break   (ws_break),
+    .frm        (frm),
+    .crc_error  (crc_error),
+    .frame_error(frame_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Command control and RX buffer
+  // ---------------------------------------------------------------------------
+  fwd_word_t  fwd_word;
+  logic       rec_wr_valid;
+  rec_wr_t    rec_wr;
+  verdict_t   verdict;
+  logic       rec_valid;
+  rec_beat_t  rec;
+  logic       rec_ready;
+  logic       scan_desc_valid;
+  scan_desc_t scan_desc;
+  logic       scan_desc_ready;
+  logic       payload_valid;
+  colword_t   payload;
+  logic       payload_ready;
+  logic       chsel_valid;
+  chsel_wr_t  chsel;
+  sel_count_t sel_count;
+  logic       scan_idle;
+  logic       resp_valid;
+  resp_col_t  resp;
+  logic       resp_ready;
+  logic       error_word;
+  logic       tap_reset_valid;
+  logic       tap_reset_trst;
+  logic       selected;
+  logic [15:0] target_id;
+  logic       error_hold;
+  logic       desel_pending;
+  logic       format_error;
+  logic       own_xoff;
+  logic       overflow;
+  logic [10:0] free_words;
+
+  ppr_cmd #(
+    .CFG(CFG)
+  ) u_cmd (
+    .core_clk       (core_clk),
+    .core_rst_n     (core_rst_sync_n),
+    .frm            (frm),
+    .fwd            (fwd_word),
+    .rec_wr_valid   (rec_wr_valid),
+    .rec_wr         (rec_wr),
+    .verdict        (verdict),
+    .rec_valid      (rec_valid),
+    .rec            (rec),
+    .rec_ready      (rec_ready),
+    .scan_desc_valid(scan_desc_valid),
+    .scan_desc      (scan_desc),
+    .scan_desc_ready(scan_desc_ready),
+    .payload_valid  (payload_valid),
+    .payload        (payload),
+    .payload_ready  (payload_ready),
+    .chsel_valid    (chsel_valid),
+    .chsel          (chsel),
+    .sel_count      (sel_count),
+    .scan_idle      (scan_idle),
+    .regs           (regs),
+    .resp_valid     (resp_valid),
+    .resp           (resp),
+    .resp_ready     (resp_ready),
+    .error_word     (error_word),
+    .tap_reset_valid(tap_reset_valid),
+    .tap_reset_trst (tap_reset_trst),
+    .selected       (selected),
+    .target_id      (target_id),
+    .error_hold     (error_hold),
+    .desel_pending  (desel_pending),
+    .format_error   (format_error)
+  );
+
+  ppr_rx_buffer #(
+    .CFG(CFG)
+  ) u_rx_buffer (
+    .core_clk    (core_clk),
+    .core_rst_n  (core_rst_sync_n),
+    .rec_wr_valid(rec_wr_valid),
+    .rec_wr      (rec_wr),
+    .verdict     (verdict),
+    .rec_valid   (rec_valid),
+    .rec         (rec),
+    .rec_ready   (rec_ready),
+    .xoff        (own_xoff),
+    .overflow    (overflow),
+    .free_words  (free_words)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scan engine and collector
+  // ---------------------------------------------------------------------------
+  logic        job_valid;
+  scan_job_t   job;
+  logic        job_ready;
+  logic        sample;
+  logic        collect_idle;
+  logic        shift_active;
+  logic        collect_wr_valid;
+  colword_t    collect_wr;
+  logic        collect_wr_ready;
+  logic        pay_valid;
+  colword_t    pay;
+  logic        pay_ready;
+  logic [1:0]  pay_complete;
+
+  ppr_scan_dist #(
+    .CFG(CFG)
+  ) u_scan_dist (
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .regs            (regs),
+    .chsel_valid     (chsel_valid),
+    .chsel           (chsel),
+    .sel_count       (sel_count),
+    .scan_idle       (scan_idle),
+    .scan_desc_valid (scan_desc_valid),
+    .scan_desc       (scan_desc),
+    .scan_desc_ready (scan_desc_ready),
+    .payload_valid   (payload_valid),
+    .payload         (payload),
+    .payload_ready   (payload_ready),
+    .job_valid       (job_valid),
+    .job             (job),
+    .job_ready       (job_ready),
+    .sample          (sample),
+    .collect_idle    (collect_idle),
+    .chan_clk        (chan_clk),
+    .chan_scan_in    (chan_scan_in),
+    .tile_scan_en    (tile_scan_en),
+    .tile_scan_update(tile_scan_update),
+    .shift_active    (shift_active)
+  );
+
+  ppr_scan_collect #(
+    .CFG(CFG)
+  ) u_scan_collect (
+    .core_clk     (core_clk),
+    .core_rst_n   (core_rst_sync_n),
+    .job_valid    (job_valid),
+    .job          (job),
+    .job_ready    (job_ready),
+    .sample       (sample),
+    .chan_scan_out(chan_scan_out),
+    .wr_valid     (collect_wr_valid),
+    .wr           (collect_wr),
+    .wr_ready     (collect_wr_ready),
+    .collect_idle (collect_idle)
+  );
+
+  ppr_resp_buffer #(
+    .CFG(CFG)
+  ) u_resp_buffer (
+    .core_clk  (core_clk),
+    .core_rst_n(core_rst_sync_n),
+    .wr_valid  (collect_wr_valid),
+    .wr        (collect_wr),
+    .wr_ready  (collect_wr_ready),
+    .rd_valid  (pay_valid),
+    .rd        (pay),
+    .rd_ready  (pay_ready),
+    .complete  (pay_complete)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Forwarding and transmit
+  // ---------------------------------------------------------------------------
+  logic       fwd_valid;
+  fwd_out_t   fwd_out;
+  logic       fwd_ready;
+  logic [8:0] fwd_fifo_free;
+  logic       fwd_discard;
+  logic       flow_xoff;
+
+  ppr_forward #(
+    .CFG(CFG)
+  ) u_forward (
+    .core_clk  (core_clk),
+    .core_rst_n(core_rst_sync_n),
+    .fwd_in    (fwd_word),
+    .out_valid (fwd_valid),
+    .out       (fwd_out),
+    .out_ready (fwd_ready),
+    .fifo_free (fwd_fifo_free),
+    .discard   (fwd_discard)
+  );
+
+  ppr_tx #(
+    .CFG(CFG)
+  ) u_tx (
+    .core_clk     (core_clk),
+    .core_rst_n   (core_rst_sync_n),
+    .lanes        (regs.lanes),
+    .fwd_valid    (fwd_valid),
+    .fwd          (fwd_out),
+    .fwd_ready    (fwd_ready),
+    .fwd_fifo_free(fwd_fifo_free),
+    .resp_valid   (resp_valid),
+    .resp         (resp),
+    .resp_ready   (resp_ready),
+    .pay_valid    (pay_valid),
+    .pay          (pay),
+    .pay_ready    (pay_ready),
+    .pay_complete (pay_complete),
+    .own_xoff     (own_xoff),
+    .desel_pending(desel_pending),
+    .error_word   (error_word),
+    .tx_data      (tx_data),
+    .flow_xoff    (flow_xoff)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Blocks not built
+  // ---------------------------------------------------------------------------
+  // The pin TAP, the register file and the capture controllers are not built.
+  // Their outputs hold the inactive value.
+  assign tdo    = 1'b0;
+  assign tdo_en = 1'b0;
 
 endmodule
