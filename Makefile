@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: tools-check all lint lint-verilator lint-slang test unit-tests top-tests elab model mutants clean
+.PHONY: tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -23,12 +23,20 @@ all: lint test elab
 # -----------------------------------------------------------------------------
 lint: lint-verilator lint-slang
 
-lint-verilator:
+lint-verilator: lint-verilator-default lint-verilator-lean
+
+lint-slang: lint-slang-default lint-slang-lean
+
+lint-verilator-default:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
+
+lint-verilator-lean:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_LEAN_F)
 
-lint-slang:
+lint-slang-default:
 	slang --quiet --top $(TOP) -f $(RTL_F)
+
+lint-slang-lean:
 	slang --quiet --top $(TOP) -f $(RTL_LEAN_F)
 
 # -----------------------------------------------------------------------------
