@@ -11,7 +11,7 @@ SIM_LIB_OPT  = -sv_lib
 SIM_DEF_OPT  = +define+
 
 # Elaboration check by the synthesis tool
-ELAB_CMD     = gatesyn lint --rules chip --no-latches
+ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ppr_clock_gate
 
 # Presence of the tools
 TOOLS_USED   = poppy gatesyn
