@@ -19,7 +19,8 @@ module ppr_resp_buffer
     output colword_t rd,
     input  logic     rd_ready,
 
-    output logic [1:0] complete
+    output logic [1:0] complete,
+    output logic       released
 );
 
   // Two beats form one RAM row. Every payload starts on a new row, and the
@@ -174,6 +175,7 @@ module ppr_resp_buffer
   end
 
   assign complete = complete_q;
+  assign released = read_last;
 
   // ---------------------------------------------------------------------------
   // Row reads

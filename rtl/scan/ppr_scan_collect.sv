@@ -23,7 +23,12 @@ module ppr_scan_collect
     output colword_t wr,
     input  logic     wr_ready,
 
-    output logic collect_idle
+    output logic collect_idle,
+
+
+    // Payloads read out of the response buffer
+
+    input logic released
 );
 
   localparam int unsigned SAMPLE_DEPTH = 64;
@@ -81,9 +86,28 @@ module ppr_scan_collect
   logic                                          ctrl_released;
   logic                                          hold_q;
 
-  assign job_ready  = core_rst_n && state_q == JOB_EMPTY && !hold_q;
+  // A job is taken only while the response buffer can hold its payload, so a
+  // TX that holds back its responses stalls the scan engine rather than the
+  // collector, whose sample FIFO would otherwise overflow.
+  localparam int unsigned PAYLOAD_SLOTS = 3;
+
+  logic [1:0] owed_q;
+  logic       owed_full;
+
+  assign owed_full  = owed_q == 2'(PAYLOAD_SLOTS);
+  assign job_ready  = core_rst_n && state_q == JOB_EMPTY && !hold_q && !owed_full;
   assign job_take   = job_valid && job_ready;
   assign job_shifts = job.desc.icsu[ICSU_S] && job.desc.cycles != '0;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      owed_q <= '0;
+    end else if (job_take && job_shifts && !released) begin
+      owed_q <= owed_q + 1'b1;
+    end else if (!(job_take && job_shifts) && released) begin
+      owed_q <= owed_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge core_clk) begin
     if (job_take && job_shifts) begin

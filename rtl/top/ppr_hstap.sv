@@ -236,6 +236,7 @@ module ppr_hstap
   colword_t    pay;
   logic        pay_ready;
   logic [1:0]  pay_complete;
+  logic        pay_released;
 
   ppr_scan_dist #(
     .CFG(CFG)
@@ -278,7 +279,8 @@ module ppr_hstap
     .wr_valid     (collect_wr_valid),
     .wr           (collect_wr),
     .wr_ready     (collect_wr_ready),
-    .collect_idle (collect_idle)
+    .collect_idle (collect_idle),
+    .released     (pay_released)
   );
 
   ppr_resp_buffer #(
@@ -292,7 +294,8 @@ module ppr_hstap
     .rd_valid  (pay_valid),
     .rd        (pay),
     .rd_ready  (pay_ready),
-    .complete  (pay_complete)
+    .complete  (pay_complete),
+    .released  (pay_released)
   );
 
   // ---------------------------------------------------------------------------

@@ -45,6 +45,7 @@ module tb;
   colword_t                  collect_wr;
   logic                      collect_wr_ready;
   logic                      collect_idle;
+  logic                      released;
   logic                      buffer_wr_valid;
   logic                      buffer_wr_ready;
   logic                      rd_valid;
@@ -66,7 +67,8 @@ module tb;
       .wr_valid     (collect_wr_valid),
       .wr           (collect_wr),
       .wr_ready     (collect_wr_ready),
-      .collect_idle (collect_idle)
+      .collect_idle (collect_idle),
+      .released     (released)
   );
 
   // The gate withholds the handshake between the two at random. Once the
@@ -85,7 +87,8 @@ module tb;
       .rd_valid  (rd_valid),
       .rd        (rd),
       .rd_ready  (rd_ready),
-      .complete  (complete)
+      .complete  (complete),
+      .released  (released)
   );
 
   // ---------------------------------------------------------------------------
