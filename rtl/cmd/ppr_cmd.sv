@@ -51,6 +51,10 @@ module ppr_cmd
   localparam int unsigned RECORD_LATENCY = 16;
   localparam int unsigned LATENCY_W = $clog2(RECORD_LATENCY + 1);
   localparam int unsigned PENDING_W = 4;
+  // CLEAR markers between ingress and the executor, at most one per column of
+  // the RX buffer and one per beat of the prefetch and executor FIFOs
+  localparam int unsigned MAX_CLEARS = 32'(CFG.rx_buffer_words) * WORD_COLS + 32'(CFG.prefetch_words) + 64;
+  localparam int unsigned CLEARS_W = $clog2(MAX_CLEARS + 1);
 
   // ---------------------------------------------------------------------------
   // Ingress
@@ -58,7 +62,8 @@ module ppr_cmd
   logic       ingress_error_word;
   logic [1:0] ingress_format_errors;
   logic       good_record;
-  logic       ingress_hold;
+  logic       hold_set;
+  logic       clear_seen;
 
   ppr_cmd_ingress #(
       .CFG(CFG)
@@ -73,7 +78,8 @@ module ppr_cmd
       .error_word   (ingress_error_word),
       .format_errors(ingress_format_errors),
       .good_record  (good_record),
-      .hold         (ingress_hold),
+      .hold_set     (hold_set),
+      .clear_seen   (clear_seen),
       .selected     (selected),
       .target_id    (target_id)
   );
@@ -82,6 +88,8 @@ module ppr_cmd
   // Executor
   // ---------------------------------------------------------------------------
   logic layout_error;
+  logic fail_mark;
+  logic clear_mark;
   logic exec_busy;
 
   ppr_cmd_exec #(
@@ -113,14 +121,58 @@ module ppr_cmd
       .tap_reset_trst (tap_reset_trst),
       .error_hold     (error_hold),
       .layout_error   (layout_error),
+      .fail_mark      (fail_mark),
+      .clear_mark     (clear_mark),
       .busy           (exec_busy)
   );
 
   // ---------------------------------------------------------------------------
-  // Error word and counter pulses
+  // Error word
   // ---------------------------------------------------------------------------
-  // A layout error enters error hold at execution and sends the ERROR word
-  // unless the ingress side has already sent one since the last CLEAR.
+  // One ERROR word goes out per CLEAR interval of the stream that holds an
+  // error. A layout error found while the executor still works on the interval
+  // that ingress is in joins the ingress hold. One found in an older interval
+  // waits for the end of that interval, because a FAIL marker ahead of its
+  // CLEAR marker means that ingress has already sent the word.
+  logic [CLEARS_W-1:0] clears_q;
+  logic                current_interval;
+  logic                deferred_q;
+  logic                deferred_word;
+  logic [         1:0] words_owed_q;
+  logic [         1:0] words_total;
+
+  assign current_interval = clears_q == '0 && !clear_seen;
+  assign hold_set         = layout_error && current_interval;
+  assign deferred_word    = deferred_q && clear_mark;
+  assign words_total      = words_owed_q + 2'(ingress_error_word) + 2'(deferred_word);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      clears_q     <= '0;
+      deferred_q   <= 1'b0;
+      words_owed_q <= '0;
+      error_word   <= 1'b0;
+    end else begin
+      if (clear_seen && !(clear_mark && clears_q != '0) && clears_q != CLEARS_W'(MAX_CLEARS)) begin
+        clears_q <= clears_q + 1'b1;
+      end else if (!clear_seen && clear_mark && clears_q != '0) begin
+        clears_q <= clears_q - 1'b1;
+      end
+
+      if (layout_error && !current_interval) begin
+        deferred_q <= 1'b1;
+      end else if (fail_mark || clear_mark) begin
+        deferred_q <= 1'b0;
+      end
+
+      error_word   <= words_total != '0;
+      words_owed_q <= (words_total != '0) ? words_total - 1'b1 : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Format error pulses
+  // ---------------------------------------------------------------------------
   logic [PENDING_W-1:0] format_pending_q;
   logic [  PENDING_W:0] format_total;
 
@@ -131,7 +183,6 @@ module ppr_cmd
     if (!core_rst_n) begin
       format_pending_q <= '0;
       format_error     <= 1'b0;
-      error_word       <= 1'b0;
     end else begin
       format_error <= format_total != '0;
       if (format_total == '0) begin
@@ -141,7 +192,6 @@ module ppr_cmd
       end else begin
         format_pending_q <= PENDING_W'(format_total - 1'b1);
       end
-      error_word <= ingress_error_word || (layout_error && !ingress_hold);
     end
   end
 
@@ -175,6 +225,9 @@ module ppr_cmd
   default disable iff (!core_rst_n);
 
   assert property (rec_valid && !rec_ready |=> rec_valid);
+  // Markers reach the executor only after ingress has seen their CLEAR
+  assert property (clear_mark |-> clears_q != '0);
+  assert property (words_total != 2'd3);
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -32,6 +32,8 @@ module ppr_cmd_exec
     output logic                          tap_reset_trst,
     output logic                          error_hold,
     output logic                          layout_error,
+    output logic                          fail_mark,
+    output logic                          clear_mark,
     output logic                          busy
 );
 
@@ -329,6 +331,8 @@ module ppr_cmd_exec
   logic   [   ENTRY_W-1:0] entry_q;
   logic   [           1:0] gather_q;
   logic                    layout_fail;
+  logic                    fail_taken;
+  logic                    clear_taken;
 
   assign head_code = head.s_col[15:8];
   assign head_quiet = head.s_col[7:0] != CHAR_SOP;
@@ -363,19 +367,23 @@ module ppr_cmd_exec
     chs_start      = 1'b0;
     gather         = 1'b0;
     layout_fail    = 1'b0;
+    fail_taken     = 1'b0;
+    clear_taken    = 1'b0;
     payload_valid  = 1'b0;
 
     unique case (state_q)
       ST_HEAD: begin
         if (head_valid) begin
           if (head.kind == REC_FAIL) begin
-            hold_next = 1'b1;
-            beat_pop  = 1'b1;
-            done      = 1'b1;
+            hold_next  = 1'b1;
+            beat_pop   = 1'b1;
+            done       = 1'b1;
+            fail_taken = 1'b1;
           end else if (head.kind == REC_CLEAR) begin
-            hold_next = 1'b0;
-            beat_pop  = 1'b1;
-            done      = 1'b1;
+            hold_next   = 1'b0;
+            beat_pop    = 1'b1;
+            done        = 1'b1;
+            clear_taken = 1'b1;
           end else if (hold_q) begin
             beat_pop   = 1'b1;
             done       = head_beat.beat.last;
@@ -535,6 +543,8 @@ module ppr_cmd_exec
       tap_reset_valid  <= 1'b0;
       tap_reset_trst   <= 1'b0;
       layout_error     <= 1'b0;
+      fail_mark        <= 1'b0;
+      clear_mark       <= 1'b0;
     end else begin
       state_q <= state_next;
       hold_q  <= hold_next;
@@ -620,6 +630,8 @@ module ppr_cmd_exec
         tap_reset_trst <= head_field == RESET_TYPE_TRST;
       end
       layout_error <= layout_fail;
+      fail_mark    <= fail_taken;
+      clear_mark   <= clear_taken;
     end
   end
 

@@ -16,7 +16,8 @@ module ppr_cmd_ingress
     output logic             error_word,
     output logic      [ 1:0] format_errors,
     output logic             good_record,
-    output logic             hold,
+    input  logic             hold_set,
+    output logic             clear_seen,
     output logic             selected,
     output logic      [15:0] target_id
 );
@@ -444,8 +445,8 @@ module ppr_cmd_ingress
         cur_code_q    <= new_code;
         cur_id_q      <= new_id;
       end
-      hold_q     <= hold_mid || any_fail;
-      error_word <= any_fail && !hold_mid;
+      hold_q     <= hold_mid || any_fail || hold_set;
+      error_word <= (any_fail || hold_set) && !hold_mid;
 
       // One column of delay on the record stream
       if (s1_frm.valid) begin
@@ -467,9 +468,9 @@ module ppr_cmd_ingress
     end
   end
 
-  assign hold      = hold_q;
-  assign selected  = target_id_q == 16'h0000 || match_q;
-  assign target_id = target_id_q;
+  assign clear_seen = s1_restart;
+  assign selected   = target_id_q == 16'h0000 || match_q;
+  assign target_id  = target_id_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -491,6 +492,7 @@ module ppr_cmd_ingress
   assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
   assert property (verdict.valid[1] |-> verdict.valid[0]);
   assert property (error_word |=> !error_word);
+  assert property (hold_set |-> !s1_restart);
 `endif
   // verilator lint_on SYNCASYNCNET
 
