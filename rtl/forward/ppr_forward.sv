@@ -77,6 +77,9 @@ module ppr_forward
   logic                   any_col;
   logic                   after_start;
   logic                   push;
+  logic                   keep_fill;
+  logic                   sop_late;
+  logic                   sop_tail_q;
   item_t                  in_item;
 
   assign fwd_cols = CFG.has_forward ? fwd_in.fwd : '0;
@@ -135,18 +138,37 @@ module ppr_forward
     end
   end
 
-  assign push          = any_col || evt_pass || close != CLOSE_NONE;
+  // Packet spacing
+  // A word without forwarded columns is kept as fill while the last word sent
+  // holds an S after column 0 and no close word follows it. Dropping it would
+  // bring the next forwarded S closer than eight columns to that one, and the
+  // next receiver would reject it.
+  always_comb begin
+    sop_late = 1'b0;
+    for (int unsigned c = 1; c < WORD_COLS; c++) begin
+      sop_late = sop_late || out_word[c].kind == COL_S;
+    end
+  end
+
+  assign keep_fill     = fwd_in.frm.valid && !any_col && sop_tail_q && close == CLOSE_NONE;
+  assign push          = any_col || keep_fill || evt_pass || close != CLOSE_NONE;
   assign in_item.close = close;
-  assign in_item.valid = any_col;
+  assign in_item.valid = any_col || keep_fill;
   assign in_item.word  = out_word;
   assign in_item.evt   = evt_pass ? fwd_in.frm.evt : LINK_NONE;
   assign in_item.open  = line != LINE_CLOSED;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      line_q <= LINE_CLOSED;
+      line_q     <= LINE_CLOSED;
+      sop_tail_q <= 1'b0;
     end else begin
       line_q <= line;
+      if (push && in_item.valid) begin
+        sop_tail_q <= sop_late;
+      end else if (push && close != CLOSE_NONE) begin
+        sop_tail_q <= 1'b0;
+      end
     end
   end
 

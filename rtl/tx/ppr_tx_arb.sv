@@ -45,8 +45,9 @@ module ppr_tx_arb
   localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned FIFO_WORDS = int'(CFG.fwd_fifo_words);
 
-  // Room kept in the forward FIFO beyond the response length, for link events
-  // and for the IDLE and flow slots placed inside the response.
+  // Room kept in the forward FIFO beyond the response length, for link events,
+  // the fill word that can go ahead of the response and the IDLE and flow
+  // slots placed inside it.
   localparam int unsigned FIFO_MARGIN = 8;
 
   // An IDLE set is due after this many blocks and then takes the next gap
@@ -65,6 +66,7 @@ module ppr_tx_arb
   localparam int unsigned STALL_BITS = $clog2(STALL_CYCLES + 1);
 
   localparam col_t ERROR_COL = '{kind: COL_E, data: COL_DATA_E};
+  localparam col_t FILL_COL = '{kind: COL_P, data: COL_DATA_P};
 
   typedef struct packed {
     link_e link;
@@ -77,7 +79,8 @@ module ppr_tx_arb
     SRC_QUEUE,
     SRC_FWD,
     SRC_ERROR,
-    SRC_FRAME
+    SRC_FRAME,
+    SRC_FILL
   } src_e;
 
   // ---------------------------------------------------------------------------
@@ -141,10 +144,12 @@ module ppr_tx_arb
   logic                  flow_sent_q;
   logic [ FLOW_BITS-1:0] flow_count_q;
   logic [ IDLE_BITS-1:0] idle_count_q;
-  logic                  error_pending_q;
+  logic [           1:0] error_count_q;
   logic                  release_q;
   logic [STALL_BITS-1:0] stall_count_q;
   logic                  resp_first_q;
+  logic                  sop_tail_q;
+  logic                  spacer_q;
 
   // ---------------------------------------------------------------------------
   // Start decisions
@@ -153,7 +158,10 @@ module ppr_tx_arb
   logic                  boundary;
   logic                  room;
   logic                  error_go;
+  logic                  resp_want;
   logic                  resp_go;
+  logic                  fill_go;
+  logic                  spacing;
   logic                  path_empty;
 
   assign gap      = !fwd_valid && queue_count_q == '0;
@@ -170,11 +178,18 @@ module ppr_tx_arb
     assign path_empty  = gap;
   end
 
-  assign error_go = alive_q && slot_done && !own_active_q && boundary && gap && error_pending_q;
-  assign resp_go  = alive_q && slot_done && !own_active_q && boundary && !error_go
-                  && frame_ready && !rx_xoff_q && room && (gap || resp_first_q);
+  assign error_go = alive_q && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
+  assign resp_want = alive_q && slot_done && !own_active_q && boundary && !error_go
+                   && frame_ready && !rx_xoff_q && room && (gap || resp_first_q);
 
-  assign fwd_ready = alive_q && !own_active_q && !resp_go
+  // A response starts in column 0, so it waits behind one fill word when the
+  // last word sent holds an S after column 0. Forwarded items stay in the
+  // forward FIFO during that word, so a response that has priority keeps it.
+  assign resp_go = resp_want && !sop_tail_q;
+  assign fill_go = resp_want && sop_tail_q;
+  assign spacing = spacer_q && !slot_done;
+
+  assign fwd_ready = alive_q && !own_active_q && !resp_go && !fill_go && !spacing
                    && queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH - 2);
   assign fwd_take = fwd_valid && fwd_ready;
 
@@ -226,6 +241,8 @@ module ppr_tx_arb
       src = SRC_ERROR;
     end else if (resp_go) begin
       src = SRC_FRAME;
+    end else if (fill_go) begin
+      src = SRC_FILL;
     end else if (idle_due) begin
       src = SRC_IDLE;
     end else if (flow_change) begin
@@ -272,6 +289,12 @@ module ppr_tx_arb
         load_link = LINK_NONE;
         load_word = frame_word;
       end
+      SRC_FILL: begin
+        load_link = LINK_NONE;
+        for (int unsigned c = 0; c < WORD_COLS; c++) begin
+          load_word[c] = FILL_COL;
+        end
+      end
       default:  load_link = LINK_IDLE;
     endcase
   end
@@ -293,26 +316,28 @@ module ppr_tx_arb
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      alive_q         <= 1'b0;
-      slot_word       <= '0;
-      slot_link       <= LINK_IDLE;
-      slot_blk        <= '0;
-      slot_last_q     <= '0;
-      slot_lanes      <= LANES_X1;
-      queue_q         <= '0;
-      queue_rd_q      <= '0;
-      queue_wr_q      <= '0;
-      queue_count_q   <= '0;
-      own_active_q    <= 1'b0;
-      fwd_open_q      <= 1'b0;
-      rx_xoff_q       <= 1'b0;
-      flow_sent_q     <= 1'b0;
-      flow_count_q    <= FLOW_BITS'(FLOW_WORDS);
-      idle_count_q    <= '0;
-      error_pending_q <= 1'b0;
-      release_q       <= 1'b0;
-      stall_count_q   <= '0;
-      resp_first_q    <= 1'b0;
+      alive_q       <= 1'b0;
+      slot_word     <= '0;
+      slot_link     <= LINK_IDLE;
+      slot_blk      <= '0;
+      slot_last_q   <= '0;
+      slot_lanes    <= LANES_X1;
+      queue_q       <= '0;
+      queue_rd_q    <= '0;
+      queue_wr_q    <= '0;
+      queue_count_q <= '0;
+      own_active_q  <= 1'b0;
+      fwd_open_q    <= 1'b0;
+      rx_xoff_q     <= 1'b0;
+      flow_sent_q   <= 1'b0;
+      flow_count_q  <= FLOW_BITS'(FLOW_WORDS);
+      idle_count_q  <= '0;
+      error_count_q <= '0;
+      release_q     <= 1'b0;
+      stall_count_q <= '0;
+      resp_first_q  <= 1'b0;
+      sop_tail_q    <= 1'b0;
+      spacer_q      <= 1'b0;
     end else begin
       alive_q <= 1'b1;
 
@@ -323,6 +348,15 @@ module ppr_tx_arb
         slot_blk    <= '0;
         slot_last_q <= item_blocks(load_link, lanes);
         slot_lanes  <= lanes;
+        spacer_q    <= src == SRC_FILL;
+        if (load_link == LINK_NONE) begin
+          sop_tail_q <= 1'b0;
+          for (int unsigned c = 1; c < WORD_COLS; c++) begin
+            if (load_word[c].kind == COL_S) begin
+              sop_tail_q <= 1'b1;
+            end
+          end
+        end
       end else begin
         slot_blk <= slot_blk + 1'b1;
       end
@@ -375,11 +409,11 @@ module ppr_tx_arb
         idle_count_q <= idle_count_q + 1'b1;
       end
 
-      // ERROR word
-      if (error_word) begin
-        error_pending_q <= 1'b1;
-      end else if (error_go) begin
-        error_pending_q <= 1'b0;
+      // ERROR words, one for every entry into error hold
+      if (error_word && !error_go) begin
+        error_count_q <= error_count_q + 1'b1;
+      end else if (error_go && !error_word) begin
+        error_count_q <= error_count_q - 1'b1;
       end
 
       // Hold release and response priority
@@ -423,6 +457,13 @@ module ppr_tx_arb
   a_start_complete :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    frame_start |-> frame_valid && boundary && !rx_xoff_q && room);
+
+  a_error_count_bound :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   error_word && !error_go |-> error_count_q != '1);
+
+  a_start_spaced :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_start |-> !sop_tail_q);
 
   a_response_contiguous :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -97,6 +97,8 @@ package fwd_stream_pkg;
     int          next_pkt            = 0;
     int unsigned since_start         = 8;
     bit          exp_open            = 0;
+    bit          exp_sop_tail        = 0;
+    int unsigned kept_fill           = 0;
     int unsigned busy                = 0;
     fwd_word_t   pending;
     bit          pending_valid       = 0;
@@ -205,7 +207,8 @@ package fwd_stream_pkg;
       it.close    = 1;
       it.in_cycle = at;
       expected.push_back(it);
-      exp_open = 0;
+      exp_open     = 0;
+      exp_sop_tail = 0;
     endfunction
 
     // Next word from the column stream, filling fwd_word_t and the expectation
@@ -237,6 +240,16 @@ package fwd_stream_pkg;
           if (sc.exp.kind == COL_S) exp_open = 1;
           if (sc.exp.kind == COL_T) exp_open = 0;
         end
+      end
+      // A word with nothing forwarded still goes out as fill when the word
+      // before it has an S after column 0, so that starts stay eight apart
+      if (!any && exp_sop_tail) begin
+        any = 1;
+        kept_fill++;
+      end
+      if (any) begin
+        exp_sop_tail = 0;
+        for (int c = 1; c < WORD_COLS; c++) if (it.word[c].kind == COL_S) exp_sop_tail = 1;
       end
       it.valid = any;
       words++;
@@ -378,6 +391,7 @@ package fwd_stream_pkg;
       cols.delete();
       expected.delete();
       exp_open      = 0;
+      exp_sop_tail  = 0;
       busy          = 0;
       pending_valid = 0;
       since_start   = 8;

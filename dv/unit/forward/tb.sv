@@ -80,6 +80,9 @@ module tb;
   int unsigned lean_events = 0;
   int unsigned min_free = FIFO_WORDS;
   int unsigned fwd_starts = 0;
+  longint      out_col = 0;
+  longint      last_start = -8;
+  int unsigned start_checks = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -129,6 +132,21 @@ module tb;
     end
     if (exp.close) close_words++;
     out_words++;
+
+    // Packet starts at least eight columns apart in the words sent
+    if (out.valid) begin
+      for (int unsigned c = 0; c < WORD_COLS; c++) begin
+        if (out.word[c].kind == COL_S) begin
+          start_checks++;
+          check(
+              out_col - last_start >= 8, $sformatf(
+              "item %0d: S %0d columns after the previous one", out_words - 1, out_col - last_start
+              ));
+          last_start = out_col;
+        end
+        out_col++;
+      end
+    end
   endfunction
 
   // Items inside the forwarder, for the FIFO level check
@@ -258,6 +276,7 @@ module tb;
     rst_n            = 1'b1;
     out_ready        = 1'b1;
     lean_ready       = 1'b1;
+    last_start       = out_col - 8;
     discards         = 0;
     fwd_starts       = 0;
     src.events_on    = 0;
@@ -327,6 +346,8 @@ module tb;
         out_words, close_words, src.cut_t_only, src.cuts, src.clears_open, src.breaks_open);
     $display("forwarder: pass-through latency %0d..%0d cycles over %0d items", latency_min,
              latency_max, latency_words);
+    $display("forwarder: %0d starts checked for spacing, %0d fill words kept", start_checks,
+             src.kept_fill);
     $display("forwarder: lowest FIFO free %0d of %0d, lean events %0d, discards %0d", min_free,
              FIFO_WORDS, lean_events, discards);
     check(discards == fwd_starts, $sformatf(
@@ -334,6 +355,7 @@ module tb;
     check(min_free < 16, $sformatf("FIFO never filled, lowest free %0d", min_free));
     check(close_words >= 20 && src.cut_t_only >= 1, "too few CLEAR or restart closes");
     check(latency_words > 20000, "too few latency samples");
+    check(src.kept_fill >= 20, "too few fill words kept for spacing");
     if (errors == 0 && checks > MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin

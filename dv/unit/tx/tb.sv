@@ -105,6 +105,8 @@ module tb;
   bit            flow_track_check = 0;
   bit            resp_taken = 0;
   longint        last_error_at = 0;
+  longint        second_error_at = -1;
+  int unsigned   error_pairs = 0;
   bit            paused = 0;
   bit            ate_xoff = 0;
   bit            ate_follows_flow = 0;
@@ -415,11 +417,18 @@ module tb;
       if ($urandom_range(99_999) < resp_permille && rsrc.queued.size() < 4) begin
         rsrc.add(rsrc.make());
       end
-      // One ERROR word per entry into error hold, so pulses stay apart
-      if ($urandom_range(99_999) < error_permille && cycle > last_error_at + 2000) begin
+      // One ERROR word per entry into error hold. Some entries come in pairs
+      // a few cycles apart, as a CLEAR between two errors gives, and each of
+      // them needs its own word.
+      if (cycle == second_error_at) begin
+        error_word = 1'b1;
+        error_words_sent++;
+        error_pairs++;
+      end else if ($urandom_range(99_999) < error_permille && cycle > last_error_at + 2000) begin
         error_word    = 1'b1;
         last_error_at = cycle;
         error_words_sent++;
+        if ($urandom_range(2) == 0) second_error_at = cycle + $urandom_range(12, 2);
       end
     end
   endtask
@@ -756,9 +765,16 @@ module tb;
       $display("tx: forwarding latency %0d..%0d cycles over %0d words", latency_min, latency_max,
                latency_words);
     end
-    $display("tx: %0d link words inside packets", rx.links_in_packet);
-    check(error_words_seen == error_words_sent && error_words_sent >= 5, $sformatf(
-          "%0d ERROR words seen, %0d sent", error_words_seen, error_words_sent));
+    $display("tx: %0d link words inside packets, %0d starts checked for spacing",
+             rx.links_in_packet, rx.spacing_checks);
+    check(rx.spacing_checks > (LEAN ? 100 : 1000), "too few packet starts checked for spacing");
+    check(error_words_seen == error_words_sent && error_words_sent >= 5 && error_pairs >= 2,
+          $sformatf(
+          "%0d ERROR words seen, %0d sent, %0d close pairs",
+          error_words_seen,
+          error_words_sent,
+          error_pairs
+          ));
     check(own_seen > 100 && clears_seen > 10 && bonds_seen > 10, "too little traffic");
     check(LEAN ? fwd_packets_seen == 0 : fwd_packets_seen > 5000, $sformatf(
           "%0d forwarded packets", fwd_packets_seen));

@@ -304,6 +304,8 @@ package tx_tb_pkg;
     int unsigned        idle_in_packet                = 0;
     int unsigned        links_in_packet               = 0;
     int unsigned        column_words                  = 0;
+    longint             last_sop_col                  = -8;
+    int unsigned        spacing_checks                = 0;
 
     function new();
       foreach (history[l]) history[l] = '0;
@@ -443,6 +445,12 @@ package tx_tb_pkg;
       for (int c = 0; c < WORD_COLS; c++) begin
         case (w[c].kind)
           COL_S: begin
+            // Packet starts at least eight columns apart
+            longint at = longint'(column_words - 1) * WORD_COLS + c;
+            spacing_checks++;
+            if (at - last_sop_col < 8)
+              fail($sformatf("S %0d columns after the previous one", at - last_sop_col));
+            last_sop_col = at;
             if (in_packet) fail($sformatf("S inside a packet: %s", cols_text(packet)));
             in_packet    = 1;
             packet       = {w[c]};
@@ -508,6 +516,7 @@ package tx_tb_pkg;
       if (in_reset) begin
         part.delete();
         in_packet    = 0;
+        last_sop_col = longint'(column_words) * WORD_COLS - 8;
         bond_pending = 0;
         foreach (blocks_since_idle[l]) blocks_since_idle[l] = 0;
         return;
@@ -601,6 +610,7 @@ package tx_tb_pkg;
     function void reset();
       part.delete();
       in_packet    = 0;
+      last_sop_col = longint'(column_words) * WORD_COLS - 8;
       bond_pending = 0;
     endfunction
   endclass
