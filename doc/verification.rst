@@ -1,0 +1,313 @@
+=====================================
+Pipirima-HSTAP Verification
+=====================================
+
+1 Testbench
+===========
+
+The top-level testbench drives ``ppr_hstap`` only through its ports. An ATE model
+sends packets over lane models into the device, behavioural scan chains answer on
+the scan ports, and a transaction-level reference model predicts every response,
+every forwarded packet and every shift, capture and update from the packets that
+reach each device. The model and the tests are written from the interface
+specification, and expected values never come from the design. CRC values come
+from zlib's ``crc32`` over DPI-C.
+
+The testbench is class-based SystemVerilog without UVM. It runs in the simulator
+and compiles under Verilator 5 for coverage.
+
+1.1 Harness
+-----------
+
+The harness holds three devices, each with its own core clock and scan chains.
+In the single-device setup the ATE feeds device 0 and device 0 feeds the ATE, and
+the clocks of devices 1 and 2 stay off. In the ring the ATE feeds device 0, each
+device feeds the next and device 2 feeds the ATE. The ``rx_clk`` of a lane is the
+clock of the transmitter that feeds it. Lanes 1 to 3 are held in reset because the
+link runs in x1.
+
+The links of the harness are listed below.
+
+======== ====================== ====================== ===========================
+Link     Transmitter            Receiver, single       Receiver, ring
+======== ====================== ====================== ===========================
+0        ATE                    device 0               device 0
+1        device 0               ATE                    device 1
+2        device 1               (unused)               device 2
+3        device 2               (unused)               ATE
+======== ====================== ====================== ===========================
+
+1.2 ATE
+-------
+
+The ATE builds every command of the specification, packs packets into words of
+eight columns at least eight columns apart, encodes the columns with the block
+table and scrambles each lane with a scrambler of its own. It sends link words
+and BOND sets only at word boundaries, fills holes inside a word with P columns
+and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two or
+four lanes, of which the tests use x1.
+
+The ATE obeys XOFF after a programmable reaction time of up to 469 cycles
+(1.2 us), counted from the cycle in which its receiver decodes XOFF, and stops
+at the next word boundary. It resumes at XON. It sends CLEAR, XOFF and XON on
+request, inside a packet too, and can place a packet at a given column of a word.
+Errors are injected as a flipped CRC bit, a flipped payload bit after the CRC is
+computed, an E column, bad fields and bit errors on the lane.
+
+The ATE receiver, which also serves as the monitor of every link, locks on 64
+good sync headers, descrambles, decodes the block table and applies the framing
+rules of the specification, so that it sees each packet with the verdict that
+the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
+sets, counts code errors and ERROR words, and measures the largest gap between
+IDLE blocks.
+
+1.3 Lanes
+---------
+
+A lane model serialises the transmitter's blocks and cuts 66-bit words at a bit
+offset, so ``rx_data`` is never block aligned. Its settings are given below.
+
+================= ==========================================================
+Setting           Effect
+================= ==========================================================
+skew              delay in whole blocks, up to 126
+offset            delay in bits, 0 to 65
+slip              one bit more or less of delay, at run time
+bit errors        a flipped bit on request or at a random rate
+clock offset      each transmitter clock carries its own ppm offset
+================= ==========================================================
+
+1.4 Scan chains
+---------------
+
+Each channel has a chain of programmable length, grouped sixteen to a tile. A
+rising ``chan_clk`` with ``tile_scan_en`` high shifts ``chan_scan_in`` into cell 0,
+and ``chan_scan_out`` is the last cell. A rising ``chan_clk`` with ``tile_scan_en``
+low captures the bitwise inverse of the chain, so that a capture is visible in the
+next SCANR. A rising ``tile_scan_update`` copies the tile's chains into shadow
+registers. Every shift, capture and update goes to the scoreboard.
+
+1.5 Reference model
+-------------------
+
+One model instance follows each device. It takes the packets, CLEAR sets and
+BOND sets seen on the device's input link in stream order and keeps the device's
+TARGET_ID, match flag, error hold, channel-select tables and its own copy of the
+chains. For every packet it decides, by section 5 of the specification, whether
+the device acts on it, forwards it, or both. It predicts the forwarded stream,
+the responses (CONFIGR, TARGETR, RESETR, CH-SELECTR and SCANR bit for bit), the
+ERROR words, and the shift, capture and update events of every channel. Register
+values are the reset values, so the interleave is 1 and the round size is N.
+
+1.6 Checks
+----------
+
+The scoreboard checks the three properties of the block on every test:
+
+1. Every selected channel gets exactly Cycle-Count shifts, each bit the one the
+   payload layout assigns to that shift, in order. Unselected channels get none.
+2. A packet whose CRC fails, or that carries an E column or a format error, never
+   fires a shift, a capture or an update. Any event without an expectation is an
+   error.
+3. The output stream of each device is the merge of the packets it must forward
+   and its own responses, each in order. A lost, duplicated or reordered packet
+   is an error at the hop where it happens.
+
+Each update must latch the chain contents left by the last shift of its SCAN,
+and every expectation left at the end of a test is an error. Each device's ERROR
+word count must match its entries into error hold.
+
+The port checks below run in every test.
+
+============================================ =====================================
+Check                                        Ports
+============================================ =====================================
+stable one core cycle around a shift edge    ``chan_scan_in``, ``chan_clk``
+pulses of at least half a core cycle         ``chan_clk``
+high for exactly one scan cycle              ``tile_scan_update``
+two scan cycles of settling around a capture ``tile_scan_en``, ``chan_clk``
+idle during core reset                       ``tile_scan_en``, ``tile_scan_update``
+all zero during core reset                   ``tx_data``
+no code error on a clean link                ``tx_data``
+at most 4,096 blocks between IDLE blocks     ``tx_data``
+============================================ =====================================
+
+1.7 Readings
+------------
+
+Where the specification leaves a choice, the model takes the readings below, so
+that a failure against one of them points at the specification as much as at
+the design.
+
+======================================= ==================================================
+Case                                    Reading of the model
+======================================= ==================================================
+capture pulses of a participating tile  only on its selected channels, also with capture
+                                        controllers
+ERROR words                             one for each entry into error hold in stream
+                                        order, so a failure behind an executor error that
+                                        has not run yet sends none
+ERROR words of an upstream device       may be forwarded or not
+CLEAR and BOND in the lean build        regenerated on TX as in the default build
+first packet after a core reset         accepted without a BOND set, in x1
+first packet after a lane reset         follows a BOND set, which realigns the lane
+======================================= ==================================================
+
+The ATE sends a BOND set once every link has locked after power-up. Across a
+core reset of a device that it knows of, the receiver on that device's output
+keeps its block alignment, as an ATE receiver would.
+
+2 Tests
+=======
+
+2.1 Test plan
+-------------
+
+The top-level tests are listed below. Each runs with a fixed seed and with
+assertions on, and passes only with no error and at least its minimum number of
+checks. The ring tests run on one device in the lean build, which has no
+forwarding. The references are rows of the design review record.
+
+=============================== ================================================= ============
+Test                            Checks                                            Covers
+=============================== ================================================= ============
+one_lane_e2e                    CONFIG enumeration of the ring, TARGET, RESET,    end to end
+                                CH-SELECT, SCAN with S, SU, CS and CSU, SCANR
+                                bit for bit on every device
+interleave_examples             the draft's 0b1111 and CH0/CH3 examples back to   DR-1, DR-2
+                                back with C and U, payload positions checked by
+                                hand as well as by the model
+crc_last_frame                  CRC error and E column in the last frame of a     DR-15
+                                1,024-frame SCAN: no shift, capture or update,
+                                one ERROR word, later records discarded, CLEAR
+target_two_packets_one_word     TARGET ending in the word where the next packet   corner case
+                                starts, at all eight start columns
+xoff_mid_packet                 XOFF sent inside a packet: the packet acts, no    DR-7
+                                new response starts, the XOFF is passed on
+xoff_level_single               RX buffer level with the ATE reacting at 469      DR-4
+                                cycles, 64 blocks of skew on every link
+xoff_level_ring                 the same in the ring, each device targeted        DR-4
+forward_latency                 latency of every forwarded block in the ring      DR-6
+                                with opposite 100 ppm offsets
+reset_core                      core reset in mid-shift, CONFIG in the first      resets
+                                word after release
+reset_lane                      lane reset in mid-packet, BOND and a packet       resets
+                                right after relock
+back_to_back                    32 CH-SELECTs, 40 RESETs and 150 six-frame SCANs  DR-3, DR-13
+                                queued behind a stalled engine
+target_rule_broken              TARGET to another device with four SCANRs         DR-5, DR-14
+                                outstanding
+capture_timeout                 capture with the functional clock stopped and     DR-9
+                                with ``func_rst_n`` held, then a capture again
+random_traffic                  random commands with CRC, E column, format,       random
+                                FRAMES and lane bit errors, CLEAR, backpressure,
+                                random chains, clocks, skews and reaction times
+=============================== ================================================= ============
+
+2.2 Self-tests
+--------------
+
+Two unit benches check the testbench itself. ``tb_selftest`` checks the CRC
+against zlib's check value, the block table and scrambler round trip, the field
+checks, the reference model on the draft's interleave examples (including 0b0111
+with round size 4 and CH0/CH3 at interleave 4 and 8), the chain model, an ATE to
+lane to receiver loop with skew, bit errors and slips, and the clock offsets.
+``tb_ring_selftest`` runs the top-level tests against a behavioural stand-in for
+the device ports that acts on whole packets, which checks the harness, the
+monitors and the scoreboard before the design is wired.
+
+3 Measurements
+==============
+
+Every run prints its figures as ``MEASURE name value unit``. The figures are
+given below.
+
+=============================== ======== ===========================================================
+Name                            Unit     Meaning
+=============================== ======== ===========================================================
+forward_latency_min_dN          cycles   shortest latency of a block through device N
+forward_latency_max_dN          cycles   longest latency, target at most 24 with at most one cycle
+                                         of variation
+forward_blocks_dN               blocks   blocks measured through device N
+rx_level_peak_dN                words    peak RX buffer level from the XOFF level
+rx_level_peak_balance_dN        words    peak RX buffer level from words received less words used
+rx_level_at_xon_dN              words    level from the XOFF level at the next XON, for comparison
+                                         with the XON level of 150 words
+xoff_count_dN                   events   XOFF sets from device N
+ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
+idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
+=============================== ======== ===========================================================
+
+Forwarding latency is measured on every run and checked against its target in
+forward_latency, where no measured device has a response pending. It is counted
+in core cycles of the forwarding device, from the
+``rx_clk`` edge that samples the last bit of a block to the core clock edge that
+launches the same block on ``tx_data``. Blocks are matched by their descrambled
+contents, which are unique because SCAN payloads are random. Data blocks and
+blocks that start with S are measured.
+
+The RX buffer level cannot be seen at the ports, so it is inferred. The first
+estimate starts at 183 words (1,024 words less the XOFF level of 841 free
+words) when the device's XOFF leaves it, adds the record columns that reach the
+device after that and subtracts the payload the chains shift in. The second
+estimate is every record column received less every column shifted, less a full
+prefetch FIFO of 512 words. In x1 the ATE sends a quarter of a word per cycle, so
+the peak stays far below the four-lane budget.
+
+4 Running
+=========
+
+A test runs by name through the test runner with the top-level file list, for
+example ``dv/bin/run_test one_lane_e2e dv/top/files.f build/test/one_lane_e2e
++TEST=one_lane_e2e``. The lists ``dv/top/testlist`` and ``dv/top/testlist_lean``
+hold one run a line as name, seed and plusargs, and ``dv/top/files_lean.f``
+builds the lean configuration. The self-tests run with ``make
+test-tb_selftest`` and ``make test-tb_ring_selftest``.
+
+The plusargs are listed below.
+
+=================== ============================================================
+Plusarg             Effect
+=================== ============================================================
++TEST=name          test to run, one_lane_e2e by default
++SEED=n             seed of the testbench's random numbers
++RING=0 or 1        single device or ring, where the build forwards
++MAX_CYCLES=n       watchdog in ATE cycles
++VERBOSE=n          1 for lock and error hold events, 2 for every packet
++COMMANDS=n         commands of random_traffic
++SCANS=n            SCANs per phase of forward_latency
++QUIET_TIMEOUT=n     upper limit in ATE cycles of every wait for the devices
+=================== ============================================================
+
+Under Verilator the testbench builds with ``--binary --timing`` and the CRC
+library linked in, and runs with ``+verilator+error+limit+`` set high, because
+Verilator otherwise stops at the first ``$error``.
+
+5 Not run
+=========
+
+The cases below are written or planned but not in the test lists.
+
+=================================== ==================================================================
+Case                                Reason
+=================================== ==================================================================
+reset_tck                           written: ``trst_n`` in mid-traffic with an IDCODE read in the
+                                    first TCK cycles. It needs the pin TAP.
+capture_timeout, default build      written and in the lean list. It needs the capture controllers.
+0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
+                                    in ``tb_selftest``.
+interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
+x2 and x4, IDLE damage in deskew    the ATE stripes x2 and x4, but the tests need bonding and the
+                                    LINK register
+scan clock duty and no stall at     needs four lanes, because one lane carries a quarter word a
+256 channels                        cycle
+RAW, bridge SCANs, broadcast        not modelled yet
+compare, registers, OpenOCD
+forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
+                                    minute, and +SCANS scales it
+=================================== ==================================================================
+
+forward_latency, target_rule_broken and the ring variants are left out of the
+lean list, because the lean build forwards nothing. In the lean build
+capture_timeout checks that a stopped functional clock does not affect the
+capture.

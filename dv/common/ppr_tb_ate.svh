@@ -1,0 +1,276 @@
+// =============================================================================
+// ppr_tb_ate.svh : ATE packet transmitter with flow control
+// =============================================================================
+
+typedef enum {
+  TX_PACKET,
+  TX_LINK,
+  TX_BOND,
+  TX_ERROR_WORD
+} tx_kind_e;
+
+// -----------------------------------------------------------------------------
+// One transmit request and its error injection
+// -----------------------------------------------------------------------------
+class ppr_tx_item;
+  tx_kind_e        kind;
+  ppr_pkt          pkt;
+  link_e           link;
+  bit       [31:0] crc_xor;
+  int              e_col          = -1;
+  int              start_col      = -1;
+  int              min_gap;
+  int              flip_col       = -1;
+  bit       [31:0] flip_mask;
+  col_t            raw       [$];
+
+  function new(tx_kind_e kind = TX_PACKET);
+    this.kind = kind;
+  endfunction
+endclass
+
+class ppr_ate_tx;
+  int unsigned            lanes                              = 1;
+  ppr_scrambler           scrambler         [NUM_LANES];
+  ppr_tx_item             queue             [        $];
+  link_e                  urgent            [        $];
+  bit              [65:0] lane_q            [NUM_LANES] [$];
+
+  // Packet in flight
+  col_t                   cur               [        $];
+  bit                     in_packet;
+  longint unsigned        col_index;
+  longint unsigned        last_sop;
+  bit                     any_sop;
+  longint unsigned        cols_since_end;
+  int unsigned            blocks_since_idle;
+  int unsigned            idle_period                        = ATE_IDLE_BLOCKS;
+
+  // Flow control
+  bit                     obey_xoff                          = 1'b1;
+  int unsigned            reaction_cycles                    = ATE_REACTION_CYCLES;
+  link_e                  rx_flow                            = LINK_XON;
+  realtime                t_flow;
+  bit                     stopped;
+  bit                     paused;
+  int unsigned            xoff_wait;
+  realtime                reactions         [        $];
+  realtime                t_stops           [        $];
+
+  // Statistics
+  longint unsigned        ticks;
+  longint unsigned        words_sent;
+  longint unsigned        packets_sent;
+  longint unsigned        idles_sent;
+  longint unsigned        max_idle_gap;
+
+  function new();
+    foreach (scrambler[l]) scrambler[l] = new({$urandom(), $urandom()});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  function void send(ppr_pkt pkt, bit [31:0] crc_xor = 0, int e_col = -1, int start_col = -1);
+    ppr_tx_item item = new(TX_PACKET);
+    item.pkt       = pkt;
+    item.crc_xor   = crc_xor;
+    item.e_col     = e_col;
+    item.start_col = start_col;
+    if (e_col >= 0 && e_col < 2) ppr_log::error("an E column needs index 2 or more");
+    queue.push_back(item);
+  endfunction
+
+  function void send_item(ppr_tx_item item, bit first = 1'b0);
+    if (first) queue.push_front(item);
+    else queue.push_back(item);
+  endfunction
+
+  function void send_link(link_e link);
+    ppr_tx_item item = new(TX_LINK);
+    item.link = link;
+    queue.push_back(item);
+  endfunction
+
+  function void send_bond();
+    ppr_tx_item item = new(TX_BOND);
+    queue.push_back(item);
+  endfunction
+
+  // Link word at the next word boundary, inside a packet too
+  function void inject_link(link_e link);
+    urgent.push_back(link);
+  endfunction
+
+  function void flush();
+    queue.delete();
+  endfunction
+
+  // The rest of the packet in flight is never sent
+  function void abort_packet();
+    cur.delete();
+    in_packet      = 1'b0;
+    cols_since_end = 0;
+  endfunction
+
+  function bit busy();
+    return queue.size() > 0 || in_packet || urgent.size() > 0;
+  endfunction
+
+  function void flow_seen(link_e state);
+    if (state != rx_flow) t_flow = $realtime;
+    rx_flow = state;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One ATE clock: one block per active lane
+  // ---------------------------------------------------------------------------
+  function bit [NUM_LANES-1:0][65:0] tick();
+    bit [NUM_LANES-1:0][65:0] out = '0;
+
+    ticks++;
+    if (rx_flow == LINK_XOFF && obey_xoff) begin
+      if (!stopped) begin
+        xoff_wait++;
+        if (xoff_wait >= reaction_cycles) begin
+          stopped = 1'b1;
+          reactions.push_back($realtime - t_flow);
+          t_stops.push_back($realtime);
+        end
+      end
+    end else begin
+      stopped   = 1'b0;
+      xoff_wait = 0;
+    end
+
+    if (lane_q[0].size() == 0) build_unit();
+    for (int l = 0; l < lanes; l++) out[l] = scrambler[l].scramble(lane_q[l].pop_front());
+    return out;
+  endfunction
+
+  function void push_block(int lane, block_t blk);
+    lane_q[lane].push_back(block_encode(blk));
+  endfunction
+
+  function void emit_link(link_e link);
+    for (int l = 0; l < lanes; l++) push_block(l, link_block(link));
+    if (link == LINK_IDLE) begin
+      idles_sent++;
+      if (blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
+      blocks_since_idle = 0;
+    end else begin
+      blocks_since_idle++;
+    end
+  endfunction
+
+  // A BOND set sits between words and never reaches the framer
+  function void emit_bond();
+    for (int l = 0; l < lanes; l++) begin
+      ppr_pkt_bond bond = new(CMD_BOND, l[7:0]);
+      col_t        cols                         [$];
+      bond.link_columns(cols);
+      push_block(l, column_block(cols[0], cols[1]));
+      push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)));
+    end
+    blocks_since_idle += 2;
+  endfunction
+
+  function void build_unit();
+    ppr_tx_item item;
+
+    if (urgent.size() > 0) begin
+      emit_link(urgent.pop_front());
+      return;
+    end
+    if (!in_packet && queue.size() > 0 && queue[0].kind == TX_LINK) begin
+      item = queue.pop_front();
+      emit_link(item.link);
+      return;
+    end
+    if (!in_packet && queue.size() > 0 && queue[0].kind == TX_BOND) begin
+      void'(queue.pop_front());
+      emit_bond();
+      return;
+    end
+    if (!in_packet && queue.size() > 0 && queue[0].kind == TX_ERROR_WORD) begin
+      void'(queue.pop_front());
+      for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
+      push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)));
+      blocks_since_idle += WORD_COLS / BLOCK_COLS / lanes;
+      return;
+    end
+    if (blocks_since_idle + WORD_COLS / BLOCK_COLS / lanes >= idle_period) begin
+      emit_link(LINK_IDLE);
+      return;
+    end
+    if (stopped || paused || (!in_packet && (queue.size() == 0 || queue[0].kind != TX_PACKET))) begin
+      emit_link(LINK_IDLE);
+      return;
+    end
+    build_word();
+  endfunction
+
+  function bit can_start(ppr_tx_item item, int position);
+    if (any_sop && col_index - last_sop < MIN_SOP_SPACING) return 1'b0;
+    if (cols_since_end < item.min_gap) return 1'b0;
+    if (item.start_col >= 0 && item.start_col != position) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function col_t next_col(int position);
+    col_t       col;
+    ppr_tx_item item;
+    int         crc_index;
+
+    if (!in_packet && queue.size() > 0 && queue[0].kind == TX_PACKET && can_start(
+            queue[0], position
+        )) begin
+      item = queue.pop_front();
+      if (item.raw.size() > 0) begin
+        cur = item.raw;
+        cur.push_back(make_col(COL_T, COL_DATA_T));
+      end else begin
+        item.pkt.link_columns(cur);
+      end
+      crc_index = cur.size() - 2;
+      cur[crc_index].data ^= item.crc_xor;
+      if (item.flip_col >= 0) cur[item.flip_col].data ^= item.flip_mask;
+      if (item.e_col >= 0 && item.e_col < cur.size() - 1)
+        cur[item.e_col] = make_col(COL_E, COL_DATA_E);
+      in_packet = 1'b1;
+      any_sop   = 1'b1;
+      last_sop  = col_index;
+      packets_sent++;
+    end
+
+    col_index++;
+    if (!in_packet) begin
+      cols_since_end++;
+      return make_col(COL_P, COL_DATA_P);
+    end
+    col = cur.pop_front();
+    if (col.kind == COL_T) begin
+      in_packet      = 1'b0;
+      cols_since_end = 0;
+    end
+    return col;
+  endfunction
+
+  function void build_word();
+    col_t word[WORD_COLS];
+    int per_lane = WORD_COLS / BLOCK_COLS / lanes;
+
+    for (int c = 0; c < WORD_COLS; c++) word[c] = next_col(c);
+
+    // An injected E ahead of a data column takes the pair with it
+    for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++) begin
+      if (!block_encodable(word[2*b], word[2*b+1]) && word[2*b].kind == COL_E)
+        word[2*b+1] = make_col(COL_E, COL_DATA_E);
+    end
+
+    for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
+    push_block(b % lanes, column_block(word[2*b], word[2*b+1]));
+    blocks_since_idle += per_lane;
+    words_sent++;
+  endfunction
+endclass

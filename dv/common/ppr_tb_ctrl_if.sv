@@ -1,0 +1,28 @@
+// =============================================================================
+// ppr_tb_ctrl_if.sv : clocks, resets and TAP pins of the harness
+// =============================================================================
+interface ppr_tb_ctrl_if #(
+    parameter int unsigned DEVICES = 3
+);
+  // Clocks: index 0 is the ATE, index d + 1 is device d
+  logic               ate_clk;
+  logic [DEVICES-1:0] core_clk;
+  logic               func_clk;
+  bit                 clock_on   [DEVICES+1];
+  real                ppm        [DEVICES+1];
+  real                phase_ps   [DEVICES+1];
+
+  // Resets
+  logic [DEVICES-1:0] core_rst_n;
+  logic [DEVICES-1:0] lane_rst_n;
+  logic [DEVICES-1:0] func_rst_n;
+  logic [DEVICES-1:0] func_stop;
+
+  // Pin TAP, shared by the devices
+  logic               tck;
+  logic               tms;
+  logic               tdi;
+  logic               trst_n;
+  logic [DEVICES-1:0] tdo;
+  logic [DEVICES-1:0] tdo_en;
+endinterface

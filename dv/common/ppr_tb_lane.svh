@@ -1,0 +1,107 @@
+// =============================================================================
+// ppr_tb_lane.svh : serial lane with skew, bit slip and bit errors
+// =============================================================================
+
+typedef class ppr_latency_meter;
+
+class ppr_lane;
+  localparam int unsigned HISTORY = 128;
+
+  string                   name;
+  int unsigned             skew_blocks;
+  int unsigned             offset_bits;
+  real                     error_rate;
+  int unsigned             errors_injected;
+  longint unsigned         ticks;
+  bit               [65:0] history         [HISTORY];
+  int                      flips           [      $];
+
+  // Block arrival and departure tags for the latency meters
+  ppr_scrambler            tap;
+  ppr_latency_meter        rx_meter;
+  ppr_latency_meter        tx_meter;
+  bit               [65:0] due_tag         [      $];
+  longint unsigned         due_tick        [      $];
+
+  function new(string name);
+    this.name = name;
+    tap       = new();
+    foreach (history[i]) history[i] = '0;
+  endfunction
+
+  function int unsigned delay_bits();
+    return skew_blocks * BLOCK_BITS + offset_bits;
+  endfunction
+
+  // Ticks from a block entering until its last bit is sampled by the receiver
+  function int unsigned latency_ticks();
+    return ceil_div(delay_bits(), BLOCK_BITS) + 1;
+  endfunction
+
+  function void slip(int delta);
+    int delay = int'(delay_bits()) + delta;
+    if (delay < 0) delay = 0;
+    if (delay >= (HISTORY - 2) * BLOCK_BITS) delay = (HISTORY - 2) * BLOCK_BITS;
+    skew_blocks = delay / BLOCK_BITS;
+    offset_bits = delay % BLOCK_BITS;
+  endfunction
+
+  function void flip_bit(int unsigned position);
+    flips.push_back(position % BLOCK_BITS);
+  endfunction
+
+  function bit [65:0] tick(bit [65:0] word_in);
+    bit [131:0] pair;
+    bit [65:0] word_out;
+    int unsigned delay = delay_bits();
+    int unsigned blocks = delay / BLOCK_BITS;
+    int unsigned offset = delay % BLOCK_BITS;
+    bit [65:0] newer;
+    bit [65:0] older;
+
+    // Arrivals sampled at this edge
+    while (due_tick.size() > 0 && due_tick[0] <= ticks) begin
+      if (rx_meter != null && due_tick[0] == ticks) rx_meter.arrive(due_tag[0]);
+      void'(due_tick.pop_front());
+      void'(due_tag.pop_front());
+    end
+
+    history[ticks%HISTORY] = word_in;
+    newer = (ticks >= blocks) ? history[(ticks-blocks)%HISTORY] : '0;
+    older = (ticks >= blocks + 1) ? history[(ticks-blocks-1)%HISTORY] : '0;
+    if (offset == 0) begin
+      word_out = newer;
+    end else begin
+      pair     = {newer, older} >> (BLOCK_BITS - offset);
+      word_out = pair[65:0];
+    end
+
+    // Bit errors
+    while (flips.size() > 0) begin
+      word_out[flips.pop_front()] ^= 1'b1;
+      errors_injected++;
+    end
+    if (error_rate > 0.0) begin
+      real draw = real'($urandom()) / 4294967296.0;
+      if (draw < error_rate * BLOCK_BITS) begin
+        word_out[$urandom_range(BLOCK_BITS-1)] ^= 1'b1;
+        errors_injected++;
+      end
+    end
+
+    // Tags of blocks that can be forwarded unchanged
+    if (rx_meter != null || tx_meter != null) begin
+      bit [65:0] tag = tap.descramble(word_in);
+      if (tag[1:0] == SYNC_DATA || (tag[1:0] == SYNC_CTRL && tag[9:2] == BT_S_D)) begin
+        if (tx_meter != null) tx_meter.depart(tag);
+        if (rx_meter != null) begin
+          due_tag.push_back(tag);
+          due_tick.push_back(ticks + latency_ticks());
+        end
+      end
+    end
+
+    ticks++;
+    return word_out;
+  endfunction
+endclass

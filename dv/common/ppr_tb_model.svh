@@ -1,0 +1,490 @@
+// =============================================================================
+// ppr_tb_model.svh : transaction-level reference model of one device
+// =============================================================================
+
+class ppr_ref_device;
+  int                 device;
+  ppr_cfg_t           cfg;
+  ppr_scan_sb         sb;
+  ppr_link_rx         in_mon;
+  ppr_link_rx         out_mon;
+
+  // Selection and error state
+  bit          [15:0] target_id;
+  bit                 match;
+  bit                 hold;
+
+  // Scan tables and registers at their reset values
+  bit          [15:0] entry                [NUM_GROUPS+1];
+  bit          [15:0] bcast_entry;
+  int unsigned        ilv_log2;
+  int unsigned        round_bits;
+  bit          [31:0] group_set;
+  int unsigned        capture_pulses                       = 1;
+  int unsigned        capture_timeouts;
+  ppr_chain           chains               [   NUM_CHANS];
+  int unsigned        scan_seq;
+
+  // Expected output in order: forwarded stream and own responses
+  ppr_rx_item         fwd_q                [           $];
+  ppr_pkt             resp_q               [           $];
+
+  // Reset windows
+  bit                 in_reset;
+  realtime            ignore_in_before;
+  realtime            ignore_out_before;
+  realtime            lost_from;
+  realtime            lost_to;
+
+  // Statistics
+  int unsigned        holds;
+  int unsigned        error_word_allowance;
+  int unsigned        discards;
+  int unsigned        dropped_inputs;
+  int unsigned        responses_seen;
+  int unsigned        forwards_seen;
+  int unsigned        scans_executed;
+  int unsigned        acted;
+  realtime            resp_starts          [           $];
+  ppr_pkt             resp_log             [           $];
+  realtime            in_flow_times        [           $];
+  link_e              in_flow_states       [           $];
+  realtime            flow_times           [           $];
+  link_e              flow_states          [           $];
+
+  function new(int device, ppr_scan_sb sb);
+    this.device = device;
+    this.sb     = sb;
+    cfg         = CFG_BUILD;
+    lost_from   = -1.0;
+    lost_to     = -2.0;
+    foreach (chains[c]) chains[c] = new(8);
+    reset_state();
+  endfunction
+
+  function void reset_state();
+    target_id   = 16'h0000;
+    match       = 1'b0;
+    hold        = 1'b0;
+    bcast_entry = '0;
+    ilv_log2    = 0;
+    round_bits  = 0;
+    group_set   = '0;
+    foreach (entry[g]) entry[g] = '0;
+  endfunction
+
+  function void sync_chains(ppr_chain_bank bank);
+    foreach (chains[c]) chains[c].copy_from(bank.chains[c]);
+  endfunction
+
+  function bit quiet();
+    return fwd_q.size() == 0 && resp_q.size() == 0 && sb.quiet();
+  endfunction
+
+  function bit selected();
+    return target_id == 16'h0000 || match;
+  endfunction
+
+  function void enter_hold(string reason);
+    ppr_log::debug(1, $sformatf(
+                   "model D%0d: error hold (%s)%s", device, reason, hold ? ", already held" : ""));
+    if (!hold) holds++;
+    hold = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset windows, set by the tests
+  // ---------------------------------------------------------------------------
+  function void core_reset_begin();
+    in_reset = 1'b1;
+    fwd_q.delete();
+    resp_q.delete();
+    sb.flush();
+    sb.enabled = 1'b0;
+  endfunction
+
+  function void core_reset_end(ppr_chain_bank bank);
+    in_reset          = 1'b0;
+    ignore_in_before  = $realtime;
+    ignore_out_before = $realtime;
+    reset_state();
+    sync_chains(bank);
+    sb.enabled = 1'b1;
+  endfunction
+
+  function void lane_lost(realtime from_time, realtime to_time);
+    lost_from = from_time;
+    lost_to   = to_time;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scan layout
+  // ---------------------------------------------------------------------------
+  function void selected_chans(bit [7:0] id, ref int unsigned chans[$]);
+    chans.delete();
+    if (id >= 1 && id <= NUM_GROUPS) begin
+      for (int c = 0; c < GROUP_CHANS; c++)
+      if (entry[id][c]) chans.push_back((id - 1) * GROUP_CHANS + c);
+    end else if (id == SCAN_ID_ALL) begin
+      for (int g = 1; g <= NUM_GROUPS; g++)
+      for (int c = 0; c < GROUP_CHANS; c++)
+      if (entry[g][c]) chans.push_back((g - 1) * GROUP_CHANS + c);
+    end else if (id == SCAN_ID_BCAST) begin
+      for (int g = 1; g <= NUM_GROUPS; g++)
+      if (group_set[g-1])
+        for (int c = 0; c < GROUP_CHANS; c++)
+        if (bcast_entry[c]) chans.push_back((g - 1) * GROUP_CHANS + c);
+    end
+  endfunction
+
+  function int unsigned ilv();
+    return 1 << ilv_log2;
+  endfunction
+
+  // Slot count N of a SCAN to id; 0 for an invalid layout
+  function int unsigned slots(bit [7:0] id);
+    int unsigned chans[$];
+    if (id == SCAN_ID_BCAST) return group_set == 0 ? 0 : popcount16(bcast_entry);
+    selected_chans(id, chans);
+    return chans.size();
+  endfunction
+
+  function int unsigned round_size(int unsigned n);
+    return round_bits == 0 ? n * ilv() : round_bits;
+  endfunction
+
+  function bit layout_ok(bit [7:0] id);
+    int unsigned n = slots(id);
+    if (id == SCAN_ID_BRIDGE) return 1'b0;
+    return n > 0 && round_size(n) >= n * ilv() && round_size(n) <= MAX_ROUND_BITS;
+  endfunction
+
+  function int unsigned frames_for(bit [7:0] id, bit shift, int unsigned cycles);
+    int unsigned n = slots(id);
+    int unsigned rounds = shift ? ceil_div(cycles, ilv()) : 0;
+    return ceil_div(rounds * round_size(n), COL_BITS);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input stream of the device
+  // ---------------------------------------------------------------------------
+  function void on_input(ppr_rx_item item);
+    bit               act;
+    bit               fwd;
+    bit         [7:0] code;
+    bit               was_selected;
+    ppr_rx_item       exp;
+
+    if (in_reset || item.t_start < ignore_in_before
+        || (item.t_end >= lost_from && item.t_start <= lost_to)) begin
+      if (item.kind != RX_FLOW) dropped_inputs++;
+      return;
+    end
+
+    case (item.kind)
+      RX_FLOW: begin
+        in_flow_times.push_back(item.t_end);
+        in_flow_states.push_back(item.flow);
+        return;
+      end
+      RX_CLEAR: begin
+        hold = 1'b0;
+        fwd_q.push_back(item);
+        return;
+      end
+      RX_BOND: begin
+        if (item.good) fwd_q.push_back(item);
+        return;
+      end
+      default: ;
+    endcase
+
+    code         = item.code();
+    was_selected = selected();
+    case (code)
+      CMD_TARGET: begin
+        act = 1'b1;
+        fwd = 1'b1;
+      end
+      CMD_CONFIG: begin
+        act = target_id == 16'h0000;
+        fwd = !act;
+      end
+      default: begin
+        if (code >= RSP_CONFIGR && code <= RSP_BONDR) begin
+          act = 1'b0;
+          fwd = 1'b1;
+        end else begin
+          act = was_selected;
+          fwd = !was_selected;
+        end
+      end
+    endcase
+
+    if (item.cut) begin
+      // A forwarded packet cut by CLEAR is closed with E and T
+      if (fwd && cfg.has_forward && item.reason == "cut by CLEAR") begin
+        exp = new(RX_PKT);
+        exp.cols = item.cols;
+        exp.cols.push_back(make_col(COL_E, COL_DATA_E));
+        fwd_q.push_back(exp);
+      end
+      return;
+    end
+
+    if (fwd) begin
+      if (cfg.has_forward) fwd_q.push_back(item);
+      else discards++;
+    end
+    if (act) act_on(item, was_selected);
+  endfunction
+
+  function void act_on(ppr_rx_item item, bit was_selected);
+    bit           [31:0] data       [$];
+    ppr_pkt              pkt;
+    ppr_pkt_ident        ident;
+    ppr_pkt_ident        resp_ident;
+    ppr_pkt_reset        reset;
+    ppr_pkt_reset        resp_reset;
+    ppr_pkt_chsel        chsel;
+    ppr_pkt_chsel        resp_chsel;
+    ppr_pkt_scan         scan;
+
+    acted++;
+    if (!item.good) begin
+      if (was_selected) enter_hold({"failed packet: ", item.reason});
+      return;
+    end
+    item.record(data);
+    pkt = ppr_pkt::parse(data);
+    if (!pkt.format_ok(cfg)) begin
+      if (was_selected) enter_hold({"format error: ", pkt.name()});
+      return;
+    end
+
+    case (pkt.code)
+      CMD_CONFIG: begin
+        $cast(ident, pkt);
+        target_id = ident.id;
+        match     = 1'b0;
+        if (!hold) begin
+          resp_ident = new(RSP_CONFIGR, ident.id);
+          resp_q.push_back(resp_ident);
+        end
+      end
+      CMD_TARGET: begin
+        $cast(ident, pkt);
+        match = ident.id == target_id;
+        if (match && !hold) begin
+          resp_ident = new(RSP_TARGETR, target_id);
+          resp_q.push_back(resp_ident);
+        end
+      end
+      CMD_RESET: begin
+        $cast(reset, pkt);
+        if (!hold) begin
+          resp_reset = new(RSP_RESETR, reset.reset_type);
+          resp_q.push_back(resp_reset);
+        end
+      end
+      CMD_CHSELECT: begin
+        $cast(chsel, pkt);
+        if (!hold) begin
+          foreach (chsel.entries[i]) begin
+            if (chsel.group == GROUP_BCAST) bcast_entry = chsel.entries[i];
+            else entry[chsel.group+i] = chsel.entries[i];
+          end
+          resp_chsel = new(RSP_CHSELECTR);
+          resp_chsel.cols = chsel.cols;
+          resp_chsel.cols[0][15:8] = RSP_CHSELECTR;
+          resp_chsel.unpack();
+          resp_q.push_back(resp_chsel);
+        end
+      end
+      CMD_SCAN: begin
+        $cast(scan, pkt);
+        if (!hold) exec_scan(scan);
+      end
+      default: ppr_log::error($sformatf("model D%0d: %s is not modelled", device, pkt.name()));
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SCAN: capture, shifts and update, and the SCANR it returns
+  // ---------------------------------------------------------------------------
+  function void exec_scan(ppr_pkt_scan scan);
+    int unsigned chans[$];
+    int unsigned n;
+    int unsigned r;
+    int unsigned i = ilv();
+    ppr_pkt_scan resp;
+    ppr_update_exp exp;
+    bit [NUM_GROUPS-1:0] tiles;
+
+    if (scan.id == SCAN_ID_BRIDGE && entry[0] != 0) begin
+      ppr_log::error($sformatf("model D%0d: SCAN to the bridge is not modelled", device));
+      return;
+    end
+    if (!layout_ok(scan.id)) begin
+      enter_hold("layout error");
+      return;
+    end
+    if (scan.frames != frames_for(scan.id, scan.flag(ICSU_S), scan.cycles)) begin
+      enter_hold("FRAMES does not match the layout");
+      return;
+    end
+    if (scan.id == SCAN_ID_BCAST) begin
+      ppr_log::error($sformatf("model D%0d: broadcast SCAN is not modelled", device));
+      return;
+    end
+
+    // A capture that the test has starved of its functional clock
+    if (scan.flag(ICSU_C) && capture_timeouts > 0 && cfg.has_capture) begin
+      capture_timeouts--;
+      enter_hold("capture timeout");
+      return;
+    end
+
+    selected_chans(scan.id, chans);
+    n = chans.size();
+    r = round_size(n);
+    scan_seq++;
+    scans_executed++;
+    tiles = '0;
+    foreach (chans[j]) tiles[chans[j]/GROUP_CHANS] = 1'b1;
+
+    resp        = new(RSP_SCANR);
+    resp.id     = scan.id;
+    resp.flags  = scan.flags;
+    resp.frames = scan.frames;
+    resp.cycles = scan.cycles;
+    resp.pack();
+    for (int k = 0; k < scan.frames; k++) resp.cols.push_back(32'h0);
+
+    if (scan.flag(ICSU_C)) begin
+      foreach (chans[j]) begin
+        for (int p = 0; p < capture_pulses; p++) begin
+          sb.expect_op(chans[j], OP_CAPTURE, 1'b0, scan_seq, p);
+          chains[chans[j]].capture();
+        end
+      end
+    end
+
+    if (scan.flag(ICSU_S)) begin
+      for (int k = 0; k < scan.cycles; k++) begin
+        int unsigned round = k / i;
+        int unsigned slot_bit = k % i;
+        foreach (chans[j]) begin
+          int unsigned position = round * r + j * i + slot_bit;
+          bit          value = scan.get_bit(position);
+          resp.set_bit(position, chains[chans[j]].scan_out());
+          sb.expect_op(chans[j], OP_SHIFT, value, scan_seq, k);
+          chains[chans[j]].shift(value);
+        end
+      end
+    end
+
+    if (scan.flag(ICSU_U)) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (!tiles[g]) continue;
+        exp       = new();
+        exp.seq   = scan_seq;
+        exp.group = g;
+        foreach (chans[j]) begin
+          if (chans[j] / GROUP_CHANS == g) begin
+            ppr_chain copy = new();
+            copy.copy_from(chains[chans[j]]);
+            exp.chans.push_back(chans[j]);
+            exp.contents.push_back(copy);
+          end
+        end
+        sb.expect_update(exp);
+      end
+    end
+
+    resp_q.push_back(resp);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output stream of the device
+  // ---------------------------------------------------------------------------
+  function bit fwd_match(ppr_rx_item exp, ppr_rx_item item);
+    if (exp.kind != item.kind) return 1'b0;
+    if (item.kind == RX_CLEAR) return 1'b1;
+    return exp.same_cols(item);
+  endfunction
+
+  function bit resp_match(ppr_pkt exp, ppr_rx_item item);
+    bit [31:0] data[$];
+    if (item.kind != RX_PKT || !item.good) return 1'b0;
+    item.record(data);
+    if (data.size() != exp.cols.size()) return 1'b0;
+    foreach (data[i]) if (data[i] != exp.cols[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void on_output(ppr_rx_item item);
+    if (in_reset || item.t_start < ignore_out_before) return;
+    if (item.kind == RX_FLOW) begin
+      flow_times.push_back(item.t_end);
+      flow_states.push_back(item.flow);
+      return;
+    end
+
+    ppr_log::checks++;
+    if (fwd_q.size() > 0 && fwd_match(fwd_q[0], item)) begin
+      void'(fwd_q.pop_front());
+      forwards_seen++;
+      return;
+    end
+    if (resp_q.size() > 0 && resp_match(resp_q[0], item)) begin
+      resp_log.push_back(resp_q.pop_front());
+      responses_seen++;
+      resp_starts.push_back(item.t_start);
+      return;
+    end
+
+    for (int k = 1; k < fwd_q.size(); k++) begin
+      if (fwd_match(fwd_q[k], item)) begin
+        ppr_log::error($sformatf(
+                       "D%0d output: %0d forwarded items lost ahead of %s", device, k, item.sprint()
+                       ));
+        for (int m = 0; m <= k; m++) void'(fwd_q.pop_front());
+        return;
+      end
+    end
+    for (int k = 1; k < resp_q.size(); k++) begin
+      if (resp_match(resp_q[k], item)) begin
+        ppr_log::error($sformatf(
+                       "D%0d output: %0d responses missing ahead of %s, first %s",
+                       device,
+                       k,
+                       resp_q[k].name(),
+                       resp_q[0].name()
+                       ));
+        for (int m = 0; m <= k; m++) void'(resp_q.pop_front());
+        return;
+      end
+    end
+    ppr_log::error($sformatf(
+                   "D%0d output: unexpected %s; next forward %s; next response %s",
+                   device,
+                   item.sprint(),
+                   fwd_q.size() > 0 ? fwd_q[0].sprint() : "none",
+                   resp_q.size() > 0 ? {resp_q[0].name(), resp_q[0].dump()} : "none"
+                   ));
+  endfunction
+
+  function void final_check();
+    if (fwd_q.size() > 0)
+      ppr_log::error(
+          $sformatf(
+          "D%0d: %0d forwarded items never left, first %s", device, fwd_q.size(), fwd_q[0].sprint()
+          ));
+    if (resp_q.size() > 0)
+      ppr_log::error(
+          $sformatf(
+          "D%0d: %0d responses never arrived, first %s", device, resp_q.size(), resp_q[0].name()));
+    sb.final_check();
+  endfunction
+endclass

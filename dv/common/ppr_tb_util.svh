@@ -1,0 +1,104 @@
+// =============================================================================
+// ppr_tb_util.svh : logging, counters and byte helpers
+// =============================================================================
+
+import "DPI-C" function int unsigned ppr_crc32_col(
+  input int unsigned crc,
+  input int unsigned col,
+  input int          n
+);
+import "DPI-C" function int unsigned ppr_crc32_byte(
+  input int unsigned  crc,
+  input byte unsigned b
+);
+
+// -----------------------------------------------------------------------------
+// Timing constants
+// -----------------------------------------------------------------------------
+localparam int unsigned CORE_PERIOD_PS = 2560;
+localparam int unsigned FUNC_PERIOD_PS = 1667;
+localparam int unsigned TCK_PERIOD_PS = 20000;
+localparam int unsigned ATE_REACTION_CYCLES = 469;
+localparam int unsigned ATE_IDLE_BLOCKS = 1024;
+localparam int unsigned DEVICE_IDLE_BLOCKS = 4096;
+localparam int unsigned LOCK_HEADERS = 64;
+localparam int unsigned FORWARD_LATENCY_MAX = 24;
+localparam int unsigned NUM_DEVICES = 3;
+localparam int unsigned NUM_LINKS = NUM_DEVICES + 1;
+localparam int unsigned MAX_PACKET_COLS = 1032;
+localparam int unsigned MIN_SOP_SPACING = 8;
+
+localparam realtime CORE_PERIOD = 2.56ns;
+
+// -----------------------------------------------------------------------------
+// Error and check counters
+// -----------------------------------------------------------------------------
+class ppr_log;
+  static int unsigned errors;
+  static int unsigned checks;
+  static int unsigned verbose;
+  static int unsigned max_messages = 40;
+
+  static function void error(string msg);
+    errors++;
+    if (errors <= max_messages) $error("%s", msg);
+    else if (errors == max_messages + 1) $error("further errors are counted only");
+  endfunction
+
+  static function void check(bit ok, string msg);
+    checks++;
+    if (!ok) error(msg);
+  endfunction
+
+  static function void note(string msg);
+    $display("[%0t] %s", $realtime, msg);
+  endfunction
+
+  static function void debug(int level, string msg);
+    if (verbose >= level) $display("[%0t] %s", $realtime, msg);
+  endfunction
+
+  static function void measure(string name, real value, string unit);
+    $display("MEASURE %s %0.3f %s", name, value, unit);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Byte order helpers
+// -----------------------------------------------------------------------------
+// Column data holds the first byte on the link in bits 7:0, so a field sent
+// most significant byte first reads byte-swapped.
+function automatic bit [31:0] swap32(bit [31:0] value);
+  return {value[7:0], value[15:8], value[23:16], value[31:24]};
+endfunction
+
+function automatic bit [15:0] swap16(bit [15:0] value);
+  return {value[7:0], value[15:8]};
+endfunction
+
+function automatic int unsigned ceil_div(int unsigned a, int unsigned b);
+  return (a + b - 1) / b;
+endfunction
+
+function automatic int unsigned popcount16(bit [15:0] value);
+  int unsigned count = 0;
+  for (int i = 0; i < 16; i++) count += value[i];
+  return count;
+endfunction
+
+function automatic string kind_name(col_kind_e kind);
+  case (kind)
+    COL_D:   return "D";
+    COL_S:   return "S";
+    COL_T:   return "T";
+    COL_P:   return "P";
+    default: return "E";
+  endcase
+endfunction
+
+function automatic col_t make_col(col_kind_e kind, bit [31:0] data);
+  col_t col;
+  col.kind = kind;
+  col.data = data;
+  return col;
+endfunction

@@ -1,0 +1,198 @@
+// =============================================================================
+// ppr_test_base.svh : start-up sequence and stimulus helpers
+// =============================================================================
+
+class ppr_test;
+  string                        name;
+  ppr_env                       env;
+  virtual ppr_tb_ctrl_if        vif;
+  bit                           want_ring;
+  int unsigned                  min_checks                             = 50;
+  longint unsigned              max_cycles                             = 2_000_000;
+  int unsigned                  chain_min                              = 2;
+  int unsigned                  chain_max                              = 40;
+  int unsigned                  max_skew                               = 2;
+  real                          max_ppm                                = 100.0;
+
+  // Channel-select entries as the test expects each device to hold them
+  bit                    [15:0] shadow    [NUM_DEVICES][NUM_GROUPS+1];
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Set-up, before and after the environment is built
+  // ---------------------------------------------------------------------------
+  virtual function void configure();
+    for (int i = 0; i <= NUM_DEVICES; i++) begin
+      vif.ppm[i]      = (real'($urandom_range(2000)) / 1000.0 - 1.0) * max_ppm;
+      vif.phase_ps[i] = real'($urandom_range(CORE_PERIOD_PS - 1));
+      vif.clock_on[i] = 1'b0;
+    end
+    foreach (env.lanes[l]) begin
+      env.lanes[l].skew_blocks = $urandom_range(max_skew);
+      env.lanes[l].offset_bits = $urandom_range(BLOCK_BITS - 1);
+    end
+  endfunction
+
+  virtual function void setup_chains();
+    for (int d = 0; d < NUM_DEVICES; d++) begin
+      env.banks[d].configure(chain_min, chain_max, 1'b1);
+      env.models[d].sync_chains(env.banks[d]);
+    end
+  endfunction
+
+  virtual task body();
+  endtask
+
+  virtual function void final_check();
+  endfunction
+
+  task run();
+    bit ready;
+    describe_setup();
+    start(ready);
+    if (!ready) return;
+    body();
+    env.wait_quiet();
+  endtask
+
+  function void describe_setup();
+    string text = "";
+    for (int i = 0; i <= env.ndev; i++) text = {text, $sformatf(" %0.1f", vif.ppm[i])};
+    ppr_log::note($sformatf("clock offsets in ppm (ATE, devices):%s", text));
+    text = "";
+    for (int l = 0; l <= env.last_link(); l++)
+    text = {text, $sformatf(" %0d/%0d", env.lanes[l].skew_blocks, env.lanes[l].offset_bits)};
+    ppr_log::note($sformatf("lane skew in blocks / offset in bits:%s", text));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Power-up: resets, block lock and a BOND set
+  // ---------------------------------------------------------------------------
+  task start(output bit ready);
+    vif.core_rst_n  = '0;
+    vif.lane_rst_n  = '0;
+    vif.func_rst_n  = '0;
+    vif.func_stop   = '0;
+    vif.trst_n      = 1'b0;
+    vif.tck         = 1'b0;
+    vif.tms         = 1'b1;
+    vif.tdi         = 1'b1;
+    vif.clock_on[0] = 1'b1;
+    for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;
+
+    // Releases land between clock edges
+    repeat (16) @(posedge vif.ate_clk);
+    #0.7ns;
+    vif.trst_n = 1'b1;
+    for (int d = 0; d < env.ndev; d++) begin
+      vif.func_rst_n[d] = 1'b1;
+      vif.core_rst_n[d] = 1'b1;
+      vif.lane_rst_n[d] = 1'b1;
+    end
+
+    wait_locked(4000, ready);
+    if (!ready) return;
+    // Device receivers may hunt longer than the monitors
+    env.wait_cycles(600);
+    env.ate.send_bond();
+    env.wait_quiet();
+  endtask
+
+  task wait_locked(int unsigned timeout, output bit ready);
+    ready = 1'b1;
+    for (int unsigned waited = 0; waited < timeout; waited++) begin
+      bit all_locked = 1'b1;
+      @(posedge vif.ate_clk);
+      for (int l = 0; l <= env.last_link(); l++) all_locked &= env.mons[l].locked;
+      if (all_locked) return;
+    end
+    ready = 1'b0;
+    for (int l = 0; l <= env.last_link(); l++)
+      ppr_log::check(env.mons[l].locked, $sformatf(
+                     "%s: no block lock after %0d cycles", env.mons[l].name, timeout));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  function void send(ppr_pkt pkt);
+    env.ate.send(pkt);
+  endfunction
+
+  function void send_flipped(ppr_pkt pkt, int col, bit [31:0] mask);
+    ppr_tx_item item = new(TX_PACKET);
+    item.pkt       = pkt;
+    item.flip_col  = col;
+    item.flip_mask = mask;
+    env.ate.send_item(item);
+  endfunction
+
+  function void send_at(ppr_pkt pkt, int start_col);
+    env.ate.send(pkt, 0, -1, start_col);
+  endfunction
+
+  task quiet(int unsigned timeout = 1000000);
+    env.wait_quiet(timeout);
+  endtask
+
+  function ppr_pkt_ident config_pkt(bit [15:0] id);
+    ppr_pkt_ident pkt = new(CMD_CONFIG, id);
+    return pkt;
+  endfunction
+
+  function ppr_pkt_ident target_pkt(bit [15:0] id);
+    ppr_pkt_ident pkt = new(CMD_TARGET, id);
+    return pkt;
+  endfunction
+
+  function ppr_pkt_reset reset_pkt(bit [15:0] reset_type);
+    ppr_pkt_reset pkt = new(CMD_RESET, reset_type);
+    return pkt;
+  endfunction
+
+  // Device d takes ID d + 1
+  task enumerate();
+    for (int d = 0; d < env.ndev; d++) begin
+      send(config_pkt(d + 1));
+      quiet();
+    end
+  endtask
+
+  task target(int device);
+    quiet();
+    send(target_pkt(device + 1));
+    quiet();
+  endtask
+
+  function ppr_pkt_chsel chsel(int device, bit [15:0] group, bit [15:0] entries[$],
+                               bit applies = 1'b1);
+    if (applies && group >= 1 && group <= NUM_GROUPS)
+      foreach (entries[i]) shadow[device][group+i] = entries[i];
+    return ppr_pkt_chsel::make(group, entries);
+  endfunction
+
+  function int unsigned slots(int device, bit [7:0] id);
+    int unsigned count;
+    if (id >= 1 && id <= NUM_GROUPS) return popcount16(shadow[device][id]);
+    if (id == SCAN_ID_ALL)
+      for (int g = 1; g <= NUM_GROUPS; g++) count += popcount16(shadow[device][g]);
+    return count;
+  endfunction
+
+  // Interleave 1 and round size N at their reset values
+  function ppr_pkt_scan scan(int device, bit [7:0] id, bit [3:0] icsu, int unsigned cycles,
+                             int frames_delta = 0);
+    int unsigned frames;
+    if (!icsu[ICSU_S]) cycles = 0;
+    frames = ceil_div(cycles * slots(device, id), COL_BITS);
+    if (frames_delta < 0 && frames < -frames_delta) frames_delta = 0;
+    return ppr_pkt_scan::make(id, icsu, cycles, frames + frames_delta);
+  endfunction
+
+  function int unsigned responses(int device);
+    return env.models[device].responses_seen;
+  endfunction
+endclass

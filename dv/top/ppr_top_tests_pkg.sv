@@ -1,0 +1,96 @@
+// =============================================================================
+// ppr_top_tests_pkg.sv : top-level tests
+// =============================================================================
+package ppr_top_tests_pkg;
+  import ppr_pkg::*;
+  import ppr_tb_pkg::*;
+
+  `include "ppr_test_base.svh"
+  `include "ppr_test_directed.svh"
+  `include "ppr_test_reset.svh"
+  `include "ppr_test_flow.svh"
+  `include "ppr_test_random.svh"
+
+  // ---------------------------------------------------------------------------
+  // Test selection by name
+  // ---------------------------------------------------------------------------
+  class ppr_test_list;
+    static function ppr_test create(string name);
+      ppr_test_one_lane_e2e        one_lane_e2e;
+      ppr_test_interleave_examples interleave_examples;
+      ppr_test_crc_last_frame      crc_last_frame;
+      ppr_test_target_one_word     target_one_word;
+      ppr_test_xoff_mid_packet     xoff_mid_packet;
+      ppr_test_xoff_level          xoff_level;
+      ppr_test_forward_latency     forward_latency;
+      ppr_test_reset_core          reset_core;
+      ppr_test_reset_lane          reset_lane;
+      ppr_test_reset_tck           reset_tck;
+      ppr_test_random_traffic      random_traffic;
+      ppr_test_back_to_back        back_to_back;
+      ppr_test_target_rule_broken  target_rule_broken;
+      ppr_test_capture_timeout     capture_timeout;
+
+      case (name)
+        "one_lane_e2e": begin
+          one_lane_e2e = new(name);
+          return one_lane_e2e;
+        end
+        "interleave_examples": begin
+          interleave_examples = new(name);
+          return interleave_examples;
+        end
+        "crc_last_frame": begin
+          crc_last_frame = new(name);
+          return crc_last_frame;
+        end
+        "target_two_packets_one_word": begin
+          target_one_word = new(name);
+          return target_one_word;
+        end
+        "xoff_mid_packet": begin
+          xoff_mid_packet = new(name);
+          return xoff_mid_packet;
+        end
+        "xoff_level_single", "xoff_level_ring": begin
+          xoff_level = new(name);
+          return xoff_level;
+        end
+        "forward_latency": begin
+          forward_latency = new(name);
+          return forward_latency;
+        end
+        "reset_core": begin
+          reset_core = new(name);
+          return reset_core;
+        end
+        "reset_lane": begin
+          reset_lane = new(name);
+          return reset_lane;
+        end
+        "reset_tck": begin
+          reset_tck = new(name);
+          return reset_tck;
+        end
+        "random_traffic": begin
+          random_traffic = new(name);
+          return random_traffic;
+        end
+        "back_to_back": begin
+          back_to_back = new(name);
+          return back_to_back;
+        end
+        "target_rule_broken": begin
+          target_rule_broken = new(name);
+          return target_rule_broken;
+        end
+        "capture_timeout": begin
+          capture_timeout = new(name);
+          return capture_timeout;
+        end
+        default: return null;
+      endcase
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,216 @@
+// =============================================================================
+// ppr_tb_device_model.sv : behavioural stand-in for the device ports
+// =============================================================================
+module ppr_tb_device_model
+  import ppr_pkg::*;
+  import ppr_tb_pkg::*;
+#(
+    parameter ppr_cfg_t CFG = CFG_BUILD
+) (
+    input  logic                                  core_clk,
+    input  logic                                  core_rst_n,
+    input  logic [ NUM_LANES-1:0]                 rx_clk,
+    input  logic [ NUM_LANES-1:0]                 rx_rst_n,
+    input  logic [ NUM_LANES-1:0][BLOCK_BITS-1:0] rx_data,
+    output logic [ NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data,
+    input  logic [NUM_GROUPS-1:0]                 func_clk,
+    input  logic [NUM_GROUPS-1:0]                 func_rst_n,
+    input  logic                                  tck,
+    input  logic                                  tms,
+    input  logic                                  tdi,
+    input  logic                                  trst_n,
+    output logic                                  tdo,
+    output logic                                  tdo_en,
+    output logic [ NUM_CHANS-1:0]                 chan_clk,
+    output logic [ NUM_CHANS-1:0]                 chan_scan_in,
+    input  logic [ NUM_CHANS-1:0]                 chan_scan_out,
+    output logic [NUM_GROUPS-1:0]                 tile_scan_en,
+    output logic [NUM_GROUPS-1:0]                 tile_scan_update
+);
+
+  // The stand-in acts on whole packets with its own copy of the reference
+  // model, so it checks the harness and not the model.
+  ppr_link_rx    rx;
+  ppr_collect    inbox;
+  ppr_ate_tx     tx;
+  ppr_scan_sb    engine;
+  ppr_ref_device model;
+  int            device;
+  int unsigned   holds_sent;
+  bit            synced;
+  bit            xoff;
+
+  assign tdo    = 1'b0;
+  assign tdo_en = 1'b0;
+
+  initial begin
+    automatic string path = $sformatf("%m");
+    device = 0;
+    for (int i = 0; i + 6 < path.len(); i++)
+    if (path.substr(i, i + 5) == "g_dev[") device = path.getc(i + 6) - "0";
+    rx                 = new($sformatf("stand-in%0d", device), 0);
+    inbox              = new();
+    rx.sink            = inbox;
+    engine             = new(device);
+    model              = new(device, engine);
+    model.cfg          = CFG;
+    tx                 = new();
+    tx.reaction_cycles = 0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Receive
+  // ---------------------------------------------------------------------------
+  always @(posedge rx_clk[0] or negedge rx_rst_n[0]) begin
+    if (!rx_rst_n[0]) begin
+      if (rx.locked) rx.lose_lock();
+      rx.have_prev = 1'b0;
+    end else begin
+      rx.push_word(rx_data[0]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Act, forward and transmit
+  // ---------------------------------------------------------------------------
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tx_data <= '0;
+      synced = 1'b0;
+      inbox.items.delete();
+      model.fwd_q.delete();
+      model.resp_q.delete();
+      model.reset_state();
+      engine.flush();
+      tx = new();
+      tx.reaction_cycles = 0;
+      holds_sent = model.holds;
+    end else begin
+      bit [NUM_LANES-1:0][65:0] blocks;
+      if (!synced && ppr_env::current != null) begin
+        model.sync_chains(ppr_env::current.banks[device]);
+        synced = 1'b1;
+      end
+      while (inbox.items.size() > 0) begin
+        automatic ppr_rx_item item = inbox.items.pop_front();
+        if (item.kind == RX_FLOW) begin
+          tx.inject_link(item.flow);
+          tx.flow_seen(item.flow);
+        end
+        model.on_input(item);
+        while (model.fwd_q.size() > 0) forward(model.fwd_q.pop_front());
+        while (model.resp_q.size() > 0) tx.send(model.resp_q.pop_front());
+        if (model.holds != holds_sent) begin
+          automatic ppr_tx_item word = new(TX_ERROR_WORD);
+          tx.send_item(word);
+          holds_sent = model.holds;
+        end
+      end
+      // Flow state from the backlog of scan bits, in words
+      if (!xoff && engine.pending / WORD_BITS > CFG.rx_buffer_words - CFG.xoff_free_words + CFG.prefetch_words) begin
+        tx.inject_link(LINK_XOFF);
+        xoff = 1'b1;
+      end else if (xoff && engine.pending / WORD_BITS < CFG.rx_buffer_words - CFG.xon_free_words + CFG.prefetch_words) begin
+        tx.inject_link(LINK_XON);
+        xoff = 1'b0;
+      end
+      blocks = tx.tick();
+      tx_data <= '0;
+      tx_data[0] <= blocks[0];
+    end
+  end
+
+  function automatic void forward(ppr_rx_item item);
+    ppr_tx_item out;
+    case (item.kind)
+      RX_CLEAR: tx.send_link(LINK_CLEAR);
+      RX_BOND:  tx.send_bond();
+      default: begin
+        out     = new(TX_PACKET);
+        out.raw = item.cols;
+        tx.send_item(out);
+      end
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scan engine: one step per scan cycle in SCAN order
+  // ---------------------------------------------------------------------------
+  initial begin
+    chan_clk         = '0;
+    chan_scan_in     = '0;
+    tile_scan_en     = '1;
+    tile_scan_update = '0;
+    forever begin
+      @(posedge core_clk);
+      if (core_rst_n === 1'b1 && engine != null && engine.pending > 0) step();
+    end
+  end
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge core_clk);
+  endtask
+
+  task automatic step();
+    int unsigned                  seq = '1;
+    bit                           capture;
+    bit          [ NUM_CHANS-1:0] chans;
+    bit          [NUM_GROUPS-1:0] tiles;
+
+    foreach (engine.ops[c])
+      if (engine.ops[c].size() > 0 && engine.ops[c][0].seq < seq) seq = engine.ops[c][0].seq;
+    foreach (engine.updates[g])
+      if (engine.updates[g].size() > 0 && engine.updates[g][0].seq < seq)
+        seq = engine.updates[g][0].seq;
+
+    foreach (engine.ops[c]) begin
+      if (engine.ops[c].size() > 0 && engine.ops[c][0].seq == seq) begin
+        chans[c] = 1'b1;
+        if (engine.ops[c][0].kind == OP_CAPTURE) capture = 1'b1;
+      end
+    end
+
+    if (capture) begin
+      foreach (engine.ops[c])
+      if (chans[c] && engine.ops[c][0].kind == OP_CAPTURE) tiles[c/GROUP_CHANS] = 1'b1;
+      tile_scan_en &= ~tiles;
+      wait_cycles(4);
+      foreach (engine.ops[c]) begin
+        if (chans[c] && engine.ops[c][0].kind == OP_CAPTURE) begin
+          chan_clk[c] = 1'b1;
+          void'(engine.ops[c].pop_front());
+          engine.pending--;
+        end
+      end
+      wait_cycles(1);
+      chan_clk = '0;
+      wait_cycles(4);
+      tile_scan_en |= tiles;
+      wait_cycles(4);
+    end else if (chans != 0) begin
+      foreach (engine.ops[c]) if (chans[c]) chan_scan_in[c] = engine.ops[c][0].value;
+      wait_cycles(1);
+      chan_clk = chans;
+      foreach (engine.ops[c]) begin
+        if (chans[c]) begin
+          void'(engine.ops[c].pop_front());
+          engine.pending--;
+        end
+      end
+      wait_cycles(1);
+      chan_clk = '0;
+    end else begin
+      foreach (engine.updates[g]) begin
+        if (engine.updates[g].size() > 0 && engine.updates[g][0].seq == seq) begin
+          tiles[g] = 1'b1;
+          void'(engine.updates[g].pop_front());
+          engine.pending--;
+        end
+      end
+      tile_scan_update = tiles;
+      wait_cycles(2);
+      tile_scan_update = '0;
+    end
+  endtask
+
+endmodule
