@@ -16,7 +16,8 @@ finding, and this record keeps the result.
 
 The findings are listed below with their severity, the fix, and the test or run
 that covers each. "Not built" means that the unit concerned has no RTL yet, so
-the rule stands in the specification and the case in the test plan.
+the rule stands in the specification and the case in the test plan. Findings
+DR-13 to DR-18 come from the second reading.
 
 .. list-table::
    :header-rows: 1
@@ -33,77 +34,88 @@ the rule stands in the specification and the case in the test plan.
      - high
      - Ingress checks only framing, field ranges and the packet's own length.
        The executor checks FRAMES against the layout in force at execution.
-     - TBD
+     - cmd unit test (CH-SELECT and SCAN pairs that change the channel
+       count), top-level interleave_examples. The bridge write of I and R
+       is not built.
    * - DR-2
      - A CH-SELECT applied while an earlier SCAN waits on its capture, so a
        channel gets the wrong shift count and SCANR the wrong map.
      - high
      - Table, mode and register changes wait until every earlier SCAN has left
        the engine and the collector.
-     - TBD
+     - scan_dist and scan unit tests (interleave examples back to back with
+       C and U), top-level interleave_examples.
    * - DR-3
      - Records written slower than packets arrive, and a rollback that broke the
        record after a failed one.
      - high
      - Records packed at column granularity, a banked buffer with spare write
        bandwidth, failed records reclaimed by verdict.
-     - TBD
+     - rx_buffer unit test (32 CH-SELECTs, 1,000 SCANs of 1,024 frames with
+       the level checked, minimum-size records with the reader stalled),
+       top-level back_to_back.
    * - DR-4
      - XOFF headroom without the chain and the lane skew, so the buffer
        overflowed in a three-device ring.
      - high
      - XOFF below 16 KiB plus a loop allowance of 330 words.
-     - TBD
+     - top-level xoff_level_single and xoff_level_ring, in x1 only. The
+       four-lane budget is not exercised.
    * - DR-5
      - Responses of a deselected device delayed behind the next target's
        traffic and read as that target's.
      - high
      - TARGET rule for the ATE. A deselected device with responses pending
        holds XOFF and starts a response only with room in the forward FIFO.
-     - TBD
+     - tx unit test (deselected device with responses pending), top-level
+       target_rule_broken.
    * - DR-6
      - No TX slot for a device's own link words, so the forward backlog grew
        without bound.
      - high
      - Own link words only in the slots of received link words, and an ATE
        IDLE rate that covers three hops.
-     - TBD
+     - tx unit test (line-rate forwarding soaks), top-level forward_latency
+       with about 3,000 words a phase. The million-word soak is not run.
    * - DR-7
      - An own response paused by a received XOFF, so forwarded responses
        overflowed the forward FIFO.
      - high
      - A started response runs to its end. XOFF stops only new ones.
-     - TBD
+     - tx unit test (XOFF during a 1,024-frame response), top-level
+       xoff_mid_packet.
    * - DR-8
      - RAW switched at execution time while the ATE already sent its raw
        pattern.
      - high
      - The ATE sends IDLE until RAWR. COUNT counts from the switch, and a BOND
        set is needed after exit.
-     - TBD
+     - Not built. RAW is a format error in both builds.
    * - DR-9
      - A capture whose functional clock stopped mid-train, leaving the tile
        clock on the functional side.
      - high
      - Timeout abandons the SCAN, enters error hold and returns the clock
        without a functional edge. Late acknowledges are discarded by tag.
-     - TBD
+     - Not built. The capture controllers are not built, and the top-level
+       capture_timeout test runs on the lean build only.
    * - DR-10
      - A pin TAP read straight after a write returned the old value.
      - medium
      - A TCK-side mirror of every writable register and a bounded snapshot age.
-     - TBD
+     - Not built. The pin TAP and register file are not built.
    * - DR-11
      - Capture and update gaps that exceeded the duty budget.
      - medium
      - The scan enable change starts under the last shift, and update overlaps
        the next capture.
-     - TBD
+     - scan_dist unit test, which measures the duty with a capture in every
+       SCAN and reports it.
    * - DR-12
      - A TAP reset that returned LINK to x1 and took the link down.
      - high
      - LINK and the link state are reset by the core reset only.
-     - TBD
+     - Not built. The register file and the TAP are not built.
    * - DR-13
      - Back-to-back SCANs of six frames each filled two buffer words per
        eleven link columns, so the buffer overflowed although the ATE obeyed
@@ -111,37 +123,46 @@ the rule stands in the specification and the case in the test plan.
      - high
      - Records are packed back to back at column granularity, and the reader
        takes each length from the record header.
-     - TBD
+     - rx_buffer unit test (six-frame SCANs with the level checked against
+       the link columns), top-level back_to_back (150 six-frame SCANs
+       behind a stalled engine).
    * - DR-14
      - A deselected device held XOFF for a pending response that could start
        only at the end of a forwarded packet, which XOFF stopped.
      - high
      - The XOFF hold is released while a forwarded packet is open and the
        forward FIFO has drained. The response goes first at the packet end.
-     - TBD
+     - Ring message model with the rule broken (make model), tx unit test
+       (hold released with a forwarded packet open), top-level
+       target_rule_broken.
    * - DR-15
      - CLEAR ended error hold at ingress while records after the failure were
        still queued, so they executed.
      - high
      - A failed record and CLEAR leave markers in the record queue, and the
        executor holds between them.
-     - TBD
+     - cmd unit test (a bad SCAN between two good ones with CLEAR arriving
+       during the first), top-level crc_last_frame.
    * - DR-16
      - A bit error in an IDLE block on one lane shifted that lane by a block
        for good.
      - high
      - Elastic buffers mark their insertions and deletions, and IDLE is removed
        as whole sets.
-     - TBD
+     - Not built. Bonding in x2 and x4 is not built, so the rule stands in
+       the specification only.
    * - DR-17
      - The data left at XON did not cover the ATE's reaction and the loop, so
        the scan clock stalled at 256 channels.
      - high
      - A prefetch FIFO of 16 KiB for committed records behind the RX buffer.
-     - TBD
+     - The prefetch FIFO is built in the RX buffer. The scan_dist unit test
+       shows no stall at 256 channels with payload at one word per cycle.
+       The top-level case needs four lanes and is not run.
    * - DR-18
      - A release synchronizer on ``trst_n`` made the TAP miss its first TCK
        edges.
      - medium
      - ``trst_n`` resets the TAP controller directly.
-     - TBD
+     - Not built. The pin TAP is not built, so the rule stands in the
+       specification only.
