@@ -187,8 +187,9 @@ Once aligned, the following are a loss of alignment: a BOND set that is not
 simultaneous on all active lanes, a split link-word set, a lost block lock on an
 active lane, and a deskew FIFO overflow. Loss of alignment is reported (sticky
 status bit, counter, one ERROR word on TX), the packet in progress is dropped,
-and the condition is held until the next good BOND set. In x1 a BOND packet on
-lane 0 realigns the lane at once.
+and the condition is held until the next good BOND set. In x1 the link counts
+as aligned as soon as lane 0 has block lock, so the first packet after a reset
+needs no BOND set, and a BOND packet on lane 0 realigns the lane at once.
 
 A good BOND set is passed downstream as a BOND token in the word stream, and the
 transmitter sends a BOND set of its own on its active lanes at the same stream
