@@ -487,11 +487,15 @@ module ppr_cmd_ingress
   assert property (frm.eop[1] |-> end_old && end_new);
   assert property (frm.valid && frm.sop && open_q |-> end_old || frm.abort);
   assert property (frm.abort |-> open_q);
+  assert property (s1_end_new |-> s1_start);
+  // Every record write carries a column or a CLEAR mark
+  assert property (rec_wr_valid |-> rec_wr.col_valid != '0 || rec_wr.clear_mark);
   // At most one S column per word and two verdicts
   assert property ($onehot0(rec_wr.col_first));
   assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
   assert property (verdict.valid[1] |-> verdict.valid[0]);
-  assert property (error_word |=> !error_word);
+  // Back-to-back ERROR words only across a CLEAR
+  assert property (error_word && !s1_restart |=> !error_word);
   assert property (hold_set |-> !s1_restart);
 `endif
   // verilator lint_on SYNCASYNCNET

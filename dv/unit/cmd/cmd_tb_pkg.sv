@@ -183,7 +183,7 @@ package cmd_tb_pkg;
     // Column placement
     // -------------------------------------------------------------------------
     function void clear_word();
-      cur      = '{default: '0};
+      cur      = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
       cur.frm  = '0;
       cur.mark = -1;
       cur_cols = 0;
@@ -483,7 +483,7 @@ package cmd_tb_pkg;
         pending_clear = 1;
         cur.frm.abort = cut != null;
       end else begin
-        frm_stim_t w = '{default: '0};
+        frm_stim_t w = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
         w.frm       = '0;
         w.frm.evt   = LINK_CLEAR;
         w.frm.abort = cut != null;

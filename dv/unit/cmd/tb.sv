@@ -359,7 +359,7 @@ module tb;
         if (w.mark >= 0) mark_cycle[w.mark] = cycle;
         if (w.clear && inflight != 0) clear_while_busy = 1;
       end else begin
-        driven[slot] = '{default: '0};
+        driven[slot] = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
         driven[slot].frm = '0;
         frm <= '0;
       end
@@ -445,7 +445,7 @@ module tb;
     logic [15:0] entries[$];
     int unsigned group = $urandom_range(1, 32);
     int unsigned count = $urandom_range(1, 33 - group);
-    if (count > 6) count = $urandom_range(1, 6);
+    if (count > 6 && $urandom_range(0, 3) != 0) count = $urandom_range(1, 6);
     for (int unsigned i = 0; i < count; i++) entries.push_back(16'($urandom));
     return pkt_chselect(16'(group), entries);
   endfunction
@@ -508,8 +508,11 @@ module tb;
     resp_mode    = READY_RANDOM;
     gap_percent  = 20;
 
+    // Release reset between edges, so the first edge after it checks the
+    // reset values of the outputs.
     core_rst_n   = 1'b0;
     repeat (5) @(posedge core_clk);
+    @(negedge core_clk);
     core_rst_n = 1'b1;
     repeat (3) @(posedge core_clk);
 
@@ -591,6 +594,61 @@ module tb;
     end
     run_phase("chselect");
     check(model.layout_errors == 0, "layout errors in the CH-SELECT pairs");
+
+    // CH-SELECTs of up to 32 entries, whose records span several beats,
+    // starting at every column of a word
+    gap_percent = 10;
+    for (int unsigned count = 1; count <= NUM_GROUPS; count++) begin
+      for (int unsigned col = 0; col < WORD_COLS; col += 3) begin
+        automatic logic [15:0] entries[$];
+        for (int unsigned k = 0; k < count; k++) entries.push_back(16'($urandom));
+        model.align_start((count + col) % WORD_COLS);
+        model.add_packet(pkt_chselect(16'd1, entries));
+      end
+      model.add_packet(fitting_scan(8'hFF, $urandom_range(1, 4)));
+    end
+    for (int i = 0; i < 48; i++) begin
+      automatic logic [15:0] entries[$];
+      automatic int unsigned group = $urandom_range(1, NUM_GROUPS);
+      automatic int unsigned count = $urandom_range(1, NUM_GROUPS + 1 - group);
+      for (int unsigned k = 0; k < count; k++) entries.push_back(16'($urandom));
+      model.align_start($urandom_range(0, WORD_COLS - 1));
+      model.add_packet(pkt_chselect(16'(group), entries));
+      model.add_packet(fitting_scan(busy_group(), $urandom_range(1, 40)));
+    end
+    run_phase("wide_chselect");
+    check(model.layout_errors == 0, "layout errors after the wide CH-SELECTs");
+
+    // SCANs that span words with S in every column. Zero payload columns
+    // and a CYCLES of zero show a CYCLES field read from the wrong column.
+    words_before       = error_words_seen;
+    model_words_before = model.error_words;
+    model.add_packet(pkt_chselect(16'd1, '{16'h000F, 16'h0300}));
+    for (int i = 0; i < 160; i++) begin
+      automatic int unsigned col = i % WORD_COLS;
+      automatic logic [7:0] id = ($urandom_range(0, 1) == 0) ? 8'd1 : 8'd2;
+      model.align_start(col);
+      case ((i / WORD_COLS) % 5)
+        0, 1: begin
+          p = fitting_scan(id, $urandom_range(1, 100), 4'($urandom_range(0, 15)) | 4'b0010);
+          for (int c = 3; c < p.cols.size(); c++) p.cols[c] = '0;
+        end
+        2: p = pkt_scan(id, 4'($urandom_range(0, 15)) & 4'b1101, 0, 0);
+        3: p = fitting_scan(id, $urandom_range(1, 100));
+        default: begin
+          p = fitting_scan(id, $urandom_range(1, 100));
+          p.cols[2] = '0;
+        end
+      endcase
+      model.add_packet(p);
+      if ((i / WORD_COLS) % 5 == 4) model.add_clear(null, $urandom_range(0, 1) == 0);
+    end
+    run_phase("scan_span");
+    check(error_words_seen - words_before == model.error_words - model_words_before, $sformatf(
+          "%0d ERROR words in the spanning SCANs, expected %0d",
+          error_words_seen - words_before,
+          model.error_words - model_words_before
+          ));
 
     // Layout checks: interleave, round size, invalid layouts and mismatches
     for (int setting = 0; setting < 6; setting++) begin
