@@ -50,28 +50,48 @@ module ppr_scan_collect
     layout_t layout;
   } vec_side_t;
 
-  typedef enum logic [2:0] {
-    JOB_EMPTY   = 3'd0,
-    JOB_CHECK   = 3'd1,
-    JOB_SETUP   = 3'd2,
-    JOB_READY   = 3'd3,
-    JOB_LOADING = 3'd4
+  typedef enum logic [1:0] {
+    JOB_CHECK = 2'd0,
+    JOB_SETUP = 2'd1,
+    JOB_READY = 2'd2
   } job_state_e;
+
+  typedef struct packed {
+    logic                    changed;
+    logic [1:0]              ilv;
+    logic [ROUND_BITS_W-1:0] round_bits;
+  } job_entry_t;
 
   // ---------------------------------------------------------------------------
   // Job intake
   // ---------------------------------------------------------------------------
-  // One job is prepared at a time. Its controls stay in the setup block until
-  // its first vector has entered the last network stage, so the next job is
-  // taken only then. A SCAN without shifts is taken and dropped.
+  // Jobs wait in a queue, so the distribution side never waits for the setup
+  // of the job before. The sample side reads the Cycle-Count of each entry
+  // and the setup side its layout, each at its own pointer. A SCAN without
+  // shifts is taken and dropped.
+  localparam int unsigned JOB_DEPTH = 8;
+  localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
+
   job_state_e                                    state_q;
   logic                                          job_take;
+  logic                                          job_push;
   logic                                          job_shifts;
-  logic       [   NUM_CHANS-1:0]                 job_sel_q;
-  logic                                          job_bcast_q;
-  logic       [             1:0]                 job_ilv_q;
-  logic       [ROUND_BITS_W-1:0]                 job_round_bits_q;
-  logic       [             2:0]                 job_cycles_low_q;
+  logic                                          job_changed;
+  logic                                          job_bcast;
+  logic                                          job_full;
+  job_entry_t                                    job_entry_q    [JOB_DEPTH];
+  logic       [    CYCLES_W-1:0]                 job_cycles_q   [JOB_DEPTH];
+  logic       [     JOB_PTR_W:0]                 job_wr_ptr_q;
+  logic       [     JOB_PTR_W:0]                 job_head_ptr_q;
+  logic       [     JOB_PTR_W:0]                 job_tag_ptr_q;
+  logic                                          head_valid;
+  logic                                          head_ready;
+  job_entry_t                                    head;
+  logic                                          tag_valid;
+  logic                                          last_valid_q;
+  logic       [   NUM_CHANS-1:0]                 last_sel_q;
+  logic                                          last_bcast_q;
+  logic                                          changed_wait_q;
   logic                                          setup_start;
   logic                                          setup_busy;
   logic                                          setup_done;
@@ -79,6 +99,8 @@ module ppr_scan_collect
   logic       [CHAN_COUNT_W-1:0]                 setup_count;
   logic       [      LEVELS-1:0][HALF_CHANS-1:0] setup_ctrl;
   logic                                          bank_valid_q;
+  logic       [             1:0]                 bank_users_q;
+  logic                                          bank_free;
   logic                                          reuse;
   logic       [   NUM_CHANS-1:0]                 sel_eff;
   logic                                          pop;
@@ -86,38 +108,142 @@ module ppr_scan_collect
   logic                                          ctrl_released;
   logic                                          hold_q;
 
-  // A job is taken only while the response buffer can hold its payload, so a
-  // TX that holds back its responses stalls the scan engine rather than the
-  // collector, whose sample FIFO would otherwise overflow.
+  // A job is taken while the response buffer can hold its payload, so a TX
+  // that holds back its responses stalls the scan engine rather than the
+  // collector, whose sample FIFO would otherwise overflow. Jobs past the
+  // buffer are taken only while all their samples fit in half the sample
+  // FIFO, which lets short SCANs follow each other faster than a payload
+  // makes the trip to the TX.
   localparam int unsigned PAYLOAD_SLOTS = 3;
+  localparam int unsigned EXTRA_JOBS = 16;
+  localparam int unsigned EXTRA_SAMPLES = SAMPLE_DEPTH / 2;
+  localparam int unsigned OWED_W = $clog2(PAYLOAD_SLOTS + EXTRA_JOBS + 1);
+  localparam int unsigned EXTRA_PTR_W = $clog2(EXTRA_JOBS);
+  localparam int unsigned EXTRA_W = $clog2(EXTRA_SAMPLES + 1) + 1;
 
-  logic [1:0] owed_q;
-  logic       owed_full;
+  logic [   OWED_W-1:0] owed_q;
+  logic                 owed_room;
+  logic [  EXTRA_W-1:0] extra_cycles_q  [EXTRA_JOBS];
+  logic [EXTRA_PTR_W:0] extra_wr_ptr_q;
+  logic [EXTRA_PTR_W:0] extra_rd_ptr_q;
+  logic [  EXTRA_W-1:0] extra_samples_q;
+  logic [  EXTRA_W-1:0] extra_samples_d;
+  logic                 extra_push;
+  logic                 extra_pop;
+  logic                 job_fits;
 
-  assign owed_full  = owed_q == 2'(PAYLOAD_SLOTS);
-  assign job_ready  = core_rst_n && state_q == JOB_EMPTY && !hold_q && !owed_full;
-  assign job_take   = job_valid && job_ready;
+  assign job_fits  = job.desc.cycles <= CYCLES_W'(EXTRA_SAMPLES)
+      && extra_samples_q + EXTRA_W'(job.desc.cycles) <= EXTRA_W'(EXTRA_SAMPLES);
+  assign owed_room = owed_q < OWED_W'(PAYLOAD_SLOTS)
+      || (owed_q < OWED_W'(PAYLOAD_SLOTS + EXTRA_JOBS) && job_fits);
+
+  // A job whose selection differs from the job before needs a check and
+  // perhaps a new setup. Only one such job waits at a time, so the setup time
+  // is paid at most once between two first samples.
   assign job_shifts = job.desc.icsu[ICSU_S] && job.desc.cycles != '0;
+  assign job_bcast = CFG.has_compare && job.desc.id == SCAN_ID_BCAST;
+  assign job_changed = !last_valid_q || job.sel != last_sel_q || job_bcast != last_bcast_q;
+  assign job_full    = job_wr_ptr_q - job_head_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH)
+      || job_wr_ptr_q - job_tag_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH);
+  assign job_ready   = core_rst_n && !job_full && !hold_q && owed_room
+      && !(job_shifts && job_changed && changed_wait_q);
+  assign job_take = job_valid && job_ready;
+  assign job_push = job_take && job_shifts;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       owed_q <= '0;
-    end else if (job_take && job_shifts && !released) begin
+    end else if (job_push && !released) begin
       owed_q <= owed_q + 1'b1;
-    end else if (!(job_take && job_shifts) && released) begin
+    end else if (!job_push && released) begin
       owed_q <= owed_q - 1'b1;
     end
   end
 
-  always_ff @(posedge core_clk) begin
-    if (job_take && job_shifts) begin
-      job_sel_q        <= job.sel;
-      job_bcast_q      <= CFG.has_compare && job.desc.id == SCAN_ID_BCAST;
-      job_ilv_q        <= job.ilv;
-      job_round_bits_q <= job.round_bits;
-      job_cycles_low_q <= job.desc.cycles[2:0];
+  // Jobs past the buffer, oldest first
+  assign extra_push = job_push && (released ? owed_q > OWED_W'(PAYLOAD_SLOTS)
+                                            : owed_q >= OWED_W'(PAYLOAD_SLOTS));
+  assign extra_pop = released && owed_q > OWED_W'(PAYLOAD_SLOTS);
+
+  always_comb begin
+    extra_samples_d = extra_samples_q;
+    if (extra_push) begin
+      extra_samples_d = extra_samples_d + EXTRA_W'(job.desc.cycles);
+    end
+    if (extra_pop) begin
+      extra_samples_d = extra_samples_d - extra_cycles_q[extra_rd_ptr_q[EXTRA_PTR_W-1:0]];
     end
   end
+
+  always_ff @(posedge core_clk) begin
+    if (extra_push) begin
+      extra_cycles_q[extra_wr_ptr_q[EXTRA_PTR_W-1:0]] <= EXTRA_W'(job.desc.cycles);
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      extra_wr_ptr_q  <= '0;
+      extra_rd_ptr_q  <= '0;
+      extra_samples_q <= '0;
+    end else begin
+      extra_wr_ptr_q  <= extra_wr_ptr_q + (EXTRA_PTR_W + 1)'(extra_push);
+      extra_rd_ptr_q  <= extra_rd_ptr_q + (EXTRA_PTR_W + 1)'(extra_pop);
+      extra_samples_q <= extra_samples_d;
+    end
+  end
+
+  // Queue
+  always_ff @(posedge core_clk) begin
+    if (job_push) begin
+      job_entry_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= '{
+          changed: job_changed,
+          ilv: job.ilv,
+          round_bits: job.round_bits
+      };
+      job_cycles_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= job.desc.cycles;
+    end
+  end
+
+  assign head_valid = job_head_ptr_q != job_wr_ptr_q;
+  assign head       = job_entry_q[job_head_ptr_q[JOB_PTR_W-1:0]];
+  assign head_ready = head_valid && (!head.changed || state_q == JOB_READY);
+  assign tag_valid  = job_tag_ptr_q != job_wr_ptr_q;
+
+  // The selection of the last job is kept only when it changes, so the
+  // register always holds the selection of the pending changed job.
+  always_ff @(posedge core_clk) begin
+    if (job_push && job_changed) begin
+      last_sel_q   <= job.sel;
+      last_bcast_q <= job_bcast;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      job_wr_ptr_q   <= '0;
+      last_valid_q   <= 1'b0;
+      changed_wait_q <= 1'b0;
+    end else begin
+      job_wr_ptr_q <= job_wr_ptr_q + (JOB_PTR_W + 1)'(job_push);
+      if (job_push) begin
+        last_valid_q <= 1'b1;
+      end
+      if (job_push && job_changed) begin
+        changed_wait_q <= 1'b1;
+      end else if (pop_first && head.changed) begin
+        changed_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job setup
+  // ---------------------------------------------------------------------------
+  // The head job is ready when the setup bank holds its selection. The bank
+  // changes only once the first vector of every job using it has loaded the
+  // last network stage. A job on the selection of the job before reuses the
+  // bank with no check.
 
   // Reference tile
   logic [NUM_GROUPS-1:0] group_any;
@@ -125,7 +251,7 @@ module ppr_scan_collect
 
   always_comb begin
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-      group_any[group] = |job_sel_q[group*GROUP_CHANS+:GROUP_CHANS];
+      group_any[group] = |last_sel_q[group*GROUP_CHANS+:GROUP_CHANS];
     end
   end
 
@@ -134,33 +260,36 @@ module ppr_scan_collect
   always_comb begin
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       sel_eff[group*GROUP_CHANS+:GROUP_CHANS] =
-          job_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{!job_bcast_q || group_lowest[group]}};
+          last_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{!last_bcast_q || group_lowest[group]}};
     end
   end
 
-  // Consecutive SCANs on one selection keep the controls already computed.
   assign reuse       = bank_valid_q && sel_eff == setup_sel;
-  assign setup_start = state_q == JOB_CHECK && !reuse;
+  assign bank_free   = bank_users_q == '0;
+  assign setup_start = head_valid && head.changed && state_q == JOB_CHECK && !reuse && bank_free;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      state_q      <= JOB_EMPTY;
-      bank_valid_q <= 1'b0;
+      state_q        <= JOB_CHECK;
+      bank_valid_q   <= 1'b0;
+      bank_users_q   <= '0;
+      job_head_ptr_q <= '0;
     end else begin
       if (setup_start) begin
         bank_valid_q <= 1'b0;
       end else if (setup_done) begin
         bank_valid_q <= 1'b1;
       end
+      bank_users_q   <= bank_users_q + 2'(pop_first) - 2'(ctrl_released);
+      job_head_ptr_q <= job_head_ptr_q + (JOB_PTR_W + 1)'(pop_first);
 
       unique case (state_q)
-        JOB_EMPTY: begin
-          if (job_take && job_shifts) begin
-            state_q <= JOB_CHECK;
-          end
-        end
         JOB_CHECK: begin
-          state_q <= reuse ? JOB_READY : JOB_SETUP;
+          if (head_valid && head.changed && reuse) begin
+            state_q <= JOB_READY;
+          end else if (setup_start) begin
+            state_q <= JOB_SETUP;
+          end
         end
         JOB_SETUP: begin
           if (setup_done) begin
@@ -169,16 +298,11 @@ module ppr_scan_collect
         end
         JOB_READY: begin
           if (pop_first) begin
-            state_q <= JOB_LOADING;
-          end
-        end
-        JOB_LOADING: begin
-          if (ctrl_released) begin
-            state_q <= JOB_EMPTY;
+            state_q <= JOB_CHECK;
           end
         end
         default: begin
-          state_q <= JOB_EMPTY;
+          state_q <= JOB_CHECK;
         end
       endcase
     end
@@ -202,34 +326,23 @@ module ppr_scan_collect
   // Samples are counted against the Cycle-Count of their job to mark the
   // first and last vector of every job.
   logic [CYCLES_W-1:0] remaining_q;
-  logic                next_valid_q;
-  logic [CYCLES_W-1:0] next_cycles_q;
   logic [CYCLES_W-1:0] start_cycles;
   logic                sample_first;
   logic                sample_last;
-  logic                next_used;
 
   assign sample_first = remaining_q == '0;
-  assign start_cycles = next_valid_q ? next_cycles_q : job.desc.cycles;
+  assign start_cycles = job_cycles_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
   assign sample_last  = sample_first ? start_cycles == CYCLES_W'(1) : remaining_q == CYCLES_W'(1);
-  assign next_used    = sample && sample_first;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       remaining_q   <= '0;
-      next_valid_q  <= 1'b0;
-      next_cycles_q <= '0;
+      job_tag_ptr_q <= '0;
     end else begin
       if (sample) begin
         remaining_q <= (sample_first ? start_cycles : remaining_q) - 1'b1;
       end
-
-      if (job_take && job_shifts && !(next_used && !next_valid_q)) begin
-        next_valid_q  <= 1'b1;
-        next_cycles_q <= job.desc.cycles;
-      end else if (next_used) begin
-        next_valid_q <= 1'b0;
-      end
+      job_tag_ptr_q <= job_tag_ptr_q + (JOB_PTR_W + 1)'(sample && sample_last);
     end
   end
 
@@ -255,7 +368,7 @@ module ppr_scan_collect
 
   assign fifo_count = fifo_wr_ptr_q - fifo_rd_ptr_q;
   assign fifo_head_first = fifo_first_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]];
-  assign pop = fifo_head_valid_q && compress_ready && (!fifo_head_first || state_q == JOB_READY);
+  assign pop = fifo_head_valid_q && compress_ready && (!fifo_head_first || head_ready);
   assign pop_first = pop && fifo_head_first;
   assign fifo_rd_ptr_next = fifo_rd_ptr_q + (SAMPLE_PTR_W + 1)'(pop);
   assign fifo_read = fifo_wr_ptr_q != fifo_rd_ptr_next;
@@ -307,9 +420,9 @@ module ppr_scan_collect
   logic      [NUM_CHANS-1:0] vec_data;
 
   assign job_layout = '{
-          ilv: job_ilv_q,
-          round_bits: job_round_bits_q,
-          used_bits: ROUND_BITS_W'(setup_count) << job_ilv_q
+          ilv: head.ilv,
+          round_bits: head.round_bits,
+          used_bits: ROUND_BITS_W'(setup_count) << head.ilv
       };
 
   always_ff @(posedge core_clk) begin
@@ -371,42 +484,58 @@ module ppr_scan_collect
   // A round leaves at 256 bits per cycle. When a round takes longer to leave
   // than its shifts took to arrive, the distribution side can run ahead of
   // the packer by its whole shift FIFO, and the next SCAN could then shift
-  // faster than the sample FIFO drains. The next job is taken only once such
-  // a SCAN has left the collector. The last round is the shortest, so it is
-  // the one compared.
+  // faster than the sample FIFO drains. No job is taken after such a SCAN
+  // until it has left the collector. The last round is the shortest, so it
+  // is the one compared.
   logic [CHUNK_COUNT_W-1:0] round_chunks;
   logic [              3:0] last_planes;
   logic                     slow_layout;
   logic                     drained;
 
-  assign round_chunks = CHUNK_COUNT_W'((job_round_bits_q + ROUND_BITS_W'(WORD_BITS - 1)) >> $clog2(
+  assign round_chunks = CHUNK_COUNT_W'((job.round_bits + ROUND_BITS_W'(WORD_BITS - 1)) >> $clog2(
       WORD_BITS
   ));
-  assign last_planes = 4'((job_cycles_low_q - 1'b1) & 3'((1 << job_ilv_q) - 1)) + 1'b1;
+  assign last_planes = 4'((job.desc.cycles[2:0] - 1'b1) & 3'((1 << job.ilv) - 1)) + 1'b1;
   assign slow_layout = round_chunks > CHUNK_COUNT_W'(last_planes) << 1;
-  assign drained = remaining_q == '0 && fifo_count == '0 && !compress_busy && pack_idle;
+  assign drained = !head_valid && !tag_valid && remaining_q == '0 && fifo_count == '0
+      && !compress_busy && pack_idle;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       hold_q <= 1'b0;
-    end else if (pop_first) begin
-      hold_q <= slow_layout;
+    end else if (job_push && slow_layout) begin
+      hold_q <= 1'b1;
     end else if (drained) begin
       hold_q <= 1'b0;
     end
   end
 
-  assign collect_idle = state_q == JOB_EMPTY && !next_valid_q && remaining_q == '0 && fifo_count == '0
-                        && !compress_busy && !setup_busy && pack_idle;
+  assign collect_idle = !head_valid && !tag_valid && state_q == JOB_CHECK && remaining_q == '0
+                        && fifo_count == '0 && !compress_busy && !setup_busy && pack_idle;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [EXTRA_PTR_W:0] extra_count;
+  logic [   OWED_W-1:0] owed_extra;
+
+  assign extra_count = extra_wr_ptr_q - extra_rd_ptr_q;
+  assign owed_extra  = owed_q > OWED_W'(PAYLOAD_SLOTS) ? owed_q - OWED_W'(PAYLOAD_SLOTS) : '0;
+
   // The checks read the reset as data, which lint reports as mixed use
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
-      {state_q, job_ready, remaining_q, next_valid_q, fifo_count, collect_idle}
+      {
+        state_q,
+        job_ready,
+        remaining_q,
+        job_wr_ptr_q,
+        job_head_ptr_q,
+        job_tag_ptr_q,
+        fifo_count,
+        collect_idle
+      }
   ));
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown({job_valid, sample}));
 
@@ -421,15 +550,29 @@ module ppr_scan_collect
                    job_take && !job.desc.icsu[ICSU_S] |-> job.desc.cycles == '0 && job.desc.frames == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    job_take |-> CFG.has_compare || job.desc.id != SCAN_ID_BCAST);
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   state_q == JOB_CHECK |-> sel_eff != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) setup_start |-> sel_eff != '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pop_first |-> job_layout.used_bits <= job_layout.round_bits
                                  && job_layout.round_bits <= ROUND_BITS_W'(MAX_ROUND_BITS));
 
   // Samples: every one belongs to a job, and none is lost
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   sample |-> !sample_first || next_valid_q || (job_take && job_shifts));
+                   sample && sample_first |-> tag_valid);
+
+  // Job queue and setup bank
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_wr_ptr_q - job_head_ptr_q <= (JOB_PTR_W + 1)'(JOB_DEPTH)
+                   && job_wr_ptr_q - job_tag_ptr_q <= (JOB_PTR_W + 1)'(JOB_DEPTH));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) pop_first |-> head_valid);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   bank_users_q <= 2'd2 && (!ctrl_released || bank_users_q != '0));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   head_valid && !head.changed |-> bank_valid_q);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   pop_first && head.changed |-> changed_wait_q);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) released |-> owed_q != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   extra_samples_q <= EXTRA_W'(EXTRA_SAMPLES) && OWED_W'(extra_count) == owed_extra);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    sample |-> fifo_count < (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

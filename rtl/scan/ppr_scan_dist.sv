@@ -46,7 +46,7 @@ module ppr_scan_dist
     output logic                  shift_active
 );
 
-  localparam int unsigned CTX_DEPTH = 4;
+  localparam int unsigned CTX_DEPTH = 8;
   localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
   localparam int unsigned FIFO_DEPTH = 8;
   localparam int unsigned EXPAND_STAGES = $clog2(NUM_CHANS);
