@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -66,6 +66,13 @@ elab:
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/default.log 2>&1 || (cat $(BUILD)/elab/default.log; exit 1)
 	$(ELAB_CMD) --top $(TOP) -f $(RTL_LEAN_F) > $(BUILD)/elab/lean.log 2>&1 || (cat $(BUILD)/elab/lean.log; exit 1)
 	@echo "elab: default and lean builds clean"
+
+# -----------------------------------------------------------------------------
+# Synthesis of both builds (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	@$(SYNTH_CMD) default $(BUILD)/synth
+	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
