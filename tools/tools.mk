@@ -15,3 +15,6 @@ ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ppr_clock_gate
 
 # Presence of the tools
 TOOLS_USED   = poppy gatesyn
+
+# Synthesis at the slow corner, with the timing estimate
+SYNTH_CMD    = tools/synth.sh
