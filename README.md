@@ -1,0 +1,143 @@
+# Pipirima-HSTAP
+
+Pipirima-HSTAP is a packet-driven high-speed test access block in
+SystemVerilog. Test packets arrive on 64b/66b lanes, their scan stimulus is
+shifted into 512 scan channels in 32 tile groups, and the scan response returns
+as packets on the transmit lanes. A device that is not the target of a packet
+forwards it to the next device of a daisy chain. The interface is specified in
+[doc/interface.rst](doc/interface.rst).
+
+## Block diagram
+
+```
+ rx_data[0..3] -> lane_rx x4 -> deskew -> framer/crc32 -> cmd ingress -> rx_buffer -> cmd executor -> scan_dist -> chan_clk, chan_scan_in
+                                                              |                                  |     |           tile_scan_en/update
+                                                              +-> forward --> tx <-- headers ----+     |
+                                                                               ^                        v
+ tx_data[0..3] <---------------------------------------------------------------+-- resp_buffer <-- scan_collect <- chan_scan_out
+```
+
+## Status
+
+The block is built end to end on one lane. The features below work today and are
+exercised by the tests that `make test` runs.
+
+* Lane receive on four lanes: block lock with bit slip, the x^58 + x^39 + 1
+  descrambler, block decode with code errors, and an elastic buffer into the core
+  clock that deletes and inserts IDLE blocks only.
+* Deskew in x1: IDLE removal, XOFF, XON and CLEAR as events, BOND packets
+  checked by their own CRC and passed on as BOND tokens, word assembly.
+* Framer with two parallel CRC-32 engines (a word can close two packets) and
+  every framing error of the specification.
+* Command control: CONFIG enumeration, TARGET selection honoured for a packet
+  that starts in the word where a TARGET ends, forward decisions, field and
+  length checks, the executor's order and drain rules, FRAMES checked against
+  the layout in force at execution, error hold with FAIL and CLEAR markers, one
+  ERROR word per entry into error hold.
+* RX buffer of 32 KiB with records packed at column granularity, reclaim of
+  failed records, XOFF at 842 and XON at 874 free words, and a 16 KiB prefetch
+  FIFO of committed records.
+* Scan distribution for groups 1 to 32, all groups (0xFF) and broadcast (0xFE):
+  round extraction, interleave 1, 2, 4 and 8, round size padding, a butterfly
+  expand network, shift FIFOs, exact Cycle-Count shifts with gated channel
+  clocks, capture as one scan-clock pulse with scan enable low, update.
+* Response collection into SCANR in the layout of its SCAN, and a response
+  buffer of three payloads that holds the scan engine back when it is full.
+* Forwarding with a fixed-latency pass-through and a forward FIFO, TX
+  arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
+  ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
+  encoding, scrambling and striping over one, two or four lanes.
+* The lean build (no compare, capture controllers, RAW or forwarding), which
+  discards the packets that it would forward and signals each discard. The
+  counter behind that signal waits for the register file.
+
+## Measured results
+
+The figures below come from the make targets named with them.
+
+| Quantity | Target | Measured | Make target (test) |
+|----------|--------|----------|--------------------|
+| Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 20 to 21 cycles on every block (about 6,160 blocks per device) | `make test` (forward_latency) |
+| RX buffer peak with the ATE reacting at 1.2 us, x1, single device | no overflow (1,024 words) | 315 words from the XOFF level, 350 words from words received less words used | `make test` (xoff_level_single) |
+| RX buffer peak, three-device ring, x1 | no overflow | 358 and 393 words by the same two estimates | `make test` (xoff_level_ring) |
+| Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
+| Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
+| Scan-clock duty with C, S and U in every SCAN, 512 channels | reported against 97% | 97.34% | `make test` (scan_dist unit test) |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
+| Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
+
+The duty and 256-channel figures are unit-level. At the top level one lane
+carries a quarter of a word per cycle, so neither can be reached until four-lane
+bonding is built. The RX buffer level is not visible at the ports and is
+inferred by the testbench, which reads about 45 words low at XON.
+
+## Not built
+
+The units and features below are not built. Their ports hold their inactive
+values, and configuration runs at the specified reset values (x1, D = 2,
+interleave 1, round size N x I, compare off).
+
+* Pin TAP, register file and the packet bridge: `tdo` and `tdo_en` are held low,
+  and a SCAN to ID 0 is treated as a layout error (error hold, no SCANR).
+* Capture controllers: every capture is one scan-clock pulse with scan enable
+  low, also in the default build, and `func_clk` and `func_rst_n` are unused.
+* RAW mode: a RAW packet is a format error in both builds.
+* Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
+  buffers that keep bonded lanes aligned.
+* Broadcast compare: a broadcast SCAN distributes its stimulus and returns the
+  reference tile's scan-out, with no compare and no fail flags.
+* STATUS counters and the register header's fields have no hardware behind them.
+* Coverage, formal proofs and place and route (`make pnr`) targets.
+
+## Known issues
+
+The issues below are open. None of them makes a test fail.
+
+* An RX buffer overflow puts the device into error hold without an ERROR word,
+  because the buffer's overflow pulse is not yet wired to command control.
+* A layout error found by the executor in a CLEAR interval older than the one at
+  ingress sends its ERROR word only when the executor reaches that interval's
+  CLEAR marker.
+* The collector holds the next job after a SCAN whose rounds leave slower than
+  they fill (padded rounds or a short last round), which costs scan-clock duty
+  at those SCAN boundaries. Unpadded layouts with whole rounds are not affected.
+* The forward FIFO's room check for an own response never binds, because own
+  responses start only with the forward path empty, so no test shows its
+  removal.
+* The testbench matches forwarded blocks by content, so a device's own response
+  blocks can pair with earlier blocks of the same content. This shows as
+  latencies near 4,088 cycles in the XOFF level tests. The forward_latency test,
+  where no measured device has a response pending, is not affected.
+* The ring tests take 90 to 105 s each on a loaded machine, over the minute
+  aimed at.
+* Line and branch coverage is not measured. The testbench builds under
+  Verilator 5, but the build takes about half an hour.
+* The synthesis figures are the synthesis tool's layout estimate. The design has
+  not been placed and routed, and no equivalence proof of a netlist has run.
+
+## Running
+
+| Command        | What it does |
+|----------------|--------------|
+| `make lint`    | Verilator -Wall and slang on the default and lean builds |
+| `make test`    | every unit testbench and the top-level tests on both builds, on fixed seeds |
+| `make elab`    | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | the planted one-line RTL faults of the enabled units, each against its test |
+| `make synth`   | synthesis of both builds at the ASAP7 slow corner with a timing estimate (outside CI) |
+| `make model`   | the two protocol models (outside CI) |
+
+CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
+`make elab`, `make mutants` and the test command `make test`. The commands of
+the simulator and the synthesis tool are kept in [tools/](tools/README.rst).
+
+## Layout
+
+| Folder      | Contents |
+|-------------|----------|
+| `rtl/`      | the design, one folder per unit, with `ppr_default.f` and `ppr_lean.f` |
+| `dv/`       | unit testbenches, the top-level testbench, the mutant table |
+| `doc/`      | specification, verification plan, design review record, model report |
+| `model/`    | Murphi models of the link protocol |
+| `sw/`       | register header |
+| `tools/`    | tool commands and versions |
