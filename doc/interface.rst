@@ -17,7 +17,7 @@ A word holds eight 4-byte columns, so one word per core cycle carries 100 Gb/s a
 390.625 MHz.
 
 The product claims no IEEE 1149.10 conformance. The packet layer follows one
-reading of the draft high-speed test access port presentation, and section 13
+reading of the draft high-speed test access port presentation, and section 14
 lists every place where a reading had to be fixed.
 
 2 Ports and clocks
@@ -290,7 +290,7 @@ other      never: any other code from a selected device's stream is a format err
 ========== ==========================================================================================
 
 Whether FRAMES matches the scan layout is checked by the executor when the SCAN
-executes (section 7.3), never at ingress, because a CH-SELECT or register write
+executes (section 7.2), never at ingress, because a CH-SELECT or register write
 that precedes the SCAN may not have been applied yet.
 
 5 Selection and forwarding
@@ -382,7 +382,7 @@ The executor takes committed records and markers in order.
 
 * Every response is issued in record order, so responses leave in command order.
 * A SCAN's FRAMES field is checked against the layout in force when it executes
-  (section 7.3). A mismatch discards it with no response and enters error hold.
+  (section 7.2). A mismatch discards it with no response and enters error hold.
 * CH-SELECT, RESET, RAW, a SCAN to the bridge, and every register write that
   changes the scan layout, the link or the capture settings (from the pin TAP or
   the bridge) take effect only when every earlier SCAN has left the scan engine
