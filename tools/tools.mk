@@ -18,3 +18,6 @@ TOOLS_USED   = poppy gatesyn
 
 # Synthesis at the slow corner, with the timing estimate
 SYNTH_CMD    = tools/synth.sh
+
+# Random start state of the design, as a format with the seed
+SIM_RANDOM_INIT = --two-state=random:%s --two-state-module ppr_hstap
