@@ -117,6 +117,13 @@ Each update must latch the chain contents left by the last shift of its SCAN,
 and every expectation left at the end of a test is an error. Each device's ERROR
 word count must match its entries into error hold.
 
+The resets are low from time zero without a falling edge, so in simulation an
+asynchronous reset flop keeps its start value until the first clock edge of its
+domain. Assertions are therefore turned on only after every running clock has
+had one edge, and the scan chains ignore port events before the first core
+clock edge in reset. Both points lie well inside the power-up reset of 16 ATE
+cycles.
+
 The port checks below run in every test.
 
 ============================================ =====================================
@@ -202,6 +209,9 @@ capture_timeout                 capture with the functional clock stopped and   
 random_traffic                  random commands with CRC, E column, format,       random
                                 FRAMES and lane bit errors, CLEAR, backpressure,
                                 random chains, clocks, skews and reaction times
+random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
+from a random start state       one_lane_e2e with seed 3, all state of
+                                ``ppr_hstap`` at random values at time zero
 =============================== ================================================= ============
 
 2.2 Self-tests
@@ -260,9 +270,11 @@ the peak stays far below the four-lane budget.
 A test runs by name through the test runner with the top-level file list, for
 example ``dv/bin/run_test one_lane_e2e dv/top/files.f build/test/one_lane_e2e
 +TEST=one_lane_e2e``. The lists ``dv/top/testlist`` and ``dv/top/testlist_lean``
-hold one run a line as name, seed and plusargs, and ``dv/top/files_lean.f``
-builds the lean configuration. The self-tests run with ``make
-test-tb_selftest`` and ``make test-tb_ring_selftest``.
+hold one run a line as name, seed and the further arguments of the run, and
+``dv/top/files_lean.f`` builds the lean configuration. The argument
+``RANDOM_INIT=N`` starts every state of ``ppr_hstap`` at random values drawn
+with seed N, by the simulator option that ``tools/tools.mk`` names. The
+self-tests run with ``make test-tb_selftest`` and ``make test-tb_ring_selftest``.
 
 The plusargs are listed below.
 

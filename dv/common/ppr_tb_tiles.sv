@@ -29,6 +29,15 @@ module ppr_tb_tiles
 
   realtime en_rise[NUM_GROUPS];
   realtime en_fall[NUM_GROUPS];
+  bit      primed;
+
+  // From a random start state the scan ports hold random values, and may
+  // glitch, until the first core clock edge in reset. Events before then are
+  // ignored.
+  initial begin
+    @(posedge core_clk iff core_rst_n === 1'b0);
+    #1ps primed = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Tiles
@@ -53,8 +62,10 @@ module ppr_tb_tiles
 
     always @(posedge tile_scan_update[g]) begin
       automatic ppr_chain_bank chains = bank();
-      t_update = $realtime;
-      if (chains != null) chains.update(g);
+      if (primed) begin
+        t_update = $realtime;
+        if (chains != null) chains.update(g);
+      end
     end
 
     always @(negedge tile_scan_update[g]) begin
@@ -88,7 +99,7 @@ module ppr_tb_tiles
       if (chains != null) begin
         if (refresh === 1'b1) begin
           scan_out <= chains.chains[c].scan_out();
-        end else begin
+        end else if (primed) begin
           if (tile_scan_en[G] === 1'b1) begin
             if (t_change >= 0.0 && $realtime - t_change < CORE_PERIOD - TOLERANCE)
               ppr_log::error($sformatf(

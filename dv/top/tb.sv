@@ -214,4 +214,20 @@ module tb;
     $finish;
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions from the first clock edges
+  // ---------------------------------------------------------------------------
+  // Resets are low from time zero without a falling edge, so asynchronous reset
+  // flops keep a random start state until their first clock edge. Assertions
+  // start once every running clock has had that edge.
+  initial begin
+    $assertoff;
+    @(posedge ctrl.ate_clk);
+    @(posedge ctrl.func_clk);
+    for (int d = 0; d < NUM_DEVICES; d++) begin
+      if (ctrl.clock_on[d+1]) @(posedge ctrl.core_clk[d]);
+    end
+    #1ps $asserton;
+  end
+
 endmodule

@@ -92,7 +92,13 @@ interleave 1, round size N x I, compare off).
 
 ## Known issues
 
-The issues below are open. None of them makes a test fail.
+The issues below are open. The first makes two listed tests fail (they run in
+CI and are counted apart, see `dv/known_failures`), and none of the others makes
+a test fail.
+
+* random_traffic with seeds 8 and 10 fails: the device sends one ERROR word more
+  than the reference model's entries into error hold. It is not yet traced to
+  the design or to the model.
 
 * An RX buffer overflow puts the device into error hold without an ERROR word,
   because the buffer's overflow pulse is not yet wired to command control.
