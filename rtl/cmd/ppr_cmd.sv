@@ -173,27 +173,15 @@ module ppr_cmd
   // ---------------------------------------------------------------------------
   // Format error pulses
   // ---------------------------------------------------------------------------
-  logic [PENDING_W-1:0] format_pending_q;
-  logic [  PENDING_W:0] format_total;
-
-  assign format_total = (PENDING_W + 1)'(format_pending_q) + (PENDING_W + 1)'(ingress_format_errors) +
-      (PENDING_W + 1)'(layout_error);
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      format_pending_q <= '0;
-      format_error     <= 1'b0;
-    end else begin
-      format_error <= format_total != '0;
-      if (format_total == '0) begin
-        format_pending_q <= '0;
-      end else if (format_total - 1'b1 > (PENDING_W + 1)'({PENDING_W{1'b1}})) begin
-        format_pending_q <= '1;
-      end else begin
-        format_pending_q <= PENDING_W'(format_total - 1'b1);
-      end
-    end
-  end
+  ppr_pulse_queue #(
+      .PENDING_BITS(PENDING_W),
+      .COUNT_BITS  (3)
+  ) u_format_errors (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .count(3'(ingress_format_errors) + 3'(layout_error)),
+      .pulse(format_error)
+  );
 
   // ---------------------------------------------------------------------------
   // Pending work of a deselected device

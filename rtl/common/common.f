@@ -7,3 +7,4 @@ rtl/common/ppr_clock_mux.sv
 rtl/common/ppr_ram_sp.sv
 rtl/common/ppr_ram_1r1w.sv
 rtl/common/ppr_async_fifo.sv
+rtl/common/ppr_pulse_queue.sv

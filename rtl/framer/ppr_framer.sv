@@ -452,33 +452,25 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   // A word can hold several errors, so they queue and leave one per cycle. The
   // queue saturates at the STATUS counter limit.
-  logic [PENDING_BITS-1:0] frame_pending_q;
-  logic [PENDING_BITS-1:0] crc_pending_q;
-  logic [  PENDING_BITS:0] frame_total;
-  logic [  PENDING_BITS:0] crc_total;
+  ppr_pulse_queue #(
+      .PENDING_BITS(PENDING_BITS),
+      .COUNT_BITS  (FRAME_COUNT_W)
+  ) u_frame_errors (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .count(frame_errors),
+      .pulse(frame_error)
+  );
 
-  assign frame_total = frame_pending_q + (PENDING_BITS + 1)'(frame_errors);
-  assign crc_total   = crc_pending_q + (PENDING_BITS + 1)'(crc_errors);
-
-  function automatic logic [PENDING_BITS-1:0] drain(logic [PENDING_BITS:0] total);
-    logic [PENDING_BITS:0] left;
-    left = (total == '0) ? '0 : total - 1'b1;
-    return left[PENDING_BITS] ? '1 : left[PENDING_BITS-1:0];
-  endfunction
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      frame_pending_q <= '0;
-      crc_pending_q   <= '0;
-      frame_error     <= 1'b0;
-      crc_error       <= 1'b0;
-    end else begin
-      frame_pending_q <= drain(frame_total);
-      crc_pending_q   <= drain(crc_total);
-      frame_error     <= frame_total != '0;
-      crc_error       <= crc_total != '0;
-    end
-  end
+  ppr_pulse_queue #(
+      .PENDING_BITS(PENDING_BITS),
+      .COUNT_BITS  (CRC_COUNT_W)
+  ) u_crc_errors (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .count(crc_errors),
+      .pulse(crc_error)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
