@@ -58,6 +58,12 @@ top-tests: $(DPI_LIB).so
 test-%: $(DPI_LIB).so
 	@dv/bin/run_test $* dv/unit/$*/files.f $(BUILD)/test/$*
 
+# One top-level test: make top-NAME [SEED=n] [LEAN=1] [ARGS="+RING=1 ..."]
+SEED ?= 1
+top-%: $(DPI_LIB).so
+	@dv/bin/run_test top_$(if $(LEAN),lean,default)_$*_$(SEED) dv/top/files$(if $(LEAN),_lean).f \
+	    $(BUILD)/test/top_$(if $(LEAN),lean,default) --seed-list=$(SEED) +TEST=$* $(ARGS)
+
 # -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
