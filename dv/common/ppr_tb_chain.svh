@@ -79,6 +79,10 @@ class ppr_chain_bank;
   longint     captures;
   longint     updates;
 
+  // Scan-out faults: shift indices, counted from arming, whose bit is inverted
+  int unsigned fault_at [NUM_CHANS][$];
+  int unsigned fault_shifts [NUM_CHANS];
+
   function new(int device);
     this.device = device;
     foreach (chains[c]) begin
@@ -109,8 +113,30 @@ class ppr_chain_bank;
       shifts++;
       chains[chan].shift(scan_in === 1'b1);
       if (sb != null) sb.on_shift(chan, scan_in === 1'b1);
+      if (fault_at[chan].size() > 0) fault_shifts[chan]++;
     end
-    return chains[chan].scan_out();
+    return present(chan);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fault injection
+  // ---------------------------------------------------------------------------
+  // The bit presented for shift index of the channel's next shifts is inverted.
+  // The chain contents stay intact. Index 0 takes effect at the next capture.
+  function void inject_fault(int unsigned chan, int unsigned index);
+    if (fault_at[chan].size() == 0) fault_shifts[chan] = 0;
+    fault_at[chan].push_back(index);
+  endfunction
+
+  function bit present(int unsigned chan);
+    bit value = chains[chan].scan_out();
+    bit pending = 1'b0;
+    foreach (fault_at[chan][i]) begin
+      if (fault_at[chan][i] == fault_shifts[chan]) value = ~value;
+      if (fault_at[chan][i] >= fault_shifts[chan]) pending = 1'b1;
+    end
+    if (!pending) fault_at[chan].delete();
+    return value;
   endfunction
 
   function void update(int unsigned group);

@@ -18,6 +18,10 @@ interface ppr_tb_ctrl_if #(
   logic [DEVICES-1:0] func_rst_n;
   logic [DEVICES-1:0] func_stop;
 
+  // Functional clock and reset of every tile, driven by the tile clock models
+  logic [DEVICES-1:0][ppr_pkg::NUM_GROUPS-1:0] tile_clk   = '0;
+  logic [DEVICES-1:0][ppr_pkg::NUM_GROUPS-1:0] tile_rst_n = '1;
+
   // Pin TAP, shared by the devices
   logic               tck;
   logic               tms;

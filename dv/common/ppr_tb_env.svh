@@ -16,12 +16,15 @@ class ppr_env extends ppr_item_sink;
   ppr_ref_device                         models       [NUM_DEVICES];
   ppr_latency_meter                      latency      [NUM_DEVICES];
   ppr_level_meter                        levels       [NUM_DEVICES];
+  ppr_tile_clocks                        tile_clocks  [NUM_DEVICES];
   bit                    [NUM_LINKS-1:0] noisy_links;
   int unsigned                           settle_cycles               = 300;
 
   function new(virtual ppr_tb_ctrl_if vif);
+    int unsigned seed = 1;
     this.vif = vif;
     ate      = new();
+    void'($value$plusargs("SEED=%d", seed));
     for (int l = 0; l < NUM_LINKS; l++) begin
       lanes[l] = new($sformatf("lane%0d", l));
       mons[l] = new($sformatf("link%0d", l), l);
@@ -36,6 +39,7 @@ class ppr_env extends ppr_item_sink;
       levels[d]        = new(d);
       levels[d].sb     = sbs[d];
       levels[d].in_mon = mons[d];
+      tile_clocks[d]   = new(vif, d, seed);
     end
   endfunction
 

@@ -25,6 +25,24 @@ class ppr_ref_device;
   ppr_chain           chains               [   NUM_CHANS];
   int unsigned        scan_seq;
 
+  // CAPTURE, SCAN and COMPARE settings in force
+  int unsigned        divider;
+  int unsigned        capture_spacing;
+  int unsigned        se_settle;
+  int unsigned        capture_timeout_cycles;
+  bit          [ 1:0] compare_mode;
+
+  // Capture controllers that cannot answer, and the STATUS they leave
+  bit [NUM_GROUPS-1:0] starved;
+  bit                 status_timeout;
+  int unsigned        timeout_tile;
+
+  // Broadcast compare results and scan-out faults of the tile models
+  bit [NUM_CHANS-1:0] cmp_fail;
+  bit          [31:0] first_fail           [  NUM_GROUPS];
+  int unsigned        faults               [   NUM_CHANS][$];
+  int unsigned        bcast_scans;
+
   // Expected output in order: forwarded stream and own responses
   ppr_rx_item         fwd_q                [           $];
   ppr_pkt             resp_q               [           $];
@@ -71,6 +89,75 @@ class ppr_ref_device;
     round_bits  = 0;
     group_set   = '0;
     foreach (entry[g]) entry[g] = '0;
+    reset_regs();
+    status_timeout = 1'b0;
+    timeout_tile   = 0;
+    clear_compare();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test registers
+  // ---------------------------------------------------------------------------
+  // Every test register but LINK, as after core reset or a TAP reset
+  function void reset_regs();
+    ilv_log2               = 0;
+    round_bits             = 0;
+    divider                = 2;
+    group_set              = '0;
+    capture_pulses         = 1;
+    capture_spacing        = 1;
+    se_settle              = 2;
+    capture_timeout_cycles = 1024;
+    compare_mode           = 2'd0;
+  endfunction
+
+  function void clear_compare();
+    cmp_fail = '0;
+    foreach (first_fail[g]) first_fail[g] = '1;
+  endfunction
+
+  // A register write as applied in the core, with the reset-value rules of
+  // the register fields
+  function void write_reg(bit [3:0] ir, bit [31:0] value);
+    case (ir)
+      IR_SCAN: begin
+        divider    = value[3:0] < 2 ? 2 : value[3:0];
+        ilv_log2   = value[5:4];
+        round_bits = value[18:6];
+      end
+      IR_GROUP: group_set = value;
+      IR_CAPTURE: begin
+        capture_pulses         = cfg.has_capture ? value[1:0] + 1 : 1;
+        capture_spacing        = value[7:2] == 0 ? 1 : value[7:2];
+        se_settle              = value[11:8];
+        capture_timeout_cycles = value[23:12];
+      end
+      IR_COMPARE: begin
+        compare_mode = value[1:0];
+        clear_compare();
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The COMPARE register as a read returns it
+  function bit [1567:0] compare_value();
+    bit [1567:0] value = '0;
+    value[1:0] = compare_mode;
+    for (int c = 0; c < NUM_CHANS; c++) value[32+c] = cmp_fail[c];
+    for (int g = 0; g < NUM_GROUPS; g++) value[544+32*g+:32] = first_fail[g];
+    return value;
+  endfunction
+
+  // Faults of the tile models, by shift of the next SCAN that shifts the channel
+  function void inject_fault(int unsigned chan, int unsigned index);
+    faults[chan].push_back(index);
+  endfunction
+
+  function bit sample(int unsigned chan, int unsigned index);
+    bit value = chains[chan].scan_out();
+    foreach (faults[chan][i]) if (faults[chan][i] == index) value = ~value;
+    return value;
   endfunction
 
   function void sync_chains(ppr_chain_bank bank);
@@ -159,10 +246,15 @@ class ppr_ref_device;
     return n > 0 && round_size(n) >= n * ilv() && round_size(n) <= MAX_ROUND_BITS;
   endfunction
 
+  // Expected-and-mask compare sends three sub-rounds per round
+  function int unsigned sub_rounds(bit [7:0] id);
+    return id == SCAN_ID_BCAST && compare_mode == 2'd2 ? 3 : 1;
+  endfunction
+
   function int unsigned frames_for(bit [7:0] id, bit shift, int unsigned cycles);
     int unsigned n = slots(id);
     int unsigned rounds = shift ? ceil_div(cycles, ilv()) : 0;
-    return ceil_div(rounds * round_size(n), COL_BITS);
+    return ceil_div(rounds * sub_rounds(id) * round_size(n), COL_BITS);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -283,6 +375,7 @@ class ppr_ref_device;
       CMD_RESET: begin
         $cast(reset, pkt);
         if (!hold) begin
+          if (reset.reset_type == RESET_TYPE_TRST) reset_regs();
           resp_reset = new(RSP_RESETR, reset.reset_type);
           resp_q.push_back(resp_reset);
         end
@@ -314,9 +407,15 @@ class ppr_ref_device;
   // ---------------------------------------------------------------------------
   function void exec_scan(ppr_pkt_scan scan);
     int unsigned chans[$];
+    int unsigned slot_of[$];
     int unsigned n;
     int unsigned r;
     int unsigned i = ilv();
+    int unsigned sub = sub_rounds(scan.id);
+    int unsigned reference;
+    int unsigned starved_tile;
+    bit bcast = scan.id == SCAN_ID_BCAST;
+    bit samples[$];
     ppr_pkt_scan resp;
     ppr_update_exp exp;
     bit [NUM_GROUPS-1:0] tiles;
@@ -333,33 +432,41 @@ class ppr_ref_device;
       enter_hold("FRAMES does not match the layout");
       return;
     end
-    if (scan.id == SCAN_ID_BCAST) begin
-      ppr_log::error($sformatf("model D%0d: broadcast SCAN is not modelled", device));
-      return;
+
+    selected_chans(scan.id, chans);
+    n = bcast ? popcount16(bcast_entry) : chans.size();
+    r = round_size(n);
+    tiles = '0;
+    foreach (chans[x]) tiles[chans[x]/GROUP_CHANS] = 1'b1;
+    for (reference = 0; reference < NUM_GROUPS && !tiles[reference]; reference++);
+    // Slot of each channel; in a broadcast every tile repeats the entry's slots
+    foreach (chans[x]) begin
+      bit [15:0] below = (16'h1 << (chans[x] % GROUP_CHANS)) - 1;
+      slot_of.push_back(bcast ? popcount16(bcast_entry & below) : x);
     end
 
-    // A capture that the test has starved of its functional clock
-    if (scan.flag(ICSU_C) && capture_timeouts > 0 && cfg.has_capture) begin
-      capture_timeouts--;
+    // A capture controller that never answers: the SCAN is abandoned
+    if (scan.flag(ICSU_C) && cfg.has_capture && (capture_timeouts > 0 || (starved & tiles) != 0)) begin
+      if (capture_timeouts > 0) capture_timeouts--;
+      starved_tile = reference;
+      for (int g = NUM_GROUPS - 1; g >= 0; g--) if (tiles[g] && starved[g]) starved_tile = g;
+      status_timeout = 1'b1;
+      timeout_tile   = starved_tile;
       enter_hold("capture timeout");
       return;
     end
 
-    selected_chans(scan.id, chans);
-    n = chans.size();
-    r = round_size(n);
     scan_seq++;
     scans_executed++;
-    tiles = '0;
-    foreach (chans[j]) tiles[chans[j]/GROUP_CHANS] = 1'b1;
+    if (bcast) bcast_scans++;
 
     resp        = new(RSP_SCANR);
     resp.id     = scan.id;
     resp.flags  = scan.flags;
-    resp.frames = scan.frames;
+    resp.frames = sub > 1 ? ceil_div(ceil_div(scan.cycles, i) * r, COL_BITS) : scan.frames;
     resp.cycles = scan.cycles;
     resp.pack();
-    for (int k = 0; k < scan.frames; k++) resp.cols.push_back(32'h0);
+    for (int k = 0; k < resp.frames; k++) resp.cols.push_back(32'h0);
 
     if (scan.flag(ICSU_C)) begin
       foreach (chans[j]) begin
@@ -374,15 +481,39 @@ class ppr_ref_device;
       for (int k = 0; k < scan.cycles; k++) begin
         int unsigned round = k / i;
         int unsigned slot_bit = k % i;
-        foreach (chans[j]) begin
-          int unsigned position = round * r + j * i + slot_bit;
-          bit          value = scan.get_bit(position);
-          resp.set_bit(position, chains[chans[j]].scan_out());
-          sb.expect_op(chans[j], OP_SHIFT, value, scan_seq, k);
-          chains[chans[j]].shift(value);
+        bit reference_bits[GROUP_CHANS];
+
+        // Every channel presents its bit before the shift edge
+        samples.delete();
+        foreach (chans[x]) begin
+          samples.push_back(sample(chans[x], k));
+          if (chans[x] / GROUP_CHANS == reference) reference_bits[slot_of[x]] = samples[x];
+        end
+
+        foreach (chans[x]) begin
+          int unsigned c = chans[x];
+          int unsigned tile = c / GROUP_CHANS;
+          int unsigned j = slot_of[x];
+          int unsigned offset = j * i + slot_bit;
+          bit          value = scan.get_bit(round * sub * r + offset);
+          bit          fail = 1'b0;
+
+          if (!bcast || tile == reference) resp.set_bit(round * r + offset, samples[x]);
+          if (bcast && compare_mode == 2'd1) fail = samples[x] != reference_bits[j];
+          if (bcast && compare_mode == 2'd2)
+            fail = scan.get_bit(round * sub * r + 2 * r + offset)
+                   && samples[x] != scan.get_bit(round * sub * r + r + offset);
+          if (fail) begin
+            cmp_fail[c] = 1'b1;
+            if (first_fail[tile] == '1) first_fail[tile] = k;
+          end
+
+          sb.expect_op(c, OP_SHIFT, value, scan_seq, k);
+          chains[c].shift(value);
         end
       end
     end
+    foreach (chans[x]) faults[chans[x]].delete();
 
     if (scan.flag(ICSU_U)) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin

@@ -11,6 +11,7 @@ package ppr_tb_pkg;
   `include "ppr_tb_link_rx.svh"
   `include "ppr_tb_ate.svh"
   `include "ppr_tb_chain.svh"
+  `include "ppr_tb_capture.svh"
   `include "ppr_tb_scoreboard.svh"
   `include "ppr_tb_model.svh"
   `include "ppr_tb_meter.svh"

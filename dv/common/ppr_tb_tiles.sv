@@ -14,17 +14,27 @@ module ppr_tb_tiles
     input  logic [ NUM_CHANS-1:0] chan_scan_in,
     output logic [ NUM_CHANS-1:0] chan_scan_out,
     input  logic [NUM_GROUPS-1:0] tile_scan_en,
-    input  logic [NUM_GROUPS-1:0] tile_scan_update
+    input  logic [NUM_GROUPS-1:0] tile_scan_update,
+    input  logic [NUM_GROUPS-1:0] func_clk
 );
 
-  // Scan register at its reset value: D = 2, SE settle 2 scan cycles
+  // Scan register at its reset value: D = 2
   localparam realtime SCAN_CYCLE = 2 * CORE_PERIOD;
-  localparam realtime SETTLE = 2 * SCAN_CYCLE;
   localparam realtime TOLERANCE = 0.02ns;
   localparam realtime MIN_PULSE = CORE_PERIOD / 2 - TOLERANCE;
 
   function automatic ppr_chain_bank bank();
     return ppr_env::current == null ? null : ppr_env::current.banks[DEVICE];
+  endfunction
+
+  function automatic ppr_tile_clocks clocks();
+    return ppr_env::current == null ? null : ppr_env::current.tile_clocks[DEVICE];
+  endfunction
+
+  // SE settle from the applied CAPTURE register
+  function automatic realtime settle();
+    ppr_tile_clocks tiles = clocks();
+    return tiles == null ? 2 * SCAN_CYCLE : tiles.settle_time();
   endfunction
 
   realtime en_rise[NUM_GROUPS];
@@ -53,11 +63,19 @@ module ppr_tb_tiles
 
     // Only real changes count, some simulators wake on any bit of the vector
     always @(tile_scan_en[g]) begin
+      automatic ppr_tile_clocks tiles = clocks();
       if (tile_scan_en[g] !== en_seen) begin
         if (tile_scan_en[g] === 1'b1) en_rise[g] = $realtime;
         else if (tile_scan_en[g] === 1'b0) en_fall[g] = $realtime;
         en_seen = tile_scan_en[g];
+        if (tiles != null && primed && core_rst_n === 1'b1)
+          tiles.en_change(g, tile_scan_en[g], $realtime);
       end
+    end
+
+    always @(posedge func_clk[g]) begin
+      automatic ppr_tile_clocks tiles = clocks();
+      if (tiles != null) tiles.func_rise(g, $realtime);
     end
 
     always @(posedge tile_scan_update[g]) begin
@@ -98,7 +116,7 @@ module ppr_tb_tiles
       automatic ppr_chain_bank chains = bank();
       if (chains != null) begin
         if (refresh === 1'b1) begin
-          scan_out <= chains.chains[c].scan_out();
+          scan_out <= chains.present(c);
         end else if (primed) begin
           if (tile_scan_en[G] === 1'b1) begin
             if (t_change >= 0.0 && $realtime - t_change < CORE_PERIOD - TOLERANCE)
@@ -113,14 +131,14 @@ module ppr_tb_tiles
                   $sformatf(
                   "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall
                   ));
-            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < SETTLE - TOLERANCE)
+            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < settle() - TOLERANCE)
               ppr_log::error($sformatf(
                              "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
                              DEVICE,
                              c,
                              $realtime - en_rise[G]
                              ));
-          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < SETTLE - TOLERANCE) begin
+          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < settle() - TOLERANCE) begin
             ppr_log::error($sformatf(
                            "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
                            DEVICE,
@@ -129,6 +147,8 @@ module ppr_tb_tiles
                            ));
           end
           t_rise = $realtime;
+          if (clocks() != null && core_rst_n === 1'b1)
+            clocks().chan_rise(c, $realtime, tile_scan_en[G]);
           scan_out <= chains.clock(c, chan_scan_in[c], tile_scan_en[G]);
         end
       end
@@ -142,6 +162,7 @@ module ppr_tb_tiles
             $sformatf(
             "D%0d channel %0d: chan_clk high for only %0.3f ns", DEVICE, c, $realtime - t_rise));
       t_fall = $realtime;
+      if (clocks() != null && primed) clocks().chan_fall(c, $realtime);
     end
 
     always @(chan_scan_in[c]) begin

@@ -82,6 +82,7 @@ class ppr_test;
     vif.tdi         = 1'b1;
     vif.clock_on[0] = 1'b1;
     for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;
+    for (int d = 0; d < env.ndev; d++) env.tile_clocks[d].start();
 
     // Releases land between clock edges
     repeat (16) @(posedge vif.ate_clk);

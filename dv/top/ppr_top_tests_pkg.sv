@@ -10,6 +10,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_capture.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -30,6 +31,11 @@ package ppr_top_tests_pkg;
       ppr_test_back_to_back        back_to_back;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
+      ppr_test_capture_many_tiles  capture_many_tiles;
+      ppr_test_capture_stopped_clock capture_stopped_clock;
+      ppr_test_capture_tile_reset  capture_tile_reset;
+      ppr_test_scan_duty_csu       scan_duty_csu;
+      ppr_test_hold_deselected     hold_deselected;
 
       case (name)
         "one_lane_e2e": begin
@@ -87,6 +93,26 @@ package ppr_top_tests_pkg;
         "capture_timeout": begin
           capture_timeout = new(name);
           return capture_timeout;
+        end
+        "capture_many_tiles": begin
+          capture_many_tiles = new(name);
+          return capture_many_tiles;
+        end
+        "capture_stopped_clock": begin
+          capture_stopped_clock = new(name);
+          return capture_stopped_clock;
+        end
+        "capture_tile_reset": begin
+          capture_tile_reset = new(name);
+          return capture_tile_reset;
+        end
+        "scan_duty_csu": begin
+          scan_duty_csu = new(name);
+          return scan_duty_csu;
+        end
+        "hold_deselected": begin
+          hold_deselected = new(name);
+          return hold_deselected;
         end
         default: return null;
       endcase

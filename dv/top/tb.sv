@@ -51,6 +51,7 @@ module tb;
     logic [ NUM_CHANS-1:0]                 chan_scan_out;
     logic [NUM_GROUPS-1:0]                 tile_scan_en;
     logic [NUM_GROUPS-1:0]                 tile_scan_update;
+    logic [NUM_GROUPS-1:0]                 func_clk;
 
     ppr_tb_clock #(
         .PERIOD_PS(CORE_PERIOD_PS)
@@ -67,6 +68,8 @@ module tb;
       assign rx_clock = ctrl.core_clk[d-1];
     end
 
+    assign func_clk = ctrl.tile_clk[d] & ~{NUM_GROUPS{ctrl.func_stop[d]}};
+
     // Lanes 1 to 3 stay in reset in x1
     assign rx_data = {{((NUM_LANES - 1) * BLOCK_BITS) {1'b0}}, link_out[d]};
 
@@ -79,8 +82,8 @@ module tb;
         .rx_rst_n        ({{(NUM_LANES - 1) {1'b0}}, ctrl.lane_rst_n[d]}),
         .rx_data         (rx_data),
         .tx_data         (dev_tx[d]),
-        .func_clk        ({NUM_GROUPS{ctrl.func_clk & !ctrl.func_stop[d]}}),
-        .func_rst_n      ({NUM_GROUPS{ctrl.func_rst_n[d]}}),
+        .func_clk        (func_clk),
+        .func_rst_n      (ctrl.tile_rst_n[d] & {NUM_GROUPS{ctrl.func_rst_n[d]}}),
         .tck             (ctrl.tck),
         .tms             (ctrl.tms),
         .tdi             (ctrl.tdi),
@@ -104,7 +107,8 @@ module tb;
         .chan_scan_in    (chan_scan_in),
         .chan_scan_out   (chan_scan_out),
         .tile_scan_en    (tile_scan_en),
-        .tile_scan_update(tile_scan_update)
+        .tile_scan_update(tile_scan_update),
+        .func_clk        (func_clk)
     );
 
     // Link d + 1 carries this device's lane 0
