@@ -166,3 +166,28 @@ DR-13 to DR-18 come from the second reading.
      - ``trst_n`` resets the TAP controller directly.
      - Not built. The pin TAP is not built, so the rule stands in the
        specification only.
+
+3 Changes from the second reading
+=================================
+
+The second reading changed the design in six places, each to close one of the
+findings DR-13 to DR-18. The specification describes the result, and the list
+below gives the reason for each change.
+
+* Records are packed at column granularity instead of starting on a word
+  boundary, because short SCANs otherwise gained up to 1.45 buffer words per
+  link word and overflowed the RX buffer although the ATE obeyed XOFF (DR-13).
+* A prefetch FIFO of 16 KiB sits behind the RX buffer (specification section
+  9.2), because the data left at XON did not cover the ATE's reaction and the
+  loop at 256 channels (DR-17).
+* A failed record and a CLEAR leave markers in the record queue, and the
+  executor holds between them, because a CLEAR that ended error hold at
+  ingress let queued records after the failure execute (DR-15).
+* The elastic buffers mark their IDLE insertions and deletions so that IDLE is
+  removed as whole sets (specification section 3.4), because one damaged IDLE
+  block otherwise shifted a lane permanently (DR-16).
+* ``trst_n`` resets the pin TAP directly, because a release synchronizer made
+  the controller miss its first TCK edges (DR-18).
+* A deselected device releases its XOFF hold while a forwarded packet is open
+  and the forward FIFO is empty (specification section 5.3), because the hold
+  could otherwise stop the chain for good (DR-14).

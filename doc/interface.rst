@@ -821,27 +821,3 @@ The readings fixed here are listed below.
     switch. COUNT 0 loops until a CLEAR block or a TAP reset. Alignment is dropped
     on entry and a BOND set is needed after exit.
 17. The proposed outbound "IDLE <n>" packet is not used.
-
-15 Departures from the architecture plan
-=========================================
-
-The block departs from its architecture plan in the points below, each to close a
-fault found in a review of the plan.
-
-* Records are packed at column granularity, instead of starting on a word
-  boundary, because short SCANs otherwise gained up to 1.45
-  buffer words per link word and overflowed the buffer although the ATE obeyed
-  XOFF.
-* A prefetch FIFO of 16 KiB sits behind the RX buffer (section 9.2), because the
-  data left at XON did not cover the ATE's reaction and the loop at 256 channels.
-* A failed record and a CLEAR leave markers in the record queue, and the executor
-  holds between them, because a CLEAR that ended error hold at ingress let queued
-  records after the failure execute.
-* The elastic buffers mark their IDLE insertions and deletions so that IDLE is
-  removed as whole sets (section 3.4), because one damaged IDLE block otherwise
-  shifted a lane permanently.
-* ``trst_n`` resets the pin TAP directly, because a release synchronizer made the
-  controller miss its first TCK edges.
-* A deselected device releases its XOFF hold while a forwarded packet is open and
-  the forward FIFO is empty (section 5.3), because the hold could otherwise stop
-  the chain for good.
