@@ -4,18 +4,20 @@
 module ppr_forward
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG         = CFG_BUILD,
+    parameter type      marked_t    = fwd_word_t,
+    parameter type      forwarded_t = fwd_out_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
     // Framed words with forward marks
-    input fwd_word_t fwd_in,
+    input marked_t fwd_in,
 
     // Forwarded stream to the transmitter
-    output logic     out_valid,
-    output fwd_out_t out,
-    input  logic     out_ready,
+    output logic       out_valid,
+    output forwarded_t out,
+    input  logic       out_ready,
 
     // Status
     output logic [8:0] fifo_free,

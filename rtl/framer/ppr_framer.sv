@@ -6,18 +6,20 @@ module ppr_framer
 #(
     // The framer has no build option, the parameter keeps the unit port list uniform.
     // verilator lint_off UNUSEDPARAM
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG      = CFG_BUILD,
     // verilator lint_on UNUSEDPARAM
+    parameter type      stream_t = wstream_t,
+    parameter type      framed_t = frm_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
     // Word stream
-    input wstream_t ws,
-    input logic     ws_break,
+    input stream_t ws,
+    input logic    ws_break,
 
     // Framed words
-    output frm_t frm,
+    output framed_t frm,
 
     // Error pulses
     output logic crc_error,

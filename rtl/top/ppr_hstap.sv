@@ -121,7 +121,9 @@ module ppr_hstap
   );
 
   ppr_framer #(
-    .CFG(CFG)
+    .CFG     (CFG),
+    .stream_t(wstream_t),
+    .framed_t(frm_t)
   ) u_framer (
     .core_clk   (core_clk),
     .core_rst_n (core_rst_sync_n),
@@ -309,7 +311,9 @@ module ppr_hstap
   logic       flow_xoff;
 
   ppr_forward #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .marked_t   (fwd_word_t),
+    .forwarded_t(fwd_out_t)
   ) u_forward (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
