@@ -99,7 +99,10 @@ class ppr_tile_clocks;
   // ---------------------------------------------------------------------------
   // Clock generation
   // ---------------------------------------------------------------------------
+  // Each fork draws a seed from the caller's generator, which is restored so
+  // that the test's random sequence does not depend on the tile clocks.
   task start();
+    string state = process::self().get_randstate();
     if (running) return;
     running = 1'b1;
     vif.tile_clk[device]   = '0;
@@ -110,6 +113,7 @@ class ppr_tile_clocks;
         run_tile(tile);
       join_none
     end
+    process::self().set_randstate(state);
   endtask
 
   // A stopped clock stays low; a stop takes effect after the next falling edge
@@ -194,8 +198,8 @@ class ppr_tile_clocks;
   endfunction
 
   function bit on_func_edge(int unsigned tile, realtime t);
-    foreach (func_rises[tile][i]) if (func_rises[tile][i] > t - TOLERANCE
-                                      && func_rises[tile][i] < t + TOLERANCE) return 1'b1;
+    for (int i = 0; i < func_rises[tile].size(); i++)
+      if (func_rises[tile][i] > t - TOLERANCE && func_rises[tile][i] < t + TOLERANCE) return 1'b1;
     return 1'b0;
   endfunction
 

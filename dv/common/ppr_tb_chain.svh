@@ -131,7 +131,7 @@ class ppr_chain_bank;
   function bit present(int unsigned chan);
     bit value = chains[chan].scan_out();
     bit pending = 1'b0;
-    foreach (fault_at[chan][i]) begin
+    for (int i = 0; i < fault_at[chan].size(); i++) begin
       if (fault_at[chan][i] == fault_shifts[chan]) value = ~value;
       if (fault_at[chan][i] >= fault_shifts[chan]) pending = 1'b1;
     end

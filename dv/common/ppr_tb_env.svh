@@ -22,6 +22,7 @@ class ppr_env extends ppr_item_sink;
 
   function new(virtual ppr_tb_ctrl_if vif);
     int unsigned seed = 1;
+    string       state;
     this.vif = vif;
     ate      = new();
     void'($value$plusargs("SEED=%d", seed));
@@ -39,7 +40,10 @@ class ppr_env extends ppr_item_sink;
       levels[d]        = new(d);
       levels[d].sb     = sbs[d];
       levels[d].in_mon = mons[d];
+      // The tile clocks leave the random sequence of earlier seeds as it was
+      state            = process::self().get_randstate();
       tile_clocks[d]   = new(vif, d, seed);
+      process::self().set_randstate(state);
     end
   endfunction
 

@@ -156,7 +156,7 @@ class ppr_ref_device;
 
   function bit sample(int unsigned chan, int unsigned index);
     bit value = chains[chan].scan_out();
-    foreach (faults[chan][i]) if (faults[chan][i] == index) value = ~value;
+    for (int i = 0; i < faults[chan].size(); i++) if (faults[chan][i] == index) value = ~value;
     return value;
   endfunction
 
