@@ -18,11 +18,11 @@ interface ppr_tb_ctrl_if #(
   logic [DEVICES-1:0] func_rst_n;
   logic [DEVICES-1:0] func_stop;
 
-  // Pin TAP, shared by the devices
-  logic               tck;
-  logic               tms;
-  logic               tdi;
-  logic               trst_n;
+  // Pin TAP of each device
+  logic [DEVICES-1:0] tck;
+  logic [DEVICES-1:0] tms;
+  logic [DEVICES-1:0] tdi;
+  logic [DEVICES-1:0] trst_n;
   logic [DEVICES-1:0] tdo;
   logic [DEVICES-1:0] tdo_en;
 endinterface

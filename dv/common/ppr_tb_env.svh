@@ -16,6 +16,7 @@ class ppr_env extends ppr_item_sink;
   ppr_ref_device                         models       [NUM_DEVICES];
   ppr_latency_meter                      latency      [NUM_DEVICES];
   ppr_level_meter                        levels       [NUM_DEVICES];
+  ppr_tb_jtag                            jtag         [NUM_DEVICES];
   bit                    [NUM_LINKS-1:0] noisy_links;
   int unsigned                           settle_cycles               = 300;
 
@@ -36,6 +37,7 @@ class ppr_env extends ppr_item_sink;
       levels[d]        = new(d);
       levels[d].sb     = sbs[d];
       levels[d].in_mon = mons[d];
+      jtag[d]          = new(vif, d);
     end
   endfunction
 

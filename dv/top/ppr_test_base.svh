@@ -76,17 +76,14 @@ class ppr_test;
     vif.lane_rst_n  = '0;
     vif.func_rst_n  = '0;
     vif.func_stop   = '0;
-    vif.trst_n      = 1'b0;
-    vif.tck         = 1'b0;
-    vif.tms         = 1'b1;
-    vif.tdi         = 1'b1;
+    foreach (env.jtag[d]) env.jtag[d].init();
     vif.clock_on[0] = 1'b1;
     for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;
 
     // Releases land between clock edges
     repeat (16) @(posedge vif.ate_clk);
     #0.7ns;
-    vif.trst_n = 1'b1;
+    vif.trst_n = '1;
     for (int d = 0; d < env.ndev; d++) begin
       vif.func_rst_n[d] = 1'b1;
       vif.core_rst_n[d] = 1'b1;

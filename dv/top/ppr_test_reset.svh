@@ -139,38 +139,26 @@ class ppr_test_reset_tck extends ppr_test_reset_base;
     super.new(name);
   endfunction
 
-  task tck_cycle(bit tms, bit tdi, output bit tdo);
-    vif.tms = tms;
-    vif.tdi = tdi;
-    #(TCK_PERIOD_PS / 2 * 1ps);
-    vif.tck = 1'b1;
-    tdo = vif.tdo[0];
-    #(TCK_PERIOD_PS / 2 * 1ps);
-    vif.tck = 1'b0;
-  endtask
-
   virtual task body();
-    bit [31:0] idcode;
-    bit        tdo;
+    ppr_tb_jtag jtag = env.jtag[0];
+    bit [31:0]  idcode;
+    bit         tdo;
     start_traffic(3);
     wait_shifting(200);
-
-    vif.trst_n = 1'b0;
-    #(5 * TCK_PERIOD_PS * 1ps);
-    vif.trst_n = 1'b1;
+    jtag.trst(5 * TCK_PERIOD_PS);
 
     // From Test-Logic-Reset to Shift-DR on the first edges, IDCODE selected
-    tck_cycle(1'b0, 1'b1, tdo);
-    tck_cycle(1'b1, 1'b1, tdo);
-    tck_cycle(1'b0, 1'b1, tdo);
-    tck_cycle(1'b0, 1'b1, tdo);
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b0);
     for (int i = 0; i < 32; i++) begin
-      ppr_log::check(vif.tdo_en[0] === 1'b1, "tdo_en low in Shift-DR");
-      tck_cycle(i == 31, 1'b1, tdo);
+      jtag.clock(i == 31, 1'b1, tdo);
       idcode[i] = tdo;
     end
-    tck_cycle(1'b1, 1'b1, tdo);
-    tck_cycle(1'b0, 1'b1, tdo);
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    ppr_log::check(jtag.state == TAP_IDLE && jtag.tdo_en_errors == 0, "tdo_en wrong in the IDCODE read");
     ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
                    "IDCODE read %08h after trst_n, expected %08h", idcode, CFG_BUILD.idcode));
     quiet();

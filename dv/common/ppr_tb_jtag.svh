@@ -1,0 +1,223 @@
+// =============================================================================
+// ppr_tb_jtag.svh : JTAG host driving the pin TAP of one device
+// =============================================================================
+
+typedef enum int {
+  TAP_RESET,
+  TAP_IDLE,
+  TAP_SELECT_DR,
+  TAP_CAPTURE_DR,
+  TAP_SHIFT_DR,
+  TAP_EXIT1_DR,
+  TAP_PAUSE_DR,
+  TAP_EXIT2_DR,
+  TAP_UPDATE_DR,
+  TAP_SELECT_IR,
+  TAP_CAPTURE_IR,
+  TAP_SHIFT_IR,
+  TAP_EXIT1_IR,
+  TAP_PAUSE_IR,
+  TAP_EXIT2_IR,
+  TAP_UPDATE_IR
+} tap_state_e;
+
+localparam int unsigned JTAG_MAX_BITS = 1568;
+
+typedef logic [JTAG_MAX_BITS-1:0] jtag_data_t;
+
+function automatic tap_state_e tap_next(tap_state_e state, bit tms);
+  case (state)
+    TAP_RESET:      return tms ? TAP_RESET : TAP_IDLE;
+    TAP_IDLE:       return tms ? TAP_SELECT_DR : TAP_IDLE;
+    TAP_SELECT_DR:  return tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+    TAP_CAPTURE_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+    TAP_SHIFT_DR:   return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+    TAP_EXIT1_DR:   return tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+    TAP_PAUSE_DR:   return tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+    TAP_EXIT2_DR:   return tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+    TAP_UPDATE_DR:  return tms ? TAP_SELECT_DR : TAP_IDLE;
+    TAP_SELECT_IR:  return tms ? TAP_RESET : TAP_CAPTURE_IR;
+    TAP_CAPTURE_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+    TAP_SHIFT_IR:   return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+    TAP_EXIT1_IR:   return tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+    TAP_PAUSE_IR:   return tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+    TAP_EXIT2_IR:   return tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+    default:        return tms ? TAP_SELECT_DR : TAP_IDLE;
+  endcase
+endfunction
+
+class ppr_tb_jtag;
+  virtual ppr_tb_ctrl_if vif;
+  int unsigned           device;
+  int unsigned           period_ps = TCK_PERIOD_PS;
+  tap_state_e            state     = TAP_RESET;
+  logic [IR_BITS-1:0]    ir        = IR_IDCODE;
+
+  // Counted by trst() so that a shift in another thread stops at its next cycle
+  int unsigned           resets;
+  longint unsigned       cycles;
+  int unsigned           tdo_en_errors;
+  semaphore              lock;
+
+  function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
+    this.vif    = vif;
+    this.device = device;
+    lock        = new(1);
+  endfunction
+
+  // Pins at power-up: in reset, TCK low, TMS and TDI at their pull-ups
+  function void init();
+    vif.tck[device]    = 1'b0;
+    vif.tms[device]    = 1'b1;
+    vif.tdi[device]    = 1'b1;
+    vif.trst_n[device] = 1'b0;
+    state              = TAP_RESET;
+    ir                 = IR_IDCODE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One TCK cycle
+  // ---------------------------------------------------------------------------
+  // TMS and TDI change a quarter period after the falling edge, once the
+  // device has moved TDO. With follow set, TDI copies TDO, so a data register
+  // is shifted back into itself.
+  task clock(bit tms, bit tdi, output bit tdo, input bit follow = 1'b0);
+    bit shifting = state inside {TAP_SHIFT_DR, TAP_SHIFT_IR};
+    int unsigned start = resets;
+    #(period_ps / 4 * 1ps);
+    vif.tms[device] = tms;
+    vif.tdi[device] = follow ? vif.tdo[device] : tdi;
+    #((period_ps / 2 - period_ps / 4) * 1ps);
+    vif.tck[device] = 1'b1;
+    tdo = vif.tdo[device];
+    if (resets == start && vif.trst_n[device] && vif.tdo_en[device] !== shifting) begin
+      tdo_en_errors++;
+      ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
+    end
+    if (resets == start) state = tap_next(state, tms);
+    cycles++;
+    #((period_ps - period_ps / 2) * 1ps);
+    vif.tck[device] = 1'b0;
+  endtask
+
+  task clock_tms(bit tms);
+    bit tdo;
+    clock(tms, 1'b1, tdo);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  task tap_reset();
+    lock.get();
+    repeat (5) clock_tms(1'b1);
+    clock_tms(1'b0);
+    ir = IR_IDCODE;
+    lock.put();
+  endtask
+
+  // Asynchronous, so it runs without the lock and ends any shift in progress
+  task trst(int unsigned low_ps = 0);
+    if (low_ps == 0) low_ps = 2 * period_ps;
+    resets++;
+    vif.trst_n[device] = 1'b0;
+    state              = TAP_RESET;
+    ir                 = IR_IDCODE;
+    #(low_ps * 1ps);
+    vif.trst_n[device] = 1'b1;
+  endtask
+
+  task idle(int unsigned count);
+    lock.get();
+    to_idle();
+    repeat (count) clock_tms(1'b0);
+    lock.put();
+  endtask
+
+  // Run-Test/Idle from Test-Logic-Reset or an Update state
+  task to_idle();
+    int unsigned guard;
+    while (state != TAP_IDLE && guard < 8) begin
+      case (state)
+        TAP_RESET, TAP_UPDATE_DR, TAP_UPDATE_IR: clock_tms(1'b0);
+        default: begin
+          repeat (5) clock_tms(1'b1);
+        end
+      endcase
+      guard++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scans from and back to Run-Test/Idle
+  // ---------------------------------------------------------------------------
+  task shift_ir(logic [IR_BITS-1:0] value, output logic [IR_BITS-1:0] captured);
+    bit tdo;
+    int unsigned start;
+    lock.get();
+    to_idle();
+    start = resets;
+    clock_tms(1'b1);
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tms(1'b0);
+    for (int i = 0; i < IR_BITS && resets == start; i++) begin
+      clock(i == IR_BITS - 1, value[i], tdo);
+      captured[i] = tdo;
+    end
+    if (resets == start) begin
+      clock_tms(1'b1);
+      clock_tms(1'b0);
+      ir = value;
+    end
+    lock.put();
+  endtask
+
+  // Bits beyond width are returned as zero
+  task shift_dr(int width, jtag_data_t value, output jtag_data_t captured,
+                input bit follow = 1'b0);
+    bit tdo;
+    int unsigned start;
+    lock.get();
+    captured = '0;
+    to_idle();
+    start = resets;
+    clock_tms(1'b1);
+    clock_tms(1'b0);
+    clock_tms(1'b0);
+    for (int i = 0; i < width && resets == start; i++) begin
+      clock(i == width - 1, value[i], tdo, follow);
+      captured[i] = tdo;
+    end
+    if (resets == start) begin
+      clock_tms(1'b1);
+      clock_tms(1'b0);
+    end
+    lock.put();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task select(logic [IR_BITS-1:0] code);
+    logic [IR_BITS-1:0] captured;
+    int unsigned start = resets;
+    shift_ir(code, captured);
+    if (resets == start)
+      ppr_log::check(captured === 4'b0001, $sformatf(
+                     "D%0d: Capture-IR loaded %b, expected 0001", device, captured));
+  endtask
+
+  task write_reg(logic [3:0] code, int width, jtag_data_t value);
+    jtag_data_t captured;
+    select(code);
+    shift_dr(width, value, captured);
+  endtask
+
+  // Update-DR cannot be skipped, so the captured bits are shifted back in and
+  // the writable fields are written with the value they held at Capture-DR.
+  task read_reg(logic [3:0] code, int width, output jtag_data_t value);
+    select(code);
+    shift_dr(width, '0, value, 1'b1);
+  endtask
+endclass
