@@ -14,13 +14,33 @@ class ppr_ref_device;
   bit                 match;
   bit                 hold;
 
-  // Scan tables and registers at their reset values
+  // Scan tables and the applied register fields
   bit          [15:0] entry                [NUM_GROUPS+1];
   bit          [15:0] bcast_entry;
   int unsigned        ilv_log2;
   int unsigned        round_bits;
   bit          [31:0] group_set;
   int unsigned        capture_pulses                       = 1;
+
+  // Applied registers as read back, reserved bits zero
+  bit          [15:0] link_reg;
+  bit          [31:0] scan_reg;
+  bit          [31:0] group_reg;
+  bit          [31:0] capture_reg;
+  bit          [ 1:0] mode_reg;
+  bit          [63:0] status_expect;
+  bit          [63:0] status_care;
+  int unsigned        reg_writes;
+
+  // Bridge controller
+  bit          [ 3:0] bridge_ir;
+  jtag_data_t         bridge_sr;
+  int unsigned        bridge_width;
+  bit                 bridge_paused;
+  int unsigned        bridge_scans;
+
+  // Don't-care bits of an expected response, by column
+  bit          [31:0] resp_ignore          [ppr_pkt][$];
   int unsigned        capture_timeouts;
   ppr_chain           chains               [   NUM_CHANS];
   int unsigned        scan_seq;
@@ -67,10 +87,102 @@ class ppr_ref_device;
     match       = 1'b0;
     hold        = 1'b0;
     bcast_entry = '0;
-    ilv_log2    = 0;
-    round_bits  = 0;
-    group_set   = '0;
     foreach (entry[g]) entry[g] = '0;
+    link_reg = '0;
+    test_reset();
+    bridge_reset();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // TAP reset: every test register but LINK
+  function void test_reset();
+    apply_reg(IR_SCAN, 32'h0000_0002);
+    apply_reg(IR_GROUP, '0);
+    apply_reg(IR_CAPTURE, {8'h00, 12'd1024, 4'd2, 6'd1, 2'd0});
+    apply_reg(IR_COMPARE, '0);
+  endfunction
+
+  function void bridge_reset();
+    bridge_ir     = IR_IDCODE;
+    bridge_paused = 1'b0;
+  endfunction
+
+  function void apply_reg(bit [3:0] code, jtag_data_t value);
+    case (code)
+      IR_LINK: link_reg = value[15:0] & 16'h0003;
+      IR_SCAN: begin
+        scan_reg   = value[31:0] & 32'h0007_FFFF;
+        ilv_log2   = scan_reg[5:4];
+        round_bits = scan_reg[18:6];
+      end
+      IR_GROUP: begin
+        group_reg = value[31:0];
+        group_set = group_reg;
+      end
+      IR_CAPTURE: begin
+        capture_reg    = value[31:0] & 32'h00FF_FFFF;
+        capture_pulses = cfg.has_capture ? capture_reg[1:0] + 1 : 1;
+      end
+      IR_COMPARE: mode_reg = value[1:0];
+      default: ;
+    endcase
+  endfunction
+
+  // The test writes through the pin with no record arriving meanwhile
+  function void pin_write(bit [3:0] code, jtag_data_t value);
+    reg_writes++;
+    apply_reg(code, value);
+  endfunction
+
+  function int unsigned reg_width(bit [3:0] code);
+    case (code)
+      IR_IDCODE:  return 32;
+      IR_LINK:    return 16;
+      IR_SCAN, IR_GROUP, IR_CAPTURE: return 32;
+      IR_STATUS:  return 64;
+      IR_COMPARE: return 1568;
+      default:    return 1;
+    endcase
+  endfunction
+
+  function bit writable(bit [3:0] code);
+    return code inside {IR_LINK, IR_SCAN, IR_GROUP, IR_CAPTURE, IR_COMPARE};
+  endfunction
+
+  // Value loaded at Capture-DR; STATUS as far as the test has set it
+  function jtag_data_t reg_value(bit [3:0] code);
+    jtag_data_t value = '0;
+    case (code)
+      IR_IDCODE:  value[31:0] = cfg.idcode;
+      IR_LINK:    value[15:0] = link_reg;
+      IR_SCAN:    value[31:0] = scan_reg;
+      IR_GROUP:   value[31:0] = group_reg;
+      IR_CAPTURE: value[31:0] = capture_reg;
+      IR_STATUS:  value[63:0] = status_expect;
+      IR_COMPARE: begin
+        value[1:0] = mode_reg;
+        for (int i = 544; i < 1568; i++) value[i] = 1'b1;
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function jtag_data_t reg_care(bit [3:0] code);
+    jtag_data_t care = '0;
+    if (code == IR_STATUS) care[63:0] = status_care;
+    else for (int i = 0; i < reg_width(code); i++) care[i] = 1'b1;
+    return care;
+  endfunction
+
+  function int unsigned divider();
+    return scan_reg[3:0] < 2 ? 2 : scan_reg[3:0];
+  endfunction
+
+  function int unsigned se_settle();
+    return capture_reg[11:8];
   endfunction
 
   function void sync_chains(ppr_chain_bank bank);
@@ -122,7 +234,9 @@ class ppr_ref_device;
   // ---------------------------------------------------------------------------
   function void selected_chans(bit [7:0] id, ref int unsigned chans[$]);
     chans.delete();
-    if (id >= 1 && id <= NUM_GROUPS) begin
+    if (id == SCAN_ID_BRIDGE) begin
+      if (entry[0] == 16'h0001) chans.push_back(0);
+    end else if (id >= 1 && id <= NUM_GROUPS) begin
       for (int c = 0; c < GROUP_CHANS; c++)
       if (entry[id][c]) chans.push_back((id - 1) * GROUP_CHANS + c);
     end else if (id == SCAN_ID_ALL) begin
@@ -155,7 +269,6 @@ class ppr_ref_device;
 
   function bit layout_ok(bit [7:0] id);
     int unsigned n = slots(id);
-    if (id == SCAN_ID_BRIDGE) return 1'b0;
     return n > 0 && round_size(n) >= n * ilv() && round_size(n) <= MAX_ROUND_BITS;
   endfunction
 
@@ -283,6 +396,8 @@ class ppr_ref_device;
       CMD_RESET: begin
         $cast(reset, pkt);
         if (!hold) begin
+          if (reset.reset_type == RESET_TYPE_TRST) test_reset();
+          else bridge_reset();
           resp_reset = new(RSP_RESETR, reset.reset_type);
           resp_q.push_back(resp_reset);
         end
@@ -321,10 +436,6 @@ class ppr_ref_device;
     ppr_update_exp exp;
     bit [NUM_GROUPS-1:0] tiles;
 
-    if (scan.id == SCAN_ID_BRIDGE && entry[0] != 0) begin
-      ppr_log::error($sformatf("model D%0d: SCAN to the bridge is not modelled", device));
-      return;
-    end
     if (!layout_ok(scan.id)) begin
       enter_hold("layout error");
       return;
@@ -335,6 +446,10 @@ class ppr_ref_device;
     end
     if (scan.id == SCAN_ID_BCAST) begin
       ppr_log::error($sformatf("model D%0d: broadcast SCAN is not modelled", device));
+      return;
+    end
+    if (scan.id == SCAN_ID_BRIDGE) begin
+      exec_bridge(scan);
       return;
     end
 
@@ -388,8 +503,9 @@ class ppr_ref_device;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!tiles[g]) continue;
         exp       = new();
-        exp.seq   = scan_seq;
-        exp.group = g;
+        exp.seq     = scan_seq;
+        exp.group   = g;
+        exp.divider = divider();
         foreach (chans[j]) begin
           if (chans[j] / GROUP_CHANS == g) begin
             ppr_chain copy = new();
@@ -402,6 +518,53 @@ class ppr_ref_device;
       end
     end
 
+    resp_q.push_back(resp);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SCAN to the bridge: one TAP scan, TDO returned as payload
+  // ---------------------------------------------------------------------------
+  function void exec_bridge(ppr_pkt_scan scan);
+    bit          use_ir = scan.flag(ICSU_I);
+    int unsigned i = ilv();
+    int unsigned r = round_size(1);
+    ppr_pkt_scan resp;
+    jtag_data_t  care;
+
+    scans_executed++;
+    bridge_scans++;
+    resp        = new(RSP_SCANR);
+    resp.id     = scan.id;
+    resp.flags  = scan.flags;
+    resp.frames = scan.frames;
+    resp.cycles = scan.cycles;
+    resp.pack();
+    for (int k = 0; k < scan.frames; k++) resp.cols.push_back(32'h0);
+    for (int k = 0; k < scan.frames; k++) resp_ignore[resp].push_back(32'h0);
+
+    if (scan.flag(ICSU_C)) begin
+      bridge_width = use_ir ? IR_BITS : reg_width(bridge_ir);
+      bridge_sr    = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
+      care         = use_ir ? jtag_data_t'(4'hF) : reg_care(bridge_ir);
+    end else begin
+      care = '1;
+    end
+
+    if (scan.flag(ICSU_S)) begin
+      for (int k = 0; k < scan.cycles; k++) begin
+        int unsigned position = (k / i) * r + k % i;
+        resp.set_bit(position, bridge_sr[0]);
+        if (k < bridge_width && !care[k]) resp_ignore[resp][position/32][position%32] = 1'b1;
+        bridge_sr = bridge_sr >> 1;
+        bridge_sr[bridge_width-1] = scan.get_bit(position);
+      end
+    end
+
+    bridge_paused = scan.flag(ICSU_S) && !scan.flag(ICSU_U);
+    if (scan.flag(ICSU_U)) begin
+      if (use_ir) bridge_ir = bridge_sr[3:0];
+      else if (writable(bridge_ir)) apply_reg(bridge_ir, bridge_sr);
+    end
     resp_q.push_back(resp);
   endfunction
 
@@ -419,7 +582,12 @@ class ppr_ref_device;
     if (item.kind != RX_PKT || !item.good) return 1'b0;
     item.record(data);
     if (data.size() != exp.cols.size()) return 1'b0;
-    foreach (data[i]) if (data[i] != exp.cols[i]) return 1'b0;
+    foreach (data[i]) begin
+      bit [31:0] ignore = 32'h0;
+      if (resp_ignore.exists(exp) && i >= 3 && i - 3 < resp_ignore[exp].size())
+        ignore = resp_ignore[exp][i-3];
+      if ((data[i] ^ exp.cols[i]) & ~ignore) return 1'b0;
+    end
     return 1'b1;
   endfunction
 

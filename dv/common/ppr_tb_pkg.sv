@@ -6,6 +6,7 @@ package ppr_tb_pkg;
 
   `include "ppr_tb_util.svh"
   `include "ppr_tb_codec.svh"
+  `include "ppr_tb_jtag.svh"
   `include "ppr_tb_packet.svh"
   `include "ppr_tb_lane.svh"
   `include "ppr_tb_link_rx.svh"
@@ -14,7 +15,6 @@ package ppr_tb_pkg;
   `include "ppr_tb_scoreboard.svh"
   `include "ppr_tb_model.svh"
   `include "ppr_tb_meter.svh"
-  `include "ppr_tb_jtag.svh"
   `include "ppr_tb_env.svh"
 
 endpackage

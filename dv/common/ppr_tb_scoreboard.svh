@@ -17,6 +17,7 @@ typedef struct packed {
 class ppr_update_exp;
   int unsigned seq;
   int unsigned group;
+  int unsigned divider = 2;
   int unsigned chans   [$];
   ppr_chain    contents[$];
 endclass
@@ -29,6 +30,9 @@ class ppr_scan_sb;
   bit              enabled                              = 1'b1;
   bit              log_shifts;
   bit              shift_log           [ NUM_CHANS][$];
+
+  // Scan clock divider of the SCAN whose update each tile saw last
+  int unsigned     update_divider      [NUM_GROUPS]         = '{default: 2};
 
   // Property counters
   longint unsigned shifts_checked;
@@ -128,6 +132,7 @@ class ppr_scan_sb;
     end
     exp = updates[group].pop_front();
     pending--;
+    update_divider[group] = exp.divider;
     foreach (exp.chans[i]) begin
       int unsigned chan = exp.chans[i];
       if (ops[chan].size() > 0 && ops[chan][0].seq <= exp.seq)

@@ -17,14 +17,22 @@ module ppr_tb_tiles
     input  logic [NUM_GROUPS-1:0] tile_scan_update
 );
 
-  // Scan register at its reset value: D = 2, SE settle 2 scan cycles
-  localparam realtime SCAN_CYCLE = 2 * CORE_PERIOD;
-  localparam realtime SETTLE = 2 * SCAN_CYCLE;
   localparam realtime TOLERANCE = 0.02ns;
   localparam realtime MIN_PULSE = CORE_PERIOD / 2 - TOLERANCE;
 
   function automatic ppr_chain_bank bank();
     return ppr_env::current == null ? null : ppr_env::current.banks[DEVICE];
+  endfunction
+
+  // Scan cycle and SE settle time from the registers the model has applied
+  function automatic realtime scan_cycle();
+    if (ppr_env::current == null) return 2 * CORE_PERIOD;
+    return ppr_env::current.models[DEVICE].divider() * CORE_PERIOD;
+  endfunction
+
+  function automatic realtime settle();
+    if (ppr_env::current == null) return 4 * CORE_PERIOD;
+    return ppr_env::current.models[DEVICE].se_settle() * scan_cycle();
   endfunction
 
   realtime en_rise[NUM_GROUPS];
@@ -71,7 +79,9 @@ module ppr_tb_tiles
     always @(negedge tile_scan_update[g]) begin
       if (t_update >= 0.0 && core_rst_n === 1'b1) begin
         automatic realtime width = $realtime - t_update;
-        ppr_log::check(width > SCAN_CYCLE - TOLERANCE && width < SCAN_CYCLE + TOLERANCE, $sformatf(
+        automatic realtime cycle = ppr_env::current == null ? 2 * CORE_PERIOD
+            : ppr_env::current.sbs[DEVICE].update_divider[g] * CORE_PERIOD;
+        ppr_log::check(width > cycle - TOLERANCE && width < cycle + TOLERANCE, $sformatf(
                        "D%0d tile %0d: tile_scan_update high for %0.3f ns, not one scan cycle",
                        DEVICE,
                        g + 1,
@@ -113,14 +123,14 @@ module ppr_tb_tiles
                   $sformatf(
                   "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall
                   ));
-            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < SETTLE - TOLERANCE)
+            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < settle() - TOLERANCE)
               ppr_log::error($sformatf(
                              "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
                              DEVICE,
                              c,
                              $realtime - en_rise[G]
                              ));
-          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < SETTLE - TOLERANCE) begin
+          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < settle() - TOLERANCE) begin
             ppr_log::error($sformatf(
                            "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
                            DEVICE,
