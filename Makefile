@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: openocd synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -42,9 +42,9 @@ lint-slang-lean:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-$(DPI_LIB).so: dv/common/dpi/ppr_dpi.c
+$(DPI_LIB).so: $(wildcard dv/common/dpi/*.c)
 	@mkdir -p $(dir $@)
-	gcc $(CFLAGS_DPI) -o $@ $< -lz
+	gcc $(CFLAGS_DPI) -o $@ $^ -lz
 
 test: $(DPI_LIB).so
 	@dv/bin/run_suite $(BUILD)/test $(UNIT_TESTS)
@@ -58,11 +58,18 @@ top-tests: $(DPI_LIB).so
 test-%: $(DPI_LIB).so
 	@dv/bin/run_test $* dv/unit/$*/files.f $(BUILD)/test/$*
 
-# One top-level test: make top-NAME [SEED=n] [LEAN=1] [ARGS="+RING=1 ..."]
+# One top-level test: make top-NAME [SEED=n] [LEAN=1] [STANDIN=1] [ARGS="+RING=1 ..."]
+# STANDIN=1 runs it against the behavioural stand-in of the device
 SEED ?= 1
+TOP_FILES = $(if $(STANDIN),dv/unit/tb_ring_selftest/files.f,dv/top/files$(if $(LEAN),_lean).f)
+TOP_BUILD = $(if $(STANDIN),standin,$(if $(LEAN),lean,default))
 top-%: $(DPI_LIB).so
-	@dv/bin/run_test top_$(if $(LEAN),lean,default)_$*_$(SEED) dv/top/files$(if $(LEAN),_lean).f \
-	    $(BUILD)/test/top_$(if $(LEAN),lean,default) --seed-list=$(SEED) +TEST=$* $(ARGS)
+	@dv/bin/run_test top_$(TOP_BUILD)_$*_$(SEED) $(TOP_FILES) \
+	    $(BUILD)/test/top_$(TOP_BUILD) --seed-list=$(SEED) +TEST=$* $(ARGS)
+
+# OpenOCD reads IDCODE and walks the IR of one device over remote_bitbang
+openocd: $(DPI_LIB).so
+	@dv/bin/run_openocd $(TOP_FILES) $(BUILD)/test/top_$(TOP_BUILD)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -2,6 +2,12 @@
 // ppr_tb_jtag.svh : JTAG host driving the pin TAP of one device
 // =============================================================================
 
+import "DPI-C" function int ppr_bitbang_open(input string port_file);
+import "DPI-C" function int ppr_bitbang_accept(input int timeout_ms);
+import "DPI-C" function int ppr_bitbang_recv(input int timeout_ms);
+import "DPI-C" function int ppr_bitbang_send(input int value);
+import "DPI-C" function void ppr_bitbang_close();
+
 typedef enum int {
   TAP_RESET,
   TAP_IDLE,

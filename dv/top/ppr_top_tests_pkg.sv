@@ -10,6 +10,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_tap.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -30,6 +31,7 @@ package ppr_top_tests_pkg;
       ppr_test_back_to_back        back_to_back;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
+      ppr_test_openocd_walk        openocd_walk;
 
       case (name)
         "one_lane_e2e": begin
@@ -87,6 +89,10 @@ package ppr_top_tests_pkg;
         "capture_timeout": begin
           capture_timeout = new(name);
           return capture_timeout;
+        end
+        "openocd_walk": begin
+          openocd_walk = new(name);
+          return openocd_walk;
         end
         default: return null;
       endcase
