@@ -27,7 +27,8 @@ typedef enum int {
   TAP_UPDATE_IR
 } tap_state_e;
 
-localparam int unsigned JTAG_MAX_BITS = 1568;
+// Room for COMPARE and a length marker behind it
+localparam int unsigned JTAG_MAX_BITS = 1600;
 
 typedef logic [JTAG_MAX_BITS-1:0] jtag_data_t;
 
@@ -214,7 +215,7 @@ class ppr_tb_jtag;
                      "D%0d: Capture-IR loaded %b, expected 0001", device, captured));
   endtask
 
-  task write_reg(logic [3:0] code, int width, jtag_data_t value);
+  task write_reg(logic [3:0] code, int width, logic [1567:0] value);
     jtag_data_t captured;
     select(code);
     shift_dr(width, value, captured);
@@ -222,8 +223,10 @@ class ppr_tb_jtag;
 
   // Update-DR cannot be skipped, so the captured bits are shifted back in and
   // the writable fields are written with the value they held at Capture-DR.
-  task read_reg(logic [3:0] code, int width, output jtag_data_t value);
+  task read_reg(logic [3:0] code, int width, output logic [1567:0] value);
+    jtag_data_t captured;
     select(code);
-    shift_dr(width, '0, value, 1'b1);
+    shift_dr(width, '0, captured, 1'b1);
+    value = captured[1567:0];
   endtask
 endclass

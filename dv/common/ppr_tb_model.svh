@@ -38,6 +38,8 @@ class ppr_ref_device;
   int unsigned        bridge_width;
   bit                 bridge_paused;
   int unsigned        bridge_scans;
+  bit                 bridge_tdo_unknown;
+  bit          [31:0] last_resp_data       [$];
 
   // Don't-care bits of an expected response, by column
   bit          [31:0] resp_ignore          [ppr_pkt][$];
@@ -542,6 +544,8 @@ class ppr_ref_device;
     for (int k = 0; k < scan.frames; k++) resp.cols.push_back(32'h0);
     for (int k = 0; k < scan.frames; k++) resp_ignore[resp].push_back(32'h0);
 
+    if (bridge_tdo_unknown && scan.frames > 0)
+      foreach (resp_ignore[resp][k]) resp_ignore[resp][k] = '1;
     if (scan.flag(ICSU_C)) begin
       bridge_width = use_ir ? IR_BITS : reg_width(bridge_ir);
       bridge_sr    = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
@@ -606,6 +610,8 @@ class ppr_ref_device;
       return;
     end
     if (resp_q.size() > 0 && resp_match(resp_q[0], item)) begin
+      item.record(last_resp_data);
+      if (resp_ignore.exists(resp_q[0])) resp_ignore.delete(resp_q[0]);
       resp_log.push_back(resp_q.pop_front());
       responses_seen++;
       resp_starts.push_back(item.t_start);

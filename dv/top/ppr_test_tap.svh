@@ -78,3 +78,407 @@ class ppr_test_openocd_walk extends ppr_test;
     ppr_log::note($sformatf("%0d TCK edges from the JTAG host", edges));
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// Register access through the pin and the bridge
+// -----------------------------------------------------------------------------
+class ppr_test_tap_base extends ppr_test;
+  localparam bit [63:0] STATUS_RESERVED = 64'hE000_0000_0000_0000;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 40;
+  endfunction
+
+  function ppr_ref_device model(int dev);
+    return env.models[dev];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pin
+  // ---------------------------------------------------------------------------
+  task pin_write(int dev, bit [3:0] code, jtag_data_t value);
+    env.jtag[dev].write_reg(code, model(dev).reg_width(code), value);
+    model(dev).pin_write(code, value);
+  endtask
+
+  // Copies back from the core and the STATUS snapshot need running TCK cycles
+  task pin_read(int dev, bit [3:0] code, output jtag_data_t value);
+    env.jtag[dev].idle(8);
+    env.jtag[dev].read_reg(code, model(dev).reg_width(code), value);
+  endtask
+
+  task pin_check(int dev, bit [3:0] code, string what);
+    jtag_data_t value;
+    jtag_data_t expected = model(dev).reg_value(code);
+    jtag_data_t care = model(dev).reg_care(code);
+    pin_read(dev, code, value);
+    ppr_log::check(((value ^ expected) & care) == '0, $sformatf(
+                   "D%0d %s: pin read of register %h gave %h, expected %h", dev, what, code,
+                   value[63:0], expected[63:0]));
+    if (model(dev).writable(code)) model(dev).pin_write(code, value);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bridge: SCANs to ID 0 in the layout the model has applied
+  // ---------------------------------------------------------------------------
+  function ppr_pkt_scan bridge_scan(int dev, bit use_ir, bit [2:0] csu, int unsigned cycles,
+                                   jtag_data_t tdi);
+    int unsigned i = model(dev).ilv();
+    int unsigned r = model(dev).round_size(1);
+    int unsigned frames = ceil_div(ceil_div(cycles, i) * r, COL_BITS);
+    ppr_pkt_scan pkt = ppr_pkt_scan::make(SCAN_ID_BRIDGE, {use_ir, csu}, cycles, frames, 1'b1);
+    for (int k = 0; k < cycles; k++) pkt.set_bit((k / i) * r + k % i, tdi[k]);
+    return pkt;
+  endfunction
+
+  task bridge_enable(int dev);
+    send(chsel(dev, 0, '{16'h0001}));
+    quiet();
+  endtask
+
+  // The model checks every SCANR, the captured bits included
+  task bridge_access(int dev, bit [3:0] code, jtag_data_t value);
+    send(bridge_scan(dev, 1'b1, 3'b111, IR_BITS, jtag_data_t'(code)));
+    send(bridge_scan(dev, 1'b0, 3'b111, model(dev).reg_width(code), value));
+    quiet();
+  endtask
+
+  task bridge_write(int dev, bit [3:0] code, jtag_data_t value);
+    bridge_access(dev, code, value);
+  endtask
+
+  // Shifts the expected value back in, so a read leaves the register alone
+  task bridge_check(int dev, bit [3:0] code);
+    int unsigned count = responses(dev);
+    bridge_access(dev, code, model(dev).reg_value(code));
+    ppr_log::check(responses(dev) == count + 2, $sformatf(
+                   "D%0d: bridge read of register %h returned %0d of 2 SCANRs", dev, code,
+                   responses(dev) - count));
+  endtask
+
+  // Payload bit k of the last SCANR seen, in the applied layout
+  function bit resp_bit(int dev, int unsigned k);
+    int unsigned i = model(dev).ilv();
+    int unsigned position = (k / i) * model(dev).round_size(1) + k % i;
+    if (3 + position / 32 >= model(dev).last_resp_data.size()) return 1'b0;
+    return model(dev).last_resp_data[3+position/32][position%32];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Random register values that keep the bridge layout legal
+  // ---------------------------------------------------------------------------
+  function jtag_data_t random_value(bit [3:0] code);
+    jtag_data_t value = '0;
+    int unsigned ilv_log2;
+    value[31:0] = $urandom();
+    case (code)
+      IR_LINK:    value[1:0] = $urandom_range(1) ? 2'd3 : 2'd0;
+      IR_SCAN: begin
+        ilv_log2     = $urandom_range(3);
+        value[5:4]   = ilv_log2;
+        value[18:6]  = $urandom_range(1) ? 0 : $urandom_range(20, 1 << ilv_log2);
+      end
+      IR_COMPARE: value[1:0] = $urandom_range(2);
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STATUS through the pin, against the test's own expectation
+  // ---------------------------------------------------------------------------
+  task read_status(int dev, output bit [63:0] status);
+    jtag_data_t value;
+    pin_read(dev, IR_STATUS, value);
+    status = value[63:0];
+    ppr_log::check((status & STATUS_RESERVED) == '0, $sformatf(
+                   "D%0d: STATUS reserved bits read %h", dev, status));
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// IDCODE on the first edges after trst_n, then every instruction
+// -----------------------------------------------------------------------------
+class ppr_test_tap_idcode extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual task body();
+    ppr_tb_jtag jtag = env.jtag[0];
+    bit [31:0]  idcode;
+    bit         tdo;
+    bit [7:0]   marker = 8'hA5;
+
+    // Test-Logic-Reset, then TMS 0, 1, 0, 0 straight into Shift-DR
+    jtag.trst();
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b0);
+    for (int i = 0; i < 32; i++) begin
+      jtag.clock(i == 31, 1'b0, tdo);
+      idcode[i] = tdo;
+    end
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
+                   "IDCODE read %08h after trst_n, expected %08h", idcode, CFG_BUILD.idcode));
+
+    // Length and captured value of every data register
+    for (int code = 0; code < 16; code++) begin
+      int unsigned width = model(0).reg_width(code);
+      jtag_data_t  value = model(0).reg_value(code);
+      jtag_data_t  care = model(0).reg_care(code);
+      jtag_data_t  shifted;
+      jtag_data_t  captured;
+      shifted = (value << 8) | jtag_data_t'(marker);
+      jtag.select(code);
+      jtag.shift_dr(width + 8, shifted, captured);
+      ppr_log::check(((captured ^ value) & care) == '0, $sformatf(
+                     "instruction %h captured %h, expected %h", code, captured[63:0], value[63:0]));
+      ppr_log::check(captured[width+:8] == marker, $sformatf(
+                     "instruction %h: data register is not %0d bits long", code, width));
+    end
+    ppr_log::check(jtag.tdo_en_errors == 0, "tdo_en wrong during the walk");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Every register written and read back through the pin and the bridge
+// -----------------------------------------------------------------------------
+class ppr_test_reg_access extends ppr_test_tap_base;
+  localparam bit [3:0] WRITABLE[5] = '{IR_LINK, IR_SCAN, IR_GROUP, IR_CAPTURE, IR_COMPARE};
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual task body();
+    model(0).status_care = STATUS_RESERVED;
+
+    // Reset values
+    for (int code = 1; code <= 7; code++) pin_check(0, code, "after reset");
+    pin_check(0, IR_BYPASS, "after reset");
+    bridge_enable(0);
+    for (int code = 1; code <= 7; code++) bridge_check(0, code);
+
+    // Pin writes, read back through the pin and the bridge
+    repeat (2) begin
+      foreach (WRITABLE[i]) pin_write(0, WRITABLE[i], random_value(WRITABLE[i]));
+      quiet();
+      foreach (WRITABLE[i]) begin
+        pin_check(0, WRITABLE[i], "after a pin write");
+        bridge_check(0, WRITABLE[i]);
+      end
+    end
+
+    // Bridge writes, read back through the bridge and the pin mirror
+    repeat (2) begin
+      foreach (WRITABLE[i]) bridge_write(0, WRITABLE[i], random_value(WRITABLE[i]));
+      foreach (WRITABLE[i]) begin
+        bridge_check(0, WRITABLE[i]);
+        pin_check(0, WRITABLE[i], "after a bridge write");
+      end
+    end
+    bridge_check(0, IR_IDCODE);
+    ppr_log::check(model(0).holds == 0, "error hold during register access");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Pin and bridge write GROUP at nearly the same time
+// -----------------------------------------------------------------------------
+class ppr_test_reg_same_cycle extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual task body();
+    ppr_tb_jtag jtag = env.jtag[0];
+    int unsigned outcomes[2];
+    bridge_enable(0);
+    send(bridge_scan(0, 1'b1, 3'b111, IR_BITS, jtag_data_t'(IR_GROUP)));
+    quiet();
+    jtag.select(IR_GROUP);
+
+    // The pin Update-DR lands at offsets around the bridge SCAN's execution
+    for (int trial = 0; trial < 12; trial++) begin
+      bit [31:0]  pin_value = $urandom();
+      bit [31:0]  bridge_value = ~pin_value;
+      bit [31:0]  master;
+      jtag_data_t mirror;
+      jtag_data_t unused;
+      int         offset_ps = (trial - 6) * 173_000 + $urandom_range(2560);
+
+      model(0).bridge_tdo_unknown = 1'b1;
+      fork
+        begin
+          if (offset_ps > 0) #(offset_ps * 1ps);
+          send(bridge_scan(0, 1'b0, 3'b111, 32, jtag_data_t'(bridge_value)));
+        end
+        begin
+          if (offset_ps < 0) #(-offset_ps * 1ps);
+          jtag.shift_dr(32, jtag_data_t'(pin_value), unused);
+        end
+      join
+      quiet();
+
+      // Master copy through the bridge, mirror through the pin
+      send(bridge_scan(0, 1'b0, 3'b111, 32, '0));
+      quiet();
+      for (int k = 0; k < 32; k++) master[k] = resp_bit(0, k);
+      send(bridge_scan(0, 1'b0, 3'b111, 32, jtag_data_t'(master)));
+      quiet();
+      model(0).bridge_tdo_unknown = 1'b0;
+      jtag.idle(8);
+      jtag.shift_dr(32, jtag_data_t'(master), mirror);
+
+      ppr_log::check(master == pin_value || master == bridge_value, $sformatf(
+                     "GROUP holds %08h after pin %08h and bridge %08h", master, pin_value,
+                     bridge_value));
+      ppr_log::check(mirror[31:0] == master, $sformatf(
+                     "pin mirror %08h differs from the master copy %08h", mirror[31:0], master));
+      if (master == bridge_value) outcomes[1]++;
+      else if (master == pin_value) outcomes[0]++;
+      model(0).apply_reg(IR_GROUP, jtag_data_t'(master));
+    end
+    ppr_log::note($sformatf("pin value stayed %0d times, bridge value %0d times", outcomes[0],
+                            outcomes[1]));
+    ppr_log::check(outcomes[0] > 0 && outcomes[1] > 0,
+                   "the offsets did not cover both orders of the two writes");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// SCAN register written through the pin while a SCAN shifts
+// -----------------------------------------------------------------------------
+class ppr_test_reg_scan_in_flight extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+    min_checks = 200;
+  endfunction
+
+  function ppr_pkt_scan layout_scan(int dev, bit [7:0] id, bit [3:0] icsu, int unsigned cycles);
+    return ppr_pkt_scan::make(id, icsu, cycles, model(dev).frames_for(id, 1'b1, cycles));
+  endfunction
+
+  virtual task body();
+    longint start;
+    int unsigned count;
+    send(chsel(0, 1, '{16'hFFFF}));
+    send(chsel(0, 2, '{16'h0F0F}));
+    quiet();
+
+    // Interleave 2, round 40, D = 3 while a SCAN at the reset layout shifts
+    send(layout_scan(0, 1, 4'b0111, 400));
+    start = env.sbs[0].shifts_checked;
+    while (env.sbs[0].shifts_checked < start + 16 * 50) @(posedge vif.ate_clk);
+    pin_write(0, IR_SCAN, {13'd0, 13'd40, 2'd1, 4'd3});
+    ppr_log::check(env.sbs[0].shifts_checked < start + 16 * 400,
+                   "the SCAN ended before the register write");
+    quiet();
+
+    // Later SCANs use the new layout and divider
+    count = responses(0);
+    send(layout_scan(0, 1, 4'b0111, 37));
+    send(layout_scan(0, 2, 4'b0011, 64));
+    quiet();
+    ppr_log::check(responses(0) == count + 2, "no SCANR in the layout written through the pin");
+
+    // Back to the reset layout through the pin
+    pin_write(0, IR_SCAN, 32'h0000_0002);
+    quiet();
+    send(layout_scan(0, 1, 4'b0111, 24));
+    quiet();
+    ppr_log::check(model(0).holds == 0, "error hold around the register writes");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// The draft's interleave examples with the SCAN register set through the TAP
+// -----------------------------------------------------------------------------
+class ppr_test_interleave_regs extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+    min_checks = 150;
+  endfunction
+
+  virtual function void setup_chains();
+    super.setup_chains();
+    env.banks[0].chains[0].resize(32);
+    env.banks[0].chains[3].resize(33);
+    env.banks[0].chains[0].randomize_cells();
+    env.banks[0].chains[3].randomize_cells();
+    env.models[0].sync_chains(env.banks[0]);
+  endfunction
+
+  // Three shifts at round size 4: slot j of round k is payload bit 4k + j
+  task example(bit [15:0] select, int unsigned used);
+    ppr_pkt_scan pkt;
+    ppr_scan_sb  sb = env.sbs[0];
+    int unsigned prior[4];
+    foreach (prior[j]) prior[j] = sb.shift_log[j].size();
+    send(chsel(0, 1, '{select}));
+    pkt = ppr_pkt_scan::make(1, 4'b0111, 3, 1);
+    // Padding bits set to one, which the device must ignore
+    pkt.cols[3] = 32'hFFFF_F000 | 32'(pkt.cols[3] & 32'h0000_0FFF);
+    for (int k = 0; k < 3; k++) for (int j = used; j < 4; j++) pkt.set_bit(4 * k + j, 1'b1);
+    send(pkt);
+    quiet();
+    for (int j = 0; j < used; j++) begin
+      ppr_log::check(sb.shift_log[j].size() == prior[j] + 3, $sformatf(
+                     "example %04b: channel %0d shifted %0d times", select, j + 1,
+                     sb.shift_log[j].size() - prior[j]));
+      for (int k = 0; k < 3 && prior[j] + k < sb.shift_log[j].size(); k++)
+        ppr_log::check(sb.shift_log[j][prior[j]+k] == pkt.get_bit(4 * k + j), $sformatf(
+                       "example %04b: channel %0d shift %0d is not payload bit %0d", select,
+                       j + 1, k, 4 * k + j));
+    end
+  endtask
+
+  virtual task body();
+    ppr_pkt_scan long_first;
+    ppr_pkt_scan long_last;
+    ppr_scan_sb  sb = env.sbs[0];
+    sb.log_shifts = 1'b1;
+
+    // Data size 4 is round size 4, interleave 1
+    pin_write(0, IR_SCAN, {13'd0, 13'd4, 2'd0, 4'd2});
+    quiet();
+    example(16'b1111, 4);
+    example(16'b0111, 3);
+
+    // CH0 of 32 bits and CH3 of 33 at interleave 1 and round size 2
+    pin_write(0, IR_SCAN, {13'd0, 13'd2, 2'd0, 4'd2});
+    quiet();
+    foreach (sb.shift_log[j]) sb.shift_log[j].delete();
+    send(chsel(0, 1, '{16'h0009}));
+    long_first = ppr_pkt_scan::make(1, 4'b0110, 32, 2);
+    send(long_first);
+    send(chsel(0, 1, '{16'h0008}));
+    pin_write(0, IR_SCAN, {13'd0, 13'd0, 2'd0, 4'd2});
+    long_last = ppr_pkt_scan::make(1, 4'b0011, 1, 1);
+    long_last.cols[3] &= 32'h0000_0001;
+    quiet();
+    send(long_last);
+    quiet();
+    ppr_log::check(sb.shift_log[0].size() == 32 && sb.shift_log[3].size() == 33, $sformatf(
+                   "CH0/CH3 example: %0d and %0d shifts", sb.shift_log[0].size(),
+                   sb.shift_log[3].size()));
+    if (sb.shift_log[0].size() == 32 && sb.shift_log[3].size() == 33) begin
+      for (int k = 0; k < 32; k++) begin
+        ppr_log::check(sb.shift_log[0][k] == long_first.get_bit(2 * k), $sformatf(
+                       "CH0 shift %0d is not payload bit %0d", k, 2 * k));
+        ppr_log::check(sb.shift_log[3][k] == long_first.get_bit(2 * k + 1), $sformatf(
+                       "CH3 shift %0d is not payload bit %0d", k, 2 * k + 1));
+      end
+      ppr_log::check(sb.shift_log[3][32] == long_last.get_bit(0),
+                     "CH3 last bit is not the low bit of the second SCAN");
+      ppr_log::check(env.banks[0].shadow[3].same(env.banks[0].chains[3]),
+                     "CH3 update did not latch all 33 bits");
+    end
+    ppr_log::check(model(0).holds == 0, "error hold in the interleave examples");
+  endtask
+endclass

@@ -32,6 +32,11 @@ package ppr_top_tests_pkg;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_tap_idcode                   tap_idcode;
+      ppr_test_reg_access                   reg_access;
+      ppr_test_reg_same_cycle               reg_same_cycle;
+      ppr_test_reg_scan_in_flight           reg_scan_in_flight;
+      ppr_test_interleave_regs              interleave_regs;
 
       case (name)
         "one_lane_e2e": begin
@@ -93,6 +98,26 @@ package ppr_top_tests_pkg;
         "openocd_walk": begin
           openocd_walk = new(name);
           return openocd_walk;
+        end
+        "tap_idcode": begin
+          tap_idcode = new(name);
+          return tap_idcode;
+        end
+        "reg_access": begin
+          reg_access = new(name);
+          return reg_access;
+        end
+        "reg_same_cycle": begin
+          reg_same_cycle = new(name);
+          return reg_same_cycle;
+        end
+        "reg_scan_in_flight": begin
+          reg_scan_in_flight = new(name);
+          return reg_scan_in_flight;
+        end
+        "interleave_regs": begin
+          interleave_regs = new(name);
+          return interleave_regs;
         end
         default: return null;
       endcase
