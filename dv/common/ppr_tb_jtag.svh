@@ -64,6 +64,7 @@ class ppr_tb_jtag;
   int unsigned           resets;
   longint unsigned       cycles;
   int unsigned           tdo_en_errors;
+  bit                    check_tdo_en = 1'b1;
   semaphore              lock;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
@@ -99,7 +100,7 @@ class ppr_tb_jtag;
     tdo = vif.tdo[device];
     if (resets == start && vif.trst_n[device] && vif.tdo_en[device] !== shifting) begin
       tdo_en_errors++;
-      ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
+      if (check_tdo_en) ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
     end
     if (resets == start) state = tap_next(state, tms);
     cycles++;

@@ -39,6 +39,7 @@ class ppr_ref_device;
   bit                 bridge_paused;
   int unsigned        bridge_scans;
   bit                 bridge_tdo_unknown;
+  int unsigned        trst_packets;
   bit          [31:0] last_resp_data       [$];
 
   // Don't-care bits of an expected response, by column
@@ -398,8 +399,12 @@ class ppr_ref_device;
       CMD_RESET: begin
         $cast(reset, pkt);
         if (!hold) begin
-          if (reset.reset_type == RESET_TYPE_TRST) test_reset();
-          else bridge_reset();
+          if (reset.reset_type == RESET_TYPE_TRST) begin
+            trst_packets++;
+            test_reset();
+          end else begin
+            bridge_reset();
+          end
           resp_reset = new(RSP_RESETR, reset.reset_type);
           resp_q.push_back(resp_reset);
         end
@@ -545,7 +550,7 @@ class ppr_ref_device;
     for (int k = 0; k < scan.frames; k++) resp_ignore[resp].push_back(32'h0);
 
     if (bridge_tdo_unknown && scan.frames > 0)
-      foreach (resp_ignore[resp][k]) resp_ignore[resp][k] = '1;
+      for (int k = 0; k < scan.frames; k++) resp_ignore[resp][k] = '1;
     if (scan.flag(ICSU_C)) begin
       bridge_width = use_ir ? IR_BITS : reg_width(bridge_ir);
       bridge_sr    = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);

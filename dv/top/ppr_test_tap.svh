@@ -256,7 +256,7 @@ class ppr_test_reg_access extends ppr_test_tap_base;
   endfunction
 
   virtual task body();
-    model(0).status_care = STATUS_RESERVED;
+    env.models[0].status_care = STATUS_RESERVED;
 
     // Reset values
     for (int code = 1; code <= 7; code++) pin_check(0, code, "after reset");
@@ -312,7 +312,7 @@ class ppr_test_reg_same_cycle extends ppr_test_tap_base;
       jtag_data_t unused;
       int         offset_ps = (trial - 6) * 173_000 + $urandom_range(2560);
 
-      model(0).bridge_tdo_unknown = 1'b1;
+      env.models[0].bridge_tdo_unknown = 1'b1;
       fork
         begin
           if (offset_ps > 0) #(offset_ps * 1ps);
@@ -331,7 +331,7 @@ class ppr_test_reg_same_cycle extends ppr_test_tap_base;
       for (int k = 0; k < 32; k++) master[k] = resp_bit(0, k);
       send(bridge_scan(0, 1'b0, 3'b111, 32, jtag_data_t'(master)));
       quiet();
-      model(0).bridge_tdo_unknown = 1'b0;
+      env.models[0].bridge_tdo_unknown = 1'b0;
       jtag.idle(8);
       jtag.shift_dr(32, jtag_data_t'(master), mirror);
 
@@ -480,5 +480,245 @@ class ppr_test_interleave_regs extends ppr_test_tap_base;
                      "CH3 update did not latch all 33 bits");
     end
     ppr_log::check(model(0).holds == 0, "error hold in the interleave examples");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// TAP resets during a shift: trst_n and RESET TRST, then RESET TMS
+// -----------------------------------------------------------------------------
+class ppr_test_tap_trst extends ppr_test_tap_base;
+  localparam bit [31:0] CAPTURE_SET = {8'h00, 12'd2000, 4'd2, 6'd1, 2'd0};
+
+  function new(string name);
+    super.new(name);
+    min_checks = 100;
+  endfunction
+
+  task set_registers(bit [1:0] ilv_log2);
+    pin_write(0, IR_LINK, 16'h0003);
+    pin_write(0, IR_SCAN, {13'd0, 13'd0, ilv_log2, 4'd2});
+    pin_write(0, IR_GROUP, $urandom() | 32'h1);
+    pin_write(0, IR_CAPTURE, CAPTURE_SET);
+    pin_write(0, IR_COMPARE, 2'd1);
+    quiet();
+  endtask
+
+  task check_registers(string what);
+    for (int code = 2; code <= 5; code++) pin_check(0, code, what);
+    pin_check(0, IR_COMPARE, what);
+  endtask
+
+  // IR is IDCODE again, so a DR scan without an IR scan reads it
+  task check_idcode(string what);
+    jtag_data_t captured;
+    env.jtag[0].shift_dr(32, jtag_data_t'(CFG_BUILD.idcode), captured);
+    ppr_log::check(captured[31:0] == CFG_BUILD.idcode, $sformatf(
+                   "%s: DR scan read %08h, not IDCODE", what, captured[31:0]));
+  endtask
+
+  virtual task body();
+    ppr_tb_jtag jtag = env.jtag[0];
+    jtag_data_t captured;
+    longint     start;
+    int unsigned count;
+
+    // trst_n in Shift-DR while a SCAN shifts
+    set_registers(2'd1);
+    send(chsel(0, 1, '{16'hFFFF}));
+    quiet();
+    send(ppr_pkt_scan::make(1, 4'b0111, 300, model(0).frames_for(1, 1'b1, 300)));
+    start = env.sbs[0].shifts_checked;
+    for (int i = 0; i < 20000 && env.sbs[0].shifts_checked < start + 16 * 20; i++)
+      @(posedge vif.ate_clk);
+    jtag.select(IR_SCAN);
+    fork
+      jtag.shift_dr(32, jtag_data_t'(32'h0000_0FFF), captured);
+      begin
+        #(12 * jtag.period_ps * 1ps);
+        ppr_log::check(jtag.state == TAP_SHIFT_DR, "trst_n missed Shift-DR");
+        jtag.trst();
+        model(0).test_reset();
+      end
+    join
+    ppr_log::check(env.sbs[0].shifts_checked < start + 16 * 300,
+                   "the SCAN ended before trst_n");
+    quiet();
+    check_idcode("after trst_n");
+    check_registers("after trst_n");
+    send(scan(0, 1, 4'b0111, 40));
+    quiet();
+
+    // RESET TRST in a slow Shift-DR, with a SCAN queued behind it
+    set_registers(2'd2);
+    jtag.select(IR_GROUP);
+    jtag.period_ps    = 200_000;
+    jtag.check_tdo_en = 1'b0;
+    jtag.tdo_en_errors = 0;
+    count = responses(0);
+    fork
+      jtag.shift_dr(32, jtag_data_t'(32'hFFFF_0000), captured);
+      begin
+        #(4 * jtag.period_ps * 1ps);
+        send(reset_pkt(RESET_TYPE_TRST));
+        // Built for the reset layout, which applies at the RESET
+        send(ppr_pkt_scan::make(1, 4'b0111, 30, ceil_div(30 * 16, COL_BITS)));
+      end
+    join
+    jtag.period_ps    = TCK_PERIOD_PS;
+    jtag.check_tdo_en = 1'b1;
+    ppr_log::check(jtag.tdo_en_errors > 0, "RESET TRST did not end the shift");
+    jtag.tap_reset();
+    quiet();
+    ppr_log::check(responses(0) == count + 2, "no RESETR and SCANR around the RESET TRST");
+    check_idcode("after RESET TRST");
+    check_registers("after RESET TRST");
+
+    // RESET TMS: the bridge returns to IDCODE, GROUP and the pin TAP stay
+    pin_write(0, IR_GROUP, 32'hA5A5_0F0F);
+    bridge_enable(0);
+    count = responses(0);
+    send(bridge_scan(0, 1'b1, 3'b111, IR_BITS, jtag_data_t'(IR_GROUP)));
+    send(reset_pkt(RESET_TYPE_TMS));
+    send(bridge_scan(0, 1'b0, 3'b111, 32, jtag_data_t'(32'h1234_5678)));
+    quiet();
+    ppr_log::check(responses(0) == count + 3, "SCANRs or RESETR missing around RESET TMS");
+    jtag.shift_dr(32, jtag_data_t'(32'hA5A5_0F0F), captured);
+    ppr_log::check(captured[31:0] == 32'hA5A5_0F0F, $sformatf(
+                   "pin TAP read %08h after RESET TMS, not GROUP", captured[31:0]));
+    pin_check(0, IR_GROUP, "after RESET TMS");
+    pin_write(0, IR_LINK, 16'h0000);
+    quiet();
+    ppr_log::check(model(0).holds == 0, "error hold around the TAP resets");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// A TAP access as each reset ends: core, lane, func and tck
+// -----------------------------------------------------------------------------
+class ppr_test_tap_after_reset extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+    min_checks = 100;
+  endfunction
+
+  function ppr_tx_item tx_packet(ppr_pkt pkt);
+    ppr_tx_item item = new(TX_PACKET);
+    item.pkt = pkt;
+    return item;
+  endfunction
+
+  task traffic(int scans);
+    send(chsel(0, 1, '{16'hFFFF}));
+    for (int i = 0; i < scans; i++) send(scan(0, 1, 4'b0111, 256));
+  endtask
+
+  task wait_shifting(longint count);
+    longint start = env.sbs[0].shifts_checked;
+    for (int i = 0; i < 30000 && env.sbs[0].shifts_checked < start + count; i++)
+      @(posedge vif.ate_clk);
+    ppr_log::check(env.sbs[0].shifts_checked >= start + count, "the engine never started shifting");
+  endtask
+
+  task read_idcode(string what);
+    jtag_data_t value;
+    env.jtag[0].read_reg(IR_IDCODE, 32, value);
+    ppr_log::check(value[31:0] == CFG_BUILD.idcode, $sformatf(
+                   "IDCODE read %08h as the %s reset ends", value[31:0], what));
+  endtask
+
+  task check_registers(string what);
+    for (int code = 2; code <= 5; code++) pin_check(0, code, what);
+    pin_check(0, IR_COMPARE, what);
+  endtask
+
+  virtual task body();
+    ppr_tb_jtag  jtag = env.jtag[0];
+    realtime     t_assert;
+    bit          tdo;
+    bit [31:0]   idcode;
+    int unsigned count;
+
+    // Core reset, with every register at its reset value beforehand
+    traffic(2);
+    wait_shifting(300);
+    env.ate.flush();
+    while (env.ate.busy()) @(posedge vif.ate_clk);
+    vif.core_rst_n[0] = 1'b0;
+    env.mons[1].hold_lock = 1'b1;
+    model(0).core_reset_begin();
+    env.wait_cycles(40);
+    @(posedge vif.ate_clk);
+    shadow[0] = '{default: 16'h0000};
+    #0.7ns;
+    model(0).core_reset_end(env.banks[0]);
+    vif.core_rst_n[0] = 1'b1;
+    fork
+      read_idcode("core");
+      begin
+        env.ate.send_item(tx_packet(config_pkt(16'h0001)), 1'b1);
+        env.ate.send(target_pkt(16'h0001));
+        env.wait_cycles(8);
+        env.mons[1].hold_lock = 1'b0;
+      end
+    join
+    quiet();
+    check_registers("after the core reset");
+
+    // Lane reset in mid-packet, GROUP and CAPTURE written beforehand
+    pin_write(0, IR_GROUP, 32'h8000_0001);
+    pin_write(0, IR_CAPTURE, {8'h00, 12'd1500, 4'd2, 6'd1, 2'd0});
+    quiet();
+    traffic(2);
+    send(scan(0, 1, 4'b0010, 2048));
+    wait_shifting(300);
+    while (!env.ate.in_packet) @(posedge vif.ate_clk);
+    t_assert = $realtime;
+    vif.lane_rst_n[0] = 1'b0;
+    env.mons[0].lose_lock();
+    env.ate.abort_packet();
+    env.ate.paused = 1'b1;
+    env.ate.flush();
+    env.wait_cycles(40);
+    @(posedge vif.ate_clk);
+    #0.7ns;
+    vif.lane_rst_n[0] = 1'b1;
+    read_idcode("lane");
+    env.wait_cycles(256);
+    model(0).lane_lost(t_assert, $realtime);
+    env.models[0].error_word_allowance += 1;
+    env.ate.paused = 1'b0;
+    env.ate.send_bond();
+    quiet();
+    check_registers("after the lane reset");
+
+    // Functional clock reset with no capture pending
+    vif.func_rst_n[0] = 1'b0;
+    env.wait_cycles(40);
+    #0.7ns;
+    vif.func_rst_n[0] = 1'b1;
+    read_idcode("func");
+    check_registers("after the func reset");
+
+    // trst_n in mid-traffic, then IDCODE on the first edges
+    count = responses(0);
+    traffic(2);
+    wait_shifting(300);
+    jtag.trst(5 * TCK_PERIOD_PS);
+    model(0).test_reset();
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    jtag.clock_tms(1'b0);
+    for (int i = 0; i < 32; i++) begin
+      jtag.clock(i == 31, 1'b0, tdo);
+      idcode[i] = tdo;
+    end
+    jtag.clock_tms(1'b1);
+    jtag.clock_tms(1'b0);
+    ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
+                   "IDCODE read %08h as trst_n ends", idcode));
+    quiet();
+    ppr_log::check(responses(0) == count + 3, "traffic lost across trst_n");
+    check_registers("after trst_n");
   endtask
 endclass

@@ -32,6 +32,8 @@ package ppr_top_tests_pkg;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_tap_trst                     tap_trst;
+      ppr_test_tap_after_reset              tap_after_reset;
       ppr_test_tap_idcode                   tap_idcode;
       ppr_test_reg_access                   reg_access;
       ppr_test_reg_same_cycle               reg_same_cycle;
@@ -118,6 +120,14 @@ package ppr_top_tests_pkg;
         "interleave_regs": begin
           interleave_regs = new(name);
           return interleave_regs;
+        end
+        "tap_trst": begin
+          tap_trst = new(name);
+          return tap_trst;
+        end
+        "tap_after_reset": begin
+          tap_after_reset = new(name);
+          return tap_after_reset;
         end
         default: return null;
       endcase

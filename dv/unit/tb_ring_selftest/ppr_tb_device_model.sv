@@ -47,9 +47,12 @@ module ppr_tb_device_model
   logic [IR_BITS-1:0] tap_ir;
   logic [IR_BITS-1:0] ir_shift;
   jtag_data_t         dr_shift;
+  int unsigned        trst_seen;
 
+  // A RESET TRST acts at the next TCK edge here, not at once
   always @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
+    if (!trst_n || (model != null && model.trst_packets != trst_seen)) begin
+      if (model != null) trst_seen = model.trst_packets;
       tap_state <= TAP_RESET;
       tap_ir    <= IR_IDCODE;
       if (model != null) model.test_reset();
