@@ -722,3 +722,163 @@ class ppr_test_tap_after_reset extends ppr_test_tap_base;
     check_registers("after trst_n");
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// STATUS counters and flags, each driven by its own error
+// -----------------------------------------------------------------------------
+class ppr_test_status_counters extends ppr_test_tap_base;
+  int unsigned crc_errors;
+  int unsigned format_errors;
+  int unsigned discards;
+  int unsigned align_losses;
+  int unsigned code_base;
+  bit          hold;
+  bit          timed_out;
+  bit [4:0]    timeout_tile;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 100;
+  endfunction
+
+  function int unsigned saturated(int unsigned count);
+    return count > 255 ? 255 : count;
+  endfunction
+
+  task check_status(string what, bit aligned = 1'b1);
+    bit [63:0]   status;
+    int unsigned code_errors = env.mons[0].code_errors - code_base;
+    read_status(0, status);
+    ppr_log::check(status[7:0] == saturated(code_errors), $sformatf(
+                   "%s: CODE_ERRORS %0d, expected %0d", what, status[7:0], saturated(code_errors)));
+    ppr_log::check(status[15:8] == saturated(crc_errors), $sformatf(
+                   "%s: CRC_ERRORS %0d, expected %0d", what, status[15:8], saturated(crc_errors)));
+    ppr_log::check(status[23:16] == saturated(format_errors), $sformatf(
+                   "%s: FORMAT_ERRORS %0d, expected %0d", what, status[23:16],
+                   saturated(format_errors)));
+    ppr_log::check(status[31:24] == saturated(discards), $sformatf(
+                   "%s: DISCARDS %0d, expected %0d", what, status[31:24], saturated(discards)));
+    ppr_log::check(status[39:32] == saturated(align_losses), $sformatf(
+                   "%s: ALIGN_LOSSES %0d, expected %0d", what, status[39:32],
+                   saturated(align_losses)));
+    ppr_log::check(status[47:40] == 0, $sformatf("%s: OVERFLOWS %0d", what, status[47:40]));
+    ppr_log::check(status[48] == hold, $sformatf("%s: ERROR_HOLD %b", what, status[48]));
+    ppr_log::check(status[49] == aligned && status[60:57] == {3'b000, aligned}, $sformatf(
+                   "%s: ALIGNED %b and LOCKED %b", what, status[49], status[60:57]));
+    ppr_log::check(status[50] == 1'b0, $sformatf("%s: XOFF set on an idle link", what));
+    ppr_log::check(status[51] == timed_out && (!timed_out || status[56:52] == timeout_tile),
+                   $sformatf("%s: CAPTURE_TIMEOUT %b TIMEOUT_TILE %0d", what, status[51],
+                             status[56:52]));
+  endtask
+
+  task clear();
+    env.ate.send_link(LINK_CLEAR);
+    quiet();
+    hold = 1'b0;
+  endtask
+
+  task crc_error();
+    env.ate.send(reset_pkt(RESET_TYPE_TMS), 32'h0000_0100);
+    crc_errors++;
+  endtask
+
+  task format_error();
+    send(reset_pkt(16'h0002));
+    format_errors++;
+  endtask
+
+  task code_error();
+    env.lanes[0].flip_bit(env.lanes[0].offset_bits);
+    env.wait_cycles(20);
+  endtask
+
+  task discard();
+    ppr_pkt_reset pkt = new(RSP_RESETR, RESET_TYPE_TMS);
+    send(pkt);
+    if (!CFG_BUILD.has_forward) discards++;
+  endtask
+
+  task lane_loss(bit read_during);
+    realtime t_assert = $realtime;
+    vif.lane_rst_n[0] = 1'b0;
+    env.mons[0].lose_lock();
+    env.ate.paused = 1'b1;
+    env.wait_cycles(40);
+    align_losses++;
+    if (read_during) check_status("lane in reset", 1'b0);
+    @(posedge vif.ate_clk);
+    #0.7ns;
+    vif.lane_rst_n[0] = 1'b1;
+    env.wait_cycles(256);
+    model(0).lane_lost(t_assert, $realtime);
+    env.models[0].error_word_allowance += 1;
+    env.ate.paused = 1'b0;
+    env.ate.send_bond();
+    quiet();
+  endtask
+
+  virtual task body();
+    env.noisy_links[0] = 1'b1;
+    code_base = env.mons[0].code_errors;
+    check_status("after reset");
+
+    // CRC and E column
+    crc_error();
+    quiet();
+    hold = 1'b1;
+    check_status("after a CRC error");
+    clear();
+    env.ate.send(ppr_pkt_scan::make(1, 4'b0010, 32, 1), 0, 3);
+    crc_errors++;
+    clear();
+    check_status("after an E column");
+
+    // Format and layout errors
+    format_error();
+    clear();
+    send(scan(0, 3, 4'b0010, 8));
+    format_errors++;
+    clear();
+    check_status("after a format and a layout error");
+
+    // Code errors on IDLE blocks, discards and lane resets
+    repeat (12) code_error();
+    quiet();
+    repeat (5) discard();
+    quiet();
+    check_status("after code errors and forwarded packets");
+    lane_loss(1'b1);
+    lane_loss(1'b0);
+    check_status("after two lane resets");
+
+    // Capture timeout on tile 5
+    if (CFG_BUILD.has_capture) begin
+      send(chsel(0, 5, '{16'h0003}));
+      quiet();
+      vif.func_stop[0] = 1'b1;
+      env.models[0].capture_timeouts++;
+      send(scan(0, 5, 4'b0111, 8));
+      quiet();
+      vif.func_stop[0] = 1'b0;
+      env.models[0].capture_timeouts = 0;
+      hold         = 1'b1;
+      timed_out    = 1'b1;
+      timeout_tile = 5'd4;
+      check_status("after a capture timeout");
+      clear();
+    end
+
+    // Saturation at 255
+    repeat (260) begin
+      crc_error();
+      env.ate.send_link(LINK_CLEAR);
+      format_error();
+      env.ate.send_link(LINK_CLEAR);
+      discard();
+    end
+    quiet();
+    repeat (260) code_error();
+    quiet();
+    check_status("after 260 errors of each kind");
+  endtask
+endclass

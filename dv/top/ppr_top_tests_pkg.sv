@@ -32,6 +32,7 @@ package ppr_top_tests_pkg;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_status_counters              status_counters;
       ppr_test_tap_trst                     tap_trst;
       ppr_test_tap_after_reset              tap_after_reset;
       ppr_test_tap_idcode                   tap_idcode;
@@ -128,6 +129,10 @@ package ppr_top_tests_pkg;
         "tap_after_reset": begin
           tap_after_reset = new(name);
           return tap_after_reset;
+        end
+        "status_counters": begin
+          status_counters = new(name);
+          return status_counters;
         end
         default: return null;
       endcase
