@@ -9,4 +9,5 @@ rtl/pkg/ppr_pkg.sv
 -f rtl/scan/scan_collect.f
 -f rtl/forward/forward.f
 -f rtl/tx/tx.f
+-f rtl/tap/tap.f
 rtl/top/ppr_hstap.sv

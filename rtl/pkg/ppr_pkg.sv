@@ -286,6 +286,120 @@ package ppr_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // TAP, register file and status
+  // ---------------------------------------------------------------------------
+  // IEEE 1149.1 controller states in the customary four-bit encoding
+  typedef enum logic [3:0] {
+    TAP_EXIT2_DR   = 4'h0,
+    TAP_EXIT1_DR   = 4'h1,
+    TAP_SHIFT_DR   = 4'h2,
+    TAP_PAUSE_DR   = 4'h3,
+    TAP_SELECT_IR  = 4'h4,
+    TAP_UPDATE_DR  = 4'h5,
+    TAP_CAPTURE_DR = 4'h6,
+    TAP_SELECT_DR  = 4'h7,
+    TAP_EXIT2_IR   = 4'h8,
+    TAP_EXIT1_IR   = 4'h9,
+    TAP_SHIFT_IR   = 4'hA,
+    TAP_PAUSE_IR   = 4'hB,
+    TAP_IDLE       = 4'hC,
+    TAP_UPDATE_IR  = 4'hD,
+    TAP_CAPTURE_IR = 4'hE,
+    TAP_RESET      = 4'hF
+  } tap_state_e;
+
+  localparam logic [IR_BITS-1:0] IR_CAPTURE_VALUE = 4'b0001;
+
+  localparam int unsigned IDCODE_BITS    = 32;
+  localparam int unsigned LINK_BITS      = 16;
+  localparam int unsigned REG_WORD_BITS  = 32;
+  localparam int unsigned STATUS_BITS    = 64;
+  localparam int unsigned FIRST_FAIL_BITS = 32;
+  localparam int unsigned COMPARE_BITS   = REG_WORD_BITS + NUM_CHANS + NUM_GROUPS * FIRST_FAIL_BITS;
+  localparam int unsigned DR_MAX_BITS    = COMPARE_BITS;
+  localparam int unsigned STATUS_COUNT_BITS = 8;
+
+  // Writable registers, in the order of their instruction codes
+  typedef enum logic [2:0] {
+    REG_LINK    = 3'd0,
+    REG_SCAN    = 3'd1,
+    REG_GROUP   = 3'd2,
+    REG_CAPTURE = 3'd3,
+    REG_COMPARE = 3'd4
+  } reg_sel_e;
+
+  localparam int unsigned NUM_WREGS = 5;
+
+  typedef logic [NUM_WREGS-1:0][REG_WORD_BITS-1:0] reg_words_t;
+
+  // Writable bits, COMPARE first down to LINK
+  localparam reg_words_t REG_WRITE_MASK = '{
+    32'h0000_0003,
+    32'h00FF_FFFF,
+    32'hFFFF_FFFF,
+    32'h0007_FFFF,
+    32'h0000_0003
+  };
+
+  // A register write, from a TAP's Update-DR
+  typedef struct packed {
+    reg_sel_e                  sel;
+    logic [REG_WORD_BITS-1:0]  value;
+  } reg_wr_t;
+
+  // Read-only COMPARE fields, FAIL in the low bits
+  typedef struct packed {
+    logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0]  first_fail;
+    logic [NUM_CHANS-1:0]                        fail;
+  } cmp_snap_t;
+
+  // STATUS sources
+  typedef struct packed {
+    logic [NUM_LANES-1:0]  code_err;
+    logic                  crc_err;
+    logic                  format_err;
+    logic                  discard;
+    logic                  align_loss;
+    logic                  overflow;
+    logic                  error_hold;
+    logic                  aligned;
+    logic                  xoff;
+    logic                  capture_timeout;
+    logic [4:0]            timeout_tile;
+    logic [NUM_LANES-1:0]  locked;
+  } status_evt_t;
+
+  // Register words from the settings and back
+  function automatic reg_words_t reg_words_of(regs_t r);
+    reg_words_t words;
+    words              = '0;
+    words[REG_LINK]    = 32'(r.lanes);
+    words[REG_SCAN]    = 32'({r.round_bits, r.ilv, r.divider});
+    words[REG_GROUP]   = r.group_set;
+    words[REG_CAPTURE] = 32'({r.capture_timeout, r.se_settle, r.spacing, r.pulses});
+    words[REG_COMPARE] = 32'(r.compare_mode);
+    return words;
+  endfunction
+
+  // LANES = 3 acts as x1
+  function automatic regs_t regs_of(reg_words_t words);
+    regs_t r;
+    r.lanes           = (words[REG_LINK][1:0] == 2'd3) ? LANES_X1 : lanes_e'(words[REG_LINK][1:0]);
+    r.divider         = words[REG_SCAN][3:0];
+    r.ilv             = words[REG_SCAN][5:4];
+    r.round_bits      = words[REG_SCAN][6+:ROUND_BITS_W];
+    r.group_set       = words[REG_GROUP];
+    r.pulses          = words[REG_CAPTURE][1:0];
+    r.spacing         = words[REG_CAPTURE][7:2];
+    r.se_settle       = words[REG_CAPTURE][11:8];
+    r.capture_timeout = words[REG_CAPTURE][23:12];
+    r.compare_mode    = words[REG_COMPARE][1:0];
+    return r;
+  endfunction
+
+  localparam reg_words_t REG_WORDS_RESET = reg_words_of(REGS_RESET);
+
+  // ---------------------------------------------------------------------------
   // Build configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {

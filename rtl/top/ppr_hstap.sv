@@ -61,12 +61,9 @@ module ppr_hstap
   end
 
   // ---------------------------------------------------------------------------
-  // Registers
+  // Settings
   // ---------------------------------------------------------------------------
-  // The TAP and register file are not built, so every setting holds its reset
-  // value.
   regs_t regs;
-  assign regs = REGS_RESET;
 
   // ---------------------------------------------------------------------------
   // Lane receive
@@ -346,11 +343,117 @@ module ppr_hstap
   );
 
   // ---------------------------------------------------------------------------
-  // Blocks not built
+  // Pin TAP, registers and status
   // ---------------------------------------------------------------------------
-  // The pin TAP, the register file and the capture controllers are not built.
-  // Their outputs hold the inactive value.
-  assign tdo    = 1'b0;
-  assign tdo_en = 1'b0;
+  logic                                       tap_rst_n;
+  logic                                       snap_hold;
+  logic                                       pin_wr_valid;
+  reg_wr_t                                    pin_wr;
+  reg_words_t                                 pin_words;
+  reg_words_t                                 reg_words;
+  logic                                       bridge_reg_wr_valid;
+  reg_wr_t                                    bridge_reg_wr;
+  logic                                       compare_clear;
+  logic                                       reg_apply_req;
+  logic                                       reg_apply_grant;
+  status_evt_t                                status_evt;
+  logic [STATUS_BITS-1:0]                     status_word;
+  logic [STATUS_BITS-1:0]                     status_snap;
+  cmp_snap_t                                  compare_snap;
+  logic [NUM_CHANS-1:0]                       cmp_fail;
+  logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
+  logic                                       format_err_pulse;
+
+  // Until the compare collector drives them, no channel has failed
+  assign cmp_fail       = '0;
+  assign cmp_first_fail = '1;
+
+  // Until the executor grants, pin writes apply whenever the scan engine and
+  // collector are idle
+  assign reg_apply_grant = reg_apply_req && scan_idle && collect_idle;
+
+  // Until the bridge is built, only the pin TAP writes
+  assign bridge_reg_wr_valid = 1'b0;
+  assign bridge_reg_wr       = '0;
+
+  // Framing and format errors share one counter and may fall in one cycle
+  ppr_pulse_queue #(
+    .PENDING_BITS(8),
+    .COUNT_BITS  (2)
+  ) u_format_err_queue (
+    .clk  (core_clk),
+    .rst_n(core_rst_sync_n),
+    .count(2'(frame_error) + 2'(format_error)),
+    .pulse(format_err_pulse)
+  );
+
+  always_comb begin
+    status_evt.code_err        =  lane_code_err;
+    status_evt.crc_err         =  crc_error;
+    status_evt.format_err      =  format_err_pulse;
+    status_evt.discard         =  fwd_discard;
+    status_evt.align_loss      =  align_lost;
+    status_evt.overflow        =  overflow;
+    status_evt.error_hold      =  error_hold;
+    status_evt.aligned         =  aligned;
+    status_evt.xoff            =  flow_xoff;
+    // Capture timeouts come with the capture controllers
+    status_evt.capture_timeout =  1'b0;
+    status_evt.timeout_tile    =  '0;
+    status_evt.locked          =  lane_locked;
+  end
+
+  ppr_tap #(
+    .CFG(CFG)
+  ) u_tap (
+    .core_clk       (core_clk),
+    .core_rst_n     (core_rst_sync_n),
+    .tap_reset_valid(tap_reset_valid),
+    .tap_reset_trst (tap_reset_trst),
+    .tck            (tck),
+    .trst_n         (trst_n),
+    .tms            (tms),
+    .tdi            (tdi),
+    .tdo            (tdo),
+    .tdo_en         (tdo_en),
+    .words          (pin_words),
+    .status         (status_snap),
+    .compare        (compare_snap),
+    .tap_rst_n      (tap_rst_n),
+    .snap_hold      (snap_hold),
+    .wr_valid       (pin_wr_valid),
+    .wr             (pin_wr)
+  );
+
+  ppr_regs u_regs (
+    .core_clk       (core_clk),
+    .core_rst_n     (core_rst_sync_n),
+    .tck            (tck),
+    .tap_rst_n      (tap_rst_n),
+    .pin_wr_valid   (pin_wr_valid),
+    .pin_wr         (pin_wr),
+    .snap_hold      (snap_hold),
+    .pin_words      (pin_words),
+    .bridge_wr_valid(bridge_reg_wr_valid),
+    .bridge_wr      (bridge_reg_wr),
+    .regs           (regs),
+    .words          (reg_words),
+    .compare_clear  (compare_clear),
+    .reg_apply_req  (reg_apply_req),
+    .reg_apply_grant(reg_apply_grant),
+    .status         (status_word),
+    .cmp_fail       (cmp_fail),
+    .cmp_first_fail (cmp_first_fail),
+    .status_snap    (status_snap),
+    .compare_snap   (compare_snap)
+  );
+
+  ppr_status u_status (
+    .core_clk  (core_clk),
+    .core_rst_n(core_rst_sync_n),
+    .lanes     (regs.lanes),
+    .evt       (status_evt),
+    .status    (status_word)
+  );
 
 endmodule

@@ -1,0 +1,5 @@
+rtl/tap/ppr_tap_fsm.sv
+rtl/tap/ppr_tap_shift.sv
+rtl/tap/ppr_tap.sv
+rtl/tap/ppr_status.sv
+rtl/tap/ppr_regs.sv
