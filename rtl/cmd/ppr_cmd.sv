@@ -4,36 +4,56 @@
 module ppr_cmd
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG           = CFG_BUILD,
+    parameter type      frame_t       = frm_t,
+    parameter type      forward_t     = fwd_word_t,
+    parameter type      record_wr_t   = rec_wr_t,
+    parameter type      record_t      = rec_beat_t,
+    parameter type      descriptor_t  = scan_desc_t,
+    parameter type      column_word_t = colword_t,
+    parameter type      table_wr_t    = chsel_wr_t,
+    parameter type      job_t         = scan_job_t,
+    parameter type      response_t    = resp_col_t
 ) (
-    input  logic              core_clk,
-    input  logic              core_rst_n,
-    input  frm_t              frm,
-    output fwd_word_t         fwd,
-    output logic              rec_wr_valid,
-    output rec_wr_t           rec_wr,
-    output verdict_t          verdict,
-    input  logic              rec_valid,
-    input  rec_beat_t         rec,
-    output logic              rec_ready,
-    output logic              scan_desc_valid,
-    output scan_desc_t        scan_desc,
-    input  logic              scan_desc_ready,
-    output logic              payload_valid,
-    output colword_t          payload,
-    input  logic              payload_ready,
-    output logic              chsel_valid,
-    output chsel_wr_t         chsel,
-    input  sel_count_t        sel_count,
-    input  logic              scan_idle,
+    input  logic                core_clk,
+    input  logic                core_rst_n,
+    input  frame_t              frm,
+    output forward_t            fwd,
+    output logic                rec_wr_valid,
+    output record_wr_t          rec_wr,
+    output verdict_t            verdict,
+    input  logic                buffer_overflow,
+    input  logic                rec_valid,
+    input  record_t             rec,
+    output logic                rec_ready,
+    output logic                scan_desc_valid,
+    output descriptor_t         scan_desc,
+    input  logic                scan_desc_ready,
+    output logic                payload_valid,
+    output column_word_t        payload,
+    input  logic                payload_ready,
+    output logic                chsel_valid,
+    output table_wr_t           chsel,
+    input  sel_count_t          sel_count,
+    input  logic                scan_idle,
+    input  logic                scan_abandon,
+    output logic                bridge_job_valid,
+    output job_t                bridge_job,
+    input  logic                bridge_job_ready,
+    output logic                bridge_pay_valid,
+    output column_word_t        bridge_pay,
+    input  logic                bridge_pay_ready,
+    input  logic                bridge_idle,
     // Only the layout fields are read here, the rest belong to other units
     // verilator lint_off UNUSEDSIGNAL
-    input  regs_t             regs,
+    input  regs_t               regs,
     // verilator lint_on UNUSEDSIGNAL
-    output logic              resp_valid,
-    output resp_col_t         resp,
-    input  logic              resp_ready,
-    output logic              error_word,
+    input  logic                reg_apply_req,
+    output logic                reg_apply_grant,
+    output logic                resp_valid,
+    output response_t           resp,
+    input  logic                resp_ready,
+    output logic                error_word,
     output logic              tap_reset_valid,
     output logic              tap_reset_trst,
     output logic              selected,
@@ -59,7 +79,7 @@ module ppr_cmd
   // ---------------------------------------------------------------------------
   // Ingress
   // ---------------------------------------------------------------------------
-  logic       ingress_error_word;
+  logic [1:0] ingress_error_words;
   logic [1:0] ingress_format_errors;
   logic       good_record;
   logic       hold_set;
@@ -75,7 +95,8 @@ module ppr_cmd
       .rec_wr_valid (rec_wr_valid),
       .rec_wr       (rec_wr),
       .verdict      (verdict),
-      .error_word   (ingress_error_word),
+      .buffer_overflow(buffer_overflow),
+      .error_words  (ingress_error_words),
       .format_errors(ingress_format_errors),
       .good_record  (good_record),
       .hold_set     (hold_set),
@@ -88,6 +109,8 @@ module ppr_cmd
   // Executor
   // ---------------------------------------------------------------------------
   logic layout_error;
+  logic abandon_error;
+  logic exec_error;
   logic fail_mark;
   logic clear_mark;
   logic exec_busy;
@@ -110,6 +133,16 @@ module ppr_cmd
       .chsel          (chsel),
       .sel_count      (sel_count),
       .scan_idle      (scan_idle),
+      .scan_abandon   (scan_abandon),
+      .bridge_job_valid(bridge_job_valid),
+      .bridge_job     (bridge_job),
+      .bridge_job_ready(bridge_job_ready),
+      .bridge_pay_valid(bridge_pay_valid),
+      .bridge_pay     (bridge_pay),
+      .bridge_pay_ready(bridge_pay_ready),
+      .bridge_idle    (bridge_idle),
+      .reg_apply_req  (reg_apply_req),
+      .reg_apply_grant(reg_apply_grant),
       .ilv            (regs.ilv),
       .round_bits     (regs.round_bits),
       .group_set      (regs.group_set),
@@ -121,6 +154,7 @@ module ppr_cmd
       .tap_reset_trst (tap_reset_trst),
       .error_hold     (error_hold),
       .layout_error   (layout_error),
+      .abandon_error  (abandon_error),
       .fail_mark      (fail_mark),
       .clear_mark     (clear_mark),
       .busy           (exec_busy)
@@ -130,21 +164,22 @@ module ppr_cmd
   // Error word
   // ---------------------------------------------------------------------------
   // One ERROR word goes out per CLEAR interval of the stream that holds an
-  // error. A layout error found while the executor still works on the interval
-  // that ingress is in joins the ingress hold. One found in an older interval
-  // waits for the end of that interval, because a FAIL marker ahead of its
-  // CLEAR marker means that ingress has already sent the word.
+  // error. An error that the executor finds while it still works on the
+  // interval that ingress is in joins the ingress hold. One found in an older
+  // interval waits for the end of that interval, because a FAIL marker ahead
+  // of its CLEAR marker means that ingress has already sent the word.
   logic [CLEARS_W-1:0] clears_q;
   logic                current_interval;
   logic                deferred_q;
   logic                deferred_word;
-  logic [         1:0] words_owed_q;
-  logic [         1:0] words_total;
+  logic [         2:0] words_owed_q;
+  logic [         2:0] words_total;
 
+  assign exec_error       = layout_error || abandon_error;
   assign current_interval = clears_q == '0 && !clear_seen;
-  assign hold_set         = layout_error && current_interval;
+  assign hold_set         = exec_error && current_interval;
   assign deferred_word    = deferred_q && clear_mark;
-  assign words_total      = words_owed_q + 2'(ingress_error_word) + 2'(deferred_word);
+  assign words_total      = words_owed_q + 3'(ingress_error_words) + 3'(deferred_word);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -159,7 +194,7 @@ module ppr_cmd
         clears_q <= clears_q - 1'b1;
       end
 
-      if (layout_error && !current_interval) begin
+      if (exec_error && !current_interval) begin
         deferred_q <= 1'b1;
       end else if (fail_mark || clear_mark) begin
         deferred_q <= 1'b0;
@@ -215,7 +250,8 @@ module ppr_cmd
   assert property (rec_valid && !rec_ready |=> rec_valid);
   // Markers reach the executor only after ingress has seen their CLEAR
   assert property (clear_mark |-> clears_q != '0);
-  assert property (words_total != 2'd3);
+  assert property (words_total <= 3'd4);
+  assert property (!(layout_error && abandon_error));
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -21,6 +21,16 @@ module ppr_cmd_exec
     output chsel_wr_t                     chsel,
     input  sel_count_t                    sel_count,
     input  logic                          scan_idle,
+    input  logic                          scan_abandon,
+    output logic                          bridge_job_valid,
+    output scan_job_t                     bridge_job,
+    input  logic                          bridge_job_ready,
+    output logic                          bridge_pay_valid,
+    output colword_t                      bridge_pay,
+    input  logic                          bridge_pay_ready,
+    input  logic                          bridge_idle,
+    input  logic                          reg_apply_req,
+    output logic                          reg_apply_grant,
     input  logic       [             1:0] ilv,
     input  logic       [ROUND_BITS_W-1:0] round_bits,
     input  logic       [  NUM_GROUPS-1:0] group_set,
@@ -32,6 +42,7 @@ module ppr_cmd_exec
     output logic                          tap_reset_trst,
     output logic                          error_hold,
     output logic                          layout_error,
+    output logic                          abandon_error,
     output logic                          fail_mark,
     output logic                          clear_mark,
     output logic                          busy
@@ -47,6 +58,9 @@ module ppr_cmd_exec
   // covering the engine's own registers and the popcount pipeline.
   localparam int unsigned IDLE_GUARD = 4;
   localparam int unsigned GUARD_W = $clog2(IDLE_GUARD + 1);
+  // Cycles after a grant before the registers are believed applied
+  localparam int unsigned APPLY_WAIT = 2;
+  localparam int unsigned APPLY_W = $clog2(APPLY_WAIT + 1);
   localparam int unsigned CHS_BEATS = 3;
   localparam int unsigned CHS_COLS = CHS_BEATS * WORD_COLS;
   localparam int unsigned ENTRY_W = $clog2(NUM_GROUPS + 1);
@@ -87,6 +101,11 @@ module ppr_cmd_exec
 
   function automatic logic is_scan(rec_kind_e kind, logic [7:0] code);
     return kind == REC_PACKET && code == CMD_SCAN;
+  endfunction
+
+  // Code in bits 7:0 and SCAN ID in bits 15:8
+  function automatic logic is_bridge_scan(rec_kind_e kind, logic [15:0] code_id);
+    return is_scan(kind, code_id[7:0]) && code_id[15:8] == SCAN_ID_BRIDGE;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -176,6 +195,17 @@ module ppr_cmd_exec
   logic next_issued_q;
   logic next_rejected_q;
   logic tables_pending_q;
+  logic bridge_entry_q;
+  logic bridge_busy_q;
+  logic capture_pending_q;
+  logic [APPLY_W-1:0] apply_wait_q;
+  logic apply_block;
+  logic start_block;
+
+  // A waiting register write, a bridge SCAN and an unresolved capture hold
+  // back every record after the head SCAN that caused them.
+  assign apply_block = reg_apply_req || apply_wait_q != '0;
+  assign start_block = !head_issued_q && (apply_block || bridge_busy_q || capture_pending_q);
 
   logic check_head;
   logic check_next;
@@ -194,6 +224,7 @@ module ppr_cmd_exec
     logic [ROUND_BITS_W-1:0] round_bits;
     logic [NUM_GROUPS-1:0]   group_set;
     logic [1:0]              compare_mode;
+    logic                    bridge_entry;
     sel_count_t              counts;
   } check_in_t;
 
@@ -205,10 +236,14 @@ module ppr_cmd_exec
 
   assign check_head = state_q == ST_HEAD && head_valid && is_scan(
       head.kind, head.s_col[15:8]
-  ) && !hold_q && !head_issued_q && !head_rejected_q;
+  ) && !hold_q && !head_issued_q && !head_rejected_q && !start_block;
+  // A bridge SCAN is checked only at the head, where it can wait for the
+  // engine to empty
   assign check_next = state_q == ST_STREAM && next_valid && is_scan(
       next.kind, next.s_col[15:8]
-  ) && !next_issued_q && !next_rejected_q;
+  ) && !is_bridge_scan(
+      next.kind, next.s_col[23:8]
+  ) && !next_issued_q && !next_rejected_q && !apply_block && !bridge_busy_q;
   assign check_s_col = check_head ? head.s_col[COL_BITS-1:16] : next.s_col[COL_BITS-1:16];
   assign check_col1 = check_head ? head.col1 : next.col1;
   assign check_col2 = check_head ? head.col2 : next.col2;
@@ -222,6 +257,7 @@ module ppr_cmd_exec
     check_in.round_bits   = round_bits;
     check_in.group_set    = group_set;
     check_in.compare_mode = compare_mode;
+    check_in.bridge_entry = bridge_entry_q;
     check_in.counts       = sel_count;
   end
 
@@ -256,6 +292,7 @@ module ppr_cmd_exec
       .round_bits  (round_bits),
       .group_set   (group_set),
       .compare_mode(compare_mode),
+      .bridge_entry(bridge_entry_q),
       .sel_count   (sel_count),
       .pass        (check_pass),
       .resp_frames (check_resp_frames)
@@ -278,9 +315,11 @@ module ppr_cmd_exec
 
   assign chs_cols   = chs_q;
   assign emit_last  = emit_index_q == emit_len_q - 1'b1;
-  assign emit_free  = emit_mode_q == EMIT_NONE || (resp_ready && emit_last);
+  assign emit_free  = emit_mode_q == EMIT_NONE || (resp_valid && resp_ready && emit_last);
 
-  assign resp_valid = emit_mode_q != EMIT_NONE;
+  // The SCANR of a capturing SCAN waits until the capture can no longer be
+  // abandoned
+  assign resp_valid = emit_mode_q != EMIT_NONE && !capture_pending_q;
 
   always_comb begin
     resp.last         = emit_last;
@@ -300,12 +339,24 @@ module ppr_cmd_exec
   logic [GUARD_W-1:0] guard_q;
   logic               idle_ok;
   logic               desc_next_q;
+  logic               check_bridge;
   logic               issue;
   logic               reject;
+  logic               capture_resolved;
 
-  assign idle_ok = scan_idle && guard_q == '0;
-  assign issue   = check_done && check_pass && !scan_desc_valid && emit_free;
-  assign reject  = check_done && !check_pass;
+  // The bridge counts as part of the engine
+  assign idle_ok      = scan_idle && bridge_idle && guard_q == '0;
+  assign check_bridge = check_in.id == SCAN_ID_BRIDGE;
+  assign issue        = check_done && check_pass && !scan_desc_valid && emit_free &&
+      (!check_bridge || (idle_ok && !bridge_job_valid));
+  assign reject       = check_done && !check_pass;
+
+  // The engine reports an abandoned SCAN before it goes idle
+  assign capture_resolved = capture_pending_q && !head_issued_q && idle_ok && !scan_abandon;
+
+  // Register writes wait for a record boundary with the engine empty
+  assign reg_apply_grant = reg_apply_req && state_q == ST_HEAD && !head_issued_q &&
+      !scan_desc_valid && !bridge_job_valid && idle_ok && !tables_pending_q && apply_wait_q == '0;
 
   // ---------------------------------------------------------------------------
   // Record sequencer
@@ -316,6 +367,8 @@ module ppr_cmd_exec
   logic   [          15:0] head_entries;
   logic                    head_streams;
   logic                    stream_ready;
+  logic                    stream_valid;
+  logic                    head_bridge;
   logic   [ WORD_COLS-1:0] stream_cols;
   logic                    stream_has_cols;
   logic                    done;
@@ -339,13 +392,16 @@ module ppr_cmd_exec
   assign head_field = {head.s_col[23:16], head.s_col[31:24]};
   assign head_entries = {head.col1[7:0], head.col1[15:8]};
 
-  // A SCAN streams only after its own descriptor has been taken
+  // A SCAN streams only after its own descriptor or bridge job has been taken
+  assign head_bridge = is_bridge_scan(head.kind, head.s_col[23:8]);
   assign head_streams = is_scan(
       head.kind, head.s_col[15:8]
-  ) && head_issued_q && !(scan_desc_valid && !desc_next_q);
+  ) && head_issued_q && !(scan_desc_valid && !desc_next_q) && !bridge_job_valid;
   assign stream_cols = head_beat.beat.col_valid & (head_beat.beat.first ? PAYLOAD_FIRST_COLS : '1);
   assign stream_has_cols = stream_cols != '0;
-  assign stream_ready = !stream_has_cols || payload_ready;
+  assign stream_ready = !stream_has_cols || (head_bridge ? bridge_pay_ready : payload_ready);
+  assign payload_valid = stream_valid && !head_bridge;
+  assign bridge_pay_valid = stream_valid && head_bridge;
 
   always_comb begin
     payload.first     = head_beat.beat.first;
@@ -353,6 +409,8 @@ module ppr_cmd_exec
     payload.col_valid = stream_cols;
     payload.data      = head_beat.beat.data;
   end
+
+  assign bridge_pay = payload;
 
   always_comb begin
     state_next     = state_q;
@@ -369,11 +427,11 @@ module ppr_cmd_exec
     layout_fail    = 1'b0;
     fail_taken     = 1'b0;
     clear_taken    = 1'b0;
-    payload_valid  = 1'b0;
+    stream_valid   = 1'b0;
 
     unique case (state_q)
       ST_HEAD: begin
-        if (head_valid) begin
+        if (head_valid && !start_block) begin
           if (head.kind == REC_FAIL) begin
             hold_next  = 1'b1;
             beat_pop   = 1'b1;
@@ -424,7 +482,7 @@ module ppr_cmd_exec
                   done        = head_beat.beat.last;
                   state_next  = head_beat.beat.last ? ST_HEAD : ST_DROP;
                 end else if (head_streams) begin
-                  payload_valid = stream_has_cols;
+                  stream_valid = stream_has_cols;
                   if (stream_ready) begin
                     beat_pop   = 1'b1;
                     done       = head_beat.beat.last;
@@ -444,7 +502,7 @@ module ppr_cmd_exec
 
       ST_STREAM: begin
         if (head_beat_valid) begin
-          payload_valid = stream_has_cols;
+          stream_valid = stream_has_cols;
           if (stream_ready) begin
             beat_pop = 1'b1;
             if (head_beat.beat.last) begin
@@ -526,6 +584,12 @@ module ppr_cmd_exec
       next_issued_q    <= 1'b0;
       next_rejected_q  <= 1'b0;
       tables_pending_q <= 1'b0;
+      bridge_entry_q   <= 1'b0;
+      bridge_busy_q    <= 1'b0;
+      capture_pending_q <= 1'b0;
+      apply_wait_q     <= '0;
+      bridge_job_valid <= 1'b0;
+      bridge_job       <= '0;
       guard_q          <= '0;
       desc_next_q      <= 1'b0;
       scan_desc_valid  <= 1'b0;
@@ -543,17 +607,22 @@ module ppr_cmd_exec
       tap_reset_valid  <= 1'b0;
       tap_reset_trst   <= 1'b0;
       layout_error     <= 1'b0;
+      abandon_error    <= 1'b0;
       fail_mark        <= 1'b0;
       clear_mark       <= 1'b0;
     end else begin
       state_q <= state_next;
-      hold_q  <= hold_next;
+      hold_q  <= hold_next || scan_abandon;
 
-      // Issue and reject flags move with the header queue
+      // Issue and reject flags move with the header queue. A grant voids the
+      // rejections, so those SCANs are checked again with the new settings.
       if (done) begin
         head_issued_q   <= next_issued_q || (issue && check_next);
         head_rejected_q <= next_rejected_q || (reject && check_next);
         next_issued_q   <= 1'b0;
+        next_rejected_q <= 1'b0;
+      end else if (reg_apply_grant) begin
+        head_rejected_q <= 1'b0;
         next_rejected_q <= 1'b0;
       end else begin
         if (issue && check_head) head_issued_q <= 1'b1;
@@ -562,8 +631,45 @@ module ppr_cmd_exec
         if (reject && check_next) next_rejected_q <= 1'b1;
       end
 
+      // Register apply
+      if (reg_apply_grant) begin
+        apply_wait_q <= APPLY_W'(APPLY_WAIT);
+      end else if (apply_wait_q != '0) begin
+        apply_wait_q <= apply_wait_q - 1'b1;
+      end
+
+      // Bridge job, entry and occupancy
+      if (issue && check_bridge) begin
+        bridge_job_valid           <= 1'b1;
+        bridge_job                 <= '0;
+        bridge_job.desc.id         <= SCAN_ID_BRIDGE;
+        bridge_job.desc.icsu       <= check_s_col[27:24];
+        bridge_job.desc.frames     <= check_in.frames;
+        bridge_job.desc.cycles     <= check_in.cycles;
+        bridge_job.sel[0]          <= 1'b1;
+        bridge_job.ilv             <= ilv;
+        bridge_job.round_bits      <= (round_bits == '0) ? ROUND_BITS_W'(1) << ilv : round_bits;
+      end else if (bridge_job_valid && bridge_job_ready) begin
+        bridge_job_valid <= 1'b0;
+      end
+      if (chsel_valid && chsel.group == SCAN_ID_BRIDGE) begin
+        bridge_entry_q <= chsel.entry[0];
+      end
+      if (issue && check_bridge) begin
+        bridge_busy_q <= 1'b1;
+      end else if (!head_issued_q && !bridge_job_valid && idle_ok) begin
+        bridge_busy_q <= 1'b0;
+      end
+
+      // Capture outcome of the last SCAN handed to the engine
+      if (issue && !check_bridge && CFG.has_capture && check_s_col[24+ICSU_C]) begin
+        capture_pending_q <= 1'b1;
+      end else if (scan_abandon || capture_resolved) begin
+        capture_pending_q <= 1'b0;
+      end
+
       // Descriptor
-      if (issue) begin
+      if (issue && !check_bridge) begin
         scan_desc_valid  <= 1'b1;
         scan_desc.id     <= check_s_col[23:16];
         scan_desc.icsu   <= check_s_col[27:24];
@@ -580,7 +686,8 @@ module ppr_cmd_exec
       end
 
       // Engine activity and table settling
-      if ((scan_desc_valid && scan_desc_ready) || (payload_valid && payload_ready) || chsel_valid) begin
+      if ((scan_desc_valid && scan_desc_ready) || (payload_valid && payload_ready) || chsel_valid ||
+          (bridge_job_valid && bridge_job_ready) || (bridge_pay_valid && bridge_pay_ready)) begin
         guard_q <= GUARD_W'(IDLE_GUARD);
       end else if (guard_q != '0) begin
         guard_q <= guard_q - 1'b1;
@@ -597,6 +704,9 @@ module ppr_cmd_exec
         if (emit_last) begin
           emit_mode_q <= EMIT_NONE;
         end
+      end
+      if (scan_abandon) begin
+        emit_mode_q <= EMIT_NONE;
       end
       if (issue) begin
         emit_mode_q   <= EMIT_SCANR;
@@ -629,7 +739,8 @@ module ppr_cmd_exec
       if (tap_reset) begin
         tap_reset_trst <= head_field == RESET_TYPE_TRST;
       end
-      layout_error <= layout_fail;
+      layout_error  <= layout_fail;
+      abandon_error <= scan_abandon;
       fail_mark    <= fail_taken;
       clear_mark   <= clear_taken;
     end
@@ -637,7 +748,7 @@ module ppr_cmd_exec
 
   assign error_hold = hold_q;
   assign busy       = header_count_q != '0 || beat_count_q != '0 || emit_mode_q != EMIT_NONE ||
-      state_q != ST_HEAD || scan_desc_valid;
+      state_q != ST_HEAD || scan_desc_valid || bridge_job_valid || bridge_busy_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -660,14 +771,23 @@ module ppr_cmd_exec
   // Handshakes hold until taken
   assert property (scan_desc_valid && !scan_desc_ready |=> scan_desc_valid && $stable(scan_desc));
   assert property (payload_valid && !payload_ready |=> payload_valid && $stable(payload));
+  assert property (bridge_job_valid && !bridge_job_ready |=> bridge_job_valid && $stable(bridge_job));
+  assert property (bridge_pay_valid && !bridge_pay_ready |=> bridge_pay_valid && $stable(bridge_pay));
   assert property (resp_valid && !resp_ready |=> resp_valid && $stable(resp));
   // One hand-over per check, and a descriptor before its payload
   assert property (!(issue && reject));
   assert property (issue |-> !scan_desc_valid);
   assert property (payload_valid |-> head_issued_q && !(scan_desc_valid && !desc_next_q));
   assert property ($onehot0({check_head, check_next}));
-  // Table writes and RESET only with the engine empty
+  // Table writes, RESET, bridge jobs and grants only with the engine empty
   assert property (chs_start || tap_reset |-> idle_ok);
+  assert property (issue && check_bridge |-> idle_ok && check_head);
+  assert property (reg_apply_grant |-> !payload_valid && !bridge_pay_valid && !scan_desc_valid);
+  assert property (reg_apply_grant |-> !chs_start && !tap_reset && !issue && beat_pop == 1'b0);
+  // One unresolved capture at a time, and an abandon only for it
+  assert property (scan_abandon |-> capture_pending_q);
+  assert property (capture_pending_q |-> !issue);
+  assert property (bridge_pay_valid |-> bridge_busy_q);
   assert property (chsel_valid |-> 32'(chsel.group) <= NUM_GROUPS || chsel.group == GROUP_BCAST);
 `endif
   // verilator lint_on SYNCASYNCNET

@@ -13,7 +13,8 @@ module ppr_cmd_ingress
     output logic             rec_wr_valid,
     output rec_wr_t          rec_wr,
     output verdict_t         verdict,
-    output logic             error_word,
+    input  logic             buffer_overflow,
+    output logic      [ 1:0] error_words,
     output logic      [ 1:0] format_errors,
     output logic             good_record,
     input  logic             hold_set,
@@ -269,6 +270,7 @@ module ppr_cmd_ingress
   logic [        15:0] target_id_q;
   logic                match_q;
   logic                cur_record_q;
+  logic                cur_selected_q;
   logic                cur_forward_q;
   logic [         7:0] cur_code_q;
   logic [        15:0] cur_id_q;
@@ -339,6 +341,27 @@ module ppr_cmd_ingress
   end
 
   // ---------------------------------------------------------------------------
+  // RX buffer overflow
+  // ---------------------------------------------------------------------------
+  // The RX buffer reports a dropped record three cycles after stage 1 handled
+  // its columns. The CLEARs seen since then tell which interval it belongs to,
+  // and an interval that has already ended still gets its one ERROR word.
+  logic restart_1_q;
+  logic restart_2_q;
+  logic held_1_q;
+  logic held_2_q;
+  logic overflow_2;
+  logic overflow_1;
+  logic overflow_now;
+  logic overflow_word;
+
+  assign overflow_2    = buffer_overflow && restart_2_q;
+  assign overflow_1    = buffer_overflow && !restart_2_q && restart_1_q;
+  assign overflow_now  = buffer_overflow && !restart_2_q && !restart_1_q;
+  assign overflow_word = (overflow_2 && !held_2_q) || (overflow_1 && !held_1_q) ||
+      (overflow_now && !hold_q);
+
+  // ---------------------------------------------------------------------------
   // Verdicts and errors
   // ---------------------------------------------------------------------------
   logic           old_verdict;
@@ -347,6 +370,7 @@ module ppr_cmd_ingress
   verdict_e       new_kind;
   verdict_t       verdict_next;
   logic           any_fail;
+  logic           hold_pre;
   logic           hold_mid;
   logic     [1:0] format_next;
 
@@ -363,6 +387,11 @@ module ppr_cmd_ingress
     new_verdict = new_record && s1_end_new;
     new_kind    = (s1_good_new && s1_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
 
+    // Only a selected device enters error hold. A TARGET of the own ID that
+    // reaches a deselected device and fails is dropped without a FAIL marker.
+    if (old_kind == VERDICT_FAIL && !cur_selected_q) old_kind = VERDICT_DROP;
+    if (new_kind == VERDICT_FAIL && !selected_mid) new_kind = VERDICT_DROP;
+
     verdict_next = '0;
     if (old_verdict) begin
       verdict_next.valid[0] = 1'b1;
@@ -375,7 +404,8 @@ module ppr_cmd_ingress
     end
 
     any_fail    = (old_verdict && old_kind == VERDICT_FAIL) || (new_verdict && new_kind == VERDICT_FAIL);
-    hold_mid = s1_restart ? 1'b0 : hold_q;
+    hold_pre    = hold_q || overflow_now;
+    hold_mid    = s1_restart ? 1'b0 : hold_pre;
     format_next = 2'(cur_record_q && s1_end_old && s1_good_old && !s1_ok_old) +
         2'(new_record && s1_end_new && s1_good_new && !s1_ok_new);
   end
@@ -422,10 +452,15 @@ module ppr_cmd_ingress
       target_id_q   <= '0;
       match_q       <= 1'b0;
       cur_record_q  <= 1'b0;
+      cur_selected_q <= 1'b0;
       cur_forward_q <= 1'b0;
       cur_code_q    <= '0;
       cur_id_q      <= '0;
       hold_q        <= 1'b0;
+      restart_1_q   <= 1'b0;
+      restart_2_q   <= 1'b0;
+      held_1_q      <= 1'b0;
+      held_2_q      <= 1'b0;
       carry_valid_q <= 1'b0;
       carry_first_q <= 1'b0;
       carry_data_q  <= '0;
@@ -433,7 +468,7 @@ module ppr_cmd_ingress
       rec_wr_valid  <= 1'b0;
       rec_wr        <= '0;
       verdict       <= '0;
-      error_word    <= 1'b0;
+      error_words   <= '0;
       format_errors <= '0;
       good_record   <= 1'b0;
     end else begin
@@ -441,12 +476,17 @@ module ppr_cmd_ingress
       match_q     <= match_next;
       if (s1_start) begin
         cur_record_q  <= new_record;
+        cur_selected_q <= selected_mid;
         cur_forward_q <= new_forward;
         cur_code_q    <= new_code;
         cur_id_q      <= new_id;
       end
-      hold_q     <= hold_mid || any_fail || hold_set;
-      error_word <= (any_fail || hold_set) && !hold_mid;
+      hold_q      <= hold_mid || any_fail || hold_set;
+      error_words <= 2'(overflow_word) + 2'((any_fail || hold_set) && !hold_mid);
+      restart_1_q <= s1_restart;
+      restart_2_q <= restart_1_q;
+      held_1_q    <= hold_pre;
+      held_2_q    <= held_1_q || overflow_1;
 
       // One column of delay on the record stream
       if (s1_frm.valid) begin
@@ -495,7 +535,7 @@ module ppr_cmd_ingress
   assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
   assert property (verdict.valid[1] |-> verdict.valid[0]);
   // Back-to-back ERROR words only across a CLEAR
-  assert property (error_word && !s1_restart |=> !error_word);
+  assert property (error_words != '0 && !s1_restart && !restart_1_q && !restart_2_q |=> error_words == '0);
   assert property (hold_set |-> !s1_restart);
 `endif
   // verilator lint_on SYNCASYNCNET

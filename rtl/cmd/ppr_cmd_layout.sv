@@ -15,6 +15,7 @@ module ppr_cmd_layout
     input  logic       [ROUND_BITS_W-1:0] round_bits,
     input  logic       [  NUM_GROUPS-1:0] group_set,
     input  logic       [             1:0] compare_mode,
+    input  logic                          bridge_entry,
     input  sel_count_t                    sel_count,
     output logic                          pass,
     output logic       [ FRAMES_BITS-1:0] resp_frames
@@ -46,8 +47,9 @@ module ppr_cmd_layout
       count = sel_count.all;
     end else if (id == SCAN_ID_BCAST && CFG.has_compare) begin
       count = CHAN_COUNT_W'(sel_count.bcast);
+    end else if (id == SCAN_ID_BRIDGE) begin
+      count = CHAN_COUNT_W'(bridge_entry);
     end else begin
-      // The bridge is not built, so a SCAN to ID 0 is a layout error
       id_ok = 1'b0;
     end
     rounds = ({1'b0, cycles} + ((33'd1 << ilv) - 33'd1)) >> ilv;

@@ -4,19 +4,22 @@
 module ppr_rx_buffer
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG         = CFG_BUILD,
+    parameter type      record_wr_t = rec_wr_t,
+    parameter type      record_t    = rec_beat_t
 ) (
-    input  logic             core_clk,
-    input  logic             core_rst_n,
-    input  logic             rec_wr_valid,
-    input  rec_wr_t          rec_wr,
-    input  verdict_t         verdict,
-    output logic             rec_valid,
-    output rec_beat_t        rec,
-    input  logic             rec_ready,
-    output logic             xoff,
-    output logic             overflow,
-    output logic      [10:0] free_words
+    input  logic              core_clk,
+    input  logic              core_rst_n,
+    input  logic              rec_wr_valid,
+    input  record_wr_t        rec_wr,
+    input  verdict_t          verdict,
+    output logic              rec_valid,
+    output record_t           rec,
+    input  logic              rec_ready,
+    output logic              xoff,
+    output logic              overflow,
+    output logic              record_overflow,
+    output logic       [10:0] free_words
 );
 
   // ---------------------------------------------------------------------------
@@ -52,7 +55,8 @@ module ppr_rx_buffer
       .ram_wr_valid(ram_wr_valid),
       .ram_wr_word (ram_wr_word),
       .ram_wr_data (ram_wr_data),
-      .overflow    (overflow)
+      .overflow    (overflow),
+      .record_overflow(record_overflow)
   );
 
   // ---------------------------------------------------------------------------

@@ -20,7 +20,8 @@ module ppr_rx_buffer_write
     output logic     [      1:0]                ram_wr_valid,
     output logic     [      1:0][  WORD_AW-1:0] ram_wr_word,
     output logic     [      1:0][WORD_BITS-1:0] ram_wr_data,
-    output logic                                overflow
+    output logic                                overflow,
+    output logic                                record_overflow
 );
 
   // ---------------------------------------------------------------------------
@@ -331,6 +332,7 @@ module ppr_rx_buffer_write
       ram_wr_data        <= '0;
       overflow_pending_q <= '0;
       overflow           <= 1'b0;
+      record_overflow    <= 1'b0;
     end else begin
       wr_q          <= wr_next;
       commit_q      <= commit_next;
@@ -350,6 +352,9 @@ module ppr_rx_buffer_write
       ram_wr_word[1]  <= base[PTR_W-2:COL_IDX_BITS] + 1'b1;
       ram_wr_data[0]  <= low_word;
       ram_wr_data[1]  <= high_word;
+
+      // Dropped columns, two cycles after their record write
+      record_overflow <= overflow_events != '0;
 
       // Overflow pulses, one per failed record
       if (overflow_pending_q + overflow_events != '0) begin

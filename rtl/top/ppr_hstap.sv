@@ -165,18 +165,48 @@ module ppr_hstap
   logic       format_error;
   logic       own_xoff;
   logic       overflow;
+  logic       record_overflow;
   logic [10:0] free_words;
+  logic       scan_abandon;
+  logic       bridge_job_valid;
+  scan_job_t  bridge_job;
+  logic       bridge_job_ready;
+  logic       bridge_pay_valid;
+  colword_t   bridge_pay;
+  logic       bridge_pay_ready;
+  logic       bridge_idle;
+  logic       reg_apply_req;
+  logic       reg_apply_grant;
+
+  // Driven later by the capture side of the scan engine
+  assign scan_abandon     = 1'b0;
+  // Driven later by the bridge
+  assign bridge_job_ready = 1'b0;
+  assign bridge_pay_ready = 1'b0;
+  assign bridge_idle      = 1'b1;
+  // Driven later by the register file
+  assign reg_apply_req    = 1'b0;
 
   ppr_cmd #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .frame_t      (frm_t),
+    .forward_t    (fwd_word_t),
+    .record_wr_t  (rec_wr_t),
+    .record_t     (rec_beat_t),
+    .descriptor_t (scan_desc_t),
+    .column_word_t(colword_t),
+    .table_wr_t   (chsel_wr_t),
+    .job_t        (scan_job_t),
+    .response_t   (resp_col_t)
   ) u_cmd (
-    .core_clk       (core_clk),
-    .core_rst_n     (core_rst_sync_n),
-    .frm            (frm),
-    .fwd            (fwd_word),
-    .rec_wr_valid   (rec_wr_valid),
-    .rec_wr         (rec_wr),
-    .verdict        (verdict),
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .frm             (frm),
+    .fwd             (fwd_word),
+    .rec_wr_valid    (rec_wr_valid),
+    .rec_wr          (rec_wr),
+    .verdict         (verdict),
+    .buffer_overflow (record_overflow),
     .rec_valid      (rec_valid),
     .rec            (rec),
     .rec_ready      (rec_ready),
@@ -190,7 +220,17 @@ module ppr_hstap
     .chsel          (chsel),
     .sel_count      (sel_count),
     .scan_idle      (scan_idle),
+    .scan_abandon    (scan_abandon),
+    .bridge_job_valid(bridge_job_valid),
+    .bridge_job      (bridge_job),
+    .bridge_job_ready(bridge_job_ready),
+    .bridge_pay_valid(bridge_pay_valid),
+    .bridge_pay      (bridge_pay),
+    .bridge_pay_ready(bridge_pay_ready),
+    .bridge_idle     (bridge_idle),
     .regs           (regs),
+    .reg_apply_req   (reg_apply_req),
+    .reg_apply_grant (reg_apply_grant),
     .resp_valid     (resp_valid),
     .resp           (resp),
     .resp_ready     (resp_ready),
@@ -205,7 +245,9 @@ module ppr_hstap
   );
 
   ppr_rx_buffer #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .record_wr_t(rec_wr_t),
+    .record_t   (rec_beat_t)
   ) u_rx_buffer (
     .core_clk    (core_clk),
     .core_rst_n  (core_rst_sync_n),
@@ -216,8 +258,9 @@ module ppr_hstap
     .rec         (rec),
     .rec_ready   (rec_ready),
     .xoff        (own_xoff),
-    .overflow    (overflow),
-    .free_words  (free_words)
+    .overflow       (overflow),
+    .record_overflow(record_overflow),
+    .free_words     (free_words)
   );
 
   // ---------------------------------------------------------------------------

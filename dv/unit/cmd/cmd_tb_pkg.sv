@@ -102,6 +102,9 @@ package cmd_tb_pkg;
   class exp_scan;
     scan_desc_t desc;
     logic [31:0] payload[$];
+    logic [ROUND_BITS_W-1:0] round_bits;
+    logic [1:0] ilv;
+    bit abandon;
   endclass
 
   typedef struct packed {logic trst;} exp_tap_t;
@@ -137,13 +140,18 @@ package cmd_tb_pkg;
     bit                 hold;
     logic        [15:0] table_entry   [33];
     logic        [15:0] bcast_entry;
+    bit                 bridge_entry;
     regs_t              regs;
+    // The next SCAN with C is abandoned by the engine
+    bit                 abandon_next;
 
     // Expected outputs
     exp_record          recs          [ $];
     bit                 fail_marked;
     exp_resp            resps         [ $];
     exp_scan            scans         [ $];
+    exp_scan            bridge_scans  [ $];
+    int unsigned        abandons;
     chsel_wr_t          chsels        [ $];
     exp_tap_t           taps          [ $];
     int unsigned        format_errors;
@@ -164,6 +172,9 @@ package cmd_tb_pkg;
       hold          = 0;
       foreach (table_entry[i]) table_entry[i] = '0;
       bcast_entry   = '0;
+      bridge_entry  = 0;
+      abandon_next  = 0;
+      abandons      = 0;
       regs          = REGS_RESET;
       format_errors = 0;
       layout_errors = 0;
@@ -276,6 +287,7 @@ package cmd_tb_pkg;
       int unsigned n = 0;
       if (id >= 1 && id <= 32) return $countones(table_entry[id]);
       if (id == 8'hFE) return $countones(bcast_entry);
+      if (id == 8'h00) return bridge_entry;
       if (id == 8'hFF) begin
         for (int g = 1; g <= 32; g++) n += $countones(table_entry[g]);
       end
@@ -290,7 +302,7 @@ package cmd_tb_pkg;
       longint rounds = (longint'(cycles) + i - 1) / i;
       longint mult = (cfg.has_compare && id == 8'hFE && regs.compare_mode == 2) ? 3 : 1;
       back = (rounds * r + 31) / 32;
-      if (id == 0 || n == 0 || r < n * i || r > 4096) return -1;
+      if (n == 0 || r < n * i || r > 4096) return -1;
       if (id == 8'hFE && regs.group_set == 0) return -1;
       return (rounds * r * mult + 31) / 32;
     endfunction
@@ -328,6 +340,7 @@ package cmd_tb_pkg;
             chsels.push_back(w);
             if (w.group >= 1 && w.group <= 32) table_entry[w.group] = w.entry;
             if (w.group == 8'hFE) bcast_entry = w.entry;
+            if (w.group == 8'h00) bridge_entry = w.entry[0];
           end
           foreach (cols[i])
           r.cols.push_back(i == 0 ? {cols[0][31:16], RSP_CHSELECTR, CHAR_SOP} : cols[i]);
@@ -344,6 +357,7 @@ package cmd_tb_pkg;
             hold = 1;
             layout_errors++;
             format_errors++;
+            exec_error();
           end else begin
             exp_scan s = new();
             exp_resp r = new();
@@ -351,8 +365,23 @@ package cmd_tb_pkg;
             s.desc.icsu   = cols[0][27:24];
             s.desc.frames = FRAMES_BITS'(frames);
             s.desc.cycles = cycles;
+            s.ilv         = regs.ilv;
+            s.round_bits  = (regs.round_bits == 0) ? 13'(1) << regs.ilv : regs.round_bits;
             for (int unsigned i = 3; i < cols.size(); i++) s.payload.push_back(cols[i]);
-            scans.push_back(s);
+            if (id == SCAN_ID_BRIDGE) begin
+              bridge_scans.push_back(s);
+            end else begin
+              scans.push_back(s);
+            end
+            // An abandoned SCAN reaches the engine but returns no SCANR
+            if (id != SCAN_ID_BRIDGE && abandon_next && s.desc.icsu[ICSU_C] && cfg.has_capture) begin
+              s.abandon    = 1;
+              abandon_next = 0;
+              abandons++;
+              hold = 1;
+              exec_error();
+              return;
+            end
             r.cols.push_back({cols[0][31:16], RSP_SCANR, CHAR_SOP});
             r.cols.push_back(be32(32'(back)));
             r.cols.push_back(cols[2]);
@@ -374,6 +403,13 @@ package cmd_tb_pkg;
       r.cols = cols;
       recs.push_back(r);
       if (kind != REC_PACKET) fail_marked = kind == REC_FAIL;
+    endfunction
+
+    // An error found by the executor counts as an entry into error hold once
+    // per CLEAR interval, as an ingress failure does
+    function void exec_error();
+      if (!ingress_hold) error_words++;
+      ingress_hold = 1;
     endfunction
 
     function void record_fail();
@@ -438,7 +474,7 @@ package cmd_tb_pkg;
       end
       put_col(COL_T, COL_DATA_T, 1, 0, fwd);
 
-      // End of packet at ingress
+      // End of packet at ingress; a deselected device never enters error hold
       good = !p.bad_crc && fields_ok(p.cols);
       if (act) begin
         records++;
@@ -449,7 +485,7 @@ package cmd_tb_pkg;
           if (!respond && p.code() == CMD_TARGET) stored[0][7:0] = 8'h00;
           push_record(REC_PACKET, stored);
           execute(p.cols, respond);
-        end else begin
+        end else if (selected()) begin
           record_fail();
         end
       end

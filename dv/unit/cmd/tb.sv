@@ -56,7 +56,18 @@ module tb;
   logic              format_error;
   logic              xoff;
   logic              overflow;
+  logic              record_overflow;
   logic       [10:0] free_words;
+  logic              scan_abandon;
+  logic              bridge_job_valid;
+  scan_job_t         bridge_job;
+  logic              bridge_job_ready;
+  logic              bridge_pay_valid;
+  colword_t          bridge_pay;
+  logic              bridge_pay_ready;
+  logic              bridge_idle;
+  logic              reg_apply_req;
+  logic              reg_apply_grant;
 
   initial begin
     core_clk = 1'b0;
@@ -73,6 +84,7 @@ module tb;
       .rec_wr_valid   (rec_wr_valid),
       .rec_wr         (rec_wr),
       .verdict        (verdict),
+      .buffer_overflow(record_overflow),
       .rec_valid      (rec_valid),
       .rec            (rec),
       .rec_ready      (rec_ready),
@@ -86,7 +98,17 @@ module tb;
       .chsel          (chsel),
       .sel_count      (sel_count),
       .scan_idle      (scan_idle),
+      .scan_abandon   (scan_abandon),
+      .bridge_job_valid(bridge_job_valid),
+      .bridge_job     (bridge_job),
+      .bridge_job_ready(bridge_job_ready),
+      .bridge_pay_valid(bridge_pay_valid),
+      .bridge_pay     (bridge_pay),
+      .bridge_pay_ready(bridge_pay_ready),
+      .bridge_idle    (bridge_idle),
       .regs           (regs),
+      .reg_apply_req  (reg_apply_req),
+      .reg_apply_grant(reg_apply_grant),
       .resp_valid     (resp_valid),
       .resp           (resp),
       .resp_ready     (resp_ready),
@@ -113,6 +135,7 @@ module tb;
       .rec_ready   (rec_ready),
       .xoff        (xoff),
       .overflow    (overflow),
+      .record_overflow(record_overflow),
       .free_words  (free_words)
   );
 
@@ -143,6 +166,23 @@ module tb;
   exp_scan                         open_scan;
   logic        [             31:0] payload_cols       [         $];
   int unsigned                     scans_seen;
+  int unsigned                     abandon_delay;
+  int unsigned                     abandons_seen;
+  bit                              abandon_owed;
+
+  // Bridge responder
+  bit                              bridge_active;
+  int unsigned                     bridge_drain;
+  exp_scan                         bridge_scan;
+  logic        [             31:0] bridge_cols        [         $];
+  int unsigned                     bridge_jobs_seen;
+
+  // Register apply
+  bit                              apply_enable;
+  int unsigned                     grants_seen;
+  int unsigned                     apply_quiet;
+  longint                          request_cycle;
+  longint                          longest_wait;
 
   // Responses and counters
   logic        [             31:0] resp_cols          [         $];
@@ -153,6 +193,7 @@ module tb;
   int unsigned                     taps_seen;
   int unsigned                     chsel_seen;
   int unsigned                     overflow_seen;
+  bit                              overflow_allowed;
 
   // Timing probes
   longint                          mark_cycle         [int];
@@ -224,24 +265,35 @@ module tb;
           end
         end
         payload_cols.delete();
-        inflight--;
+        if (open_scan.abandon) begin
+          abandon_owed  = 1;
+          abandon_delay = $urandom_range(0, 30);
+        end else begin
+          inflight--;
+        end
         drain = $urandom_range(0, 12);
       end
     end
+    check(!(scan_desc_valid && scan_desc_ready && bridge_active), "SCAN handed to the engine while the bridge runs");
     if (count_payload_gaps && !payload_valid) payload_gap_count++;
 
     // Zero-frame SCANs have no payload beat
     if (inflight != 0 && model.scans.size() != 0 && scans_seen != 0 && model.scans[0].payload.size() == 0 &&
-        !payload_valid) begin
-      void'(model.scans.pop_front());
+        !payload_valid && !abandon_owed) begin
+      open_scan = model.scans.pop_front();
       scans_seen--;
-      inflight--;
+      if (open_scan.abandon) begin
+        abandon_owed  = 1;
+        abandon_delay = $urandom_range(0, 30);
+      end else begin
+        inflight--;
+      end
     end
 
     // Table writes, only with the engine empty
     if (chsel_valid) begin
       chsel_seen++;
-      check(inflight == 0, "CH-SELECT applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active, "CH-SELECT applied while a SCAN is in the engine");
       if (model.chsels.size() == 0) begin
         check(1'b0, "table write with nothing expected");
       end else begin
@@ -256,13 +308,68 @@ module tb;
     // RESET requests
     if (tap_reset_valid) begin
       taps_seen++;
-      check(inflight == 0, "RESET applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active, "RESET applied while a SCAN is in the engine");
       if (model.taps.size() == 0) begin
         check(1'b0, "TAP reset with nothing expected");
       end else begin
         exp_tap_t exp = model.taps.pop_front();
         check(tap_reset_trst == exp.trst, "TAP reset type");
       end
+    end
+  endtask
+
+  // Bridge jobs and payload, only with the engine empty
+  task automatic monitor_bridge();
+    if (bridge_job_valid && bridge_job_ready) begin
+      bridge_jobs_seen++;
+      check(inflight == 0 && !bridge_active, "bridge job while the engine or bridge is busy");
+      if (model.bridge_scans.size() == 0) begin
+        check(1'b0, "bridge job with nothing expected");
+      end else begin
+        bridge_scan = model.bridge_scans.pop_front();
+        check(bridge_job.desc == bridge_scan.desc, $sformatf(
+              "bridge job %p, expected %p", bridge_job.desc, bridge_scan.desc));
+        check(bridge_job.ilv == bridge_scan.ilv && bridge_job.round_bits == bridge_scan.round_bits,
+              "bridge job round settings");
+      end
+      bridge_active = 1;
+      bridge_drain  = $urandom_range(2, 20);
+    end
+    if (bridge_pay_valid && bridge_pay_ready) begin
+      check(bridge_active, "bridge payload before its job");
+      for (int c = 0; c < WORD_COLS; c++) begin
+        if (bridge_pay.col_valid[c]) bridge_cols.push_back(bridge_pay.data[c*COL_BITS+:COL_BITS]);
+      end
+    end
+    if (bridge_active && bridge_scan != null && bridge_cols.size() == bridge_scan.payload.size()) begin
+      foreach (bridge_scan.payload[i]) begin
+        check(bridge_cols[i] == bridge_scan.payload[i], $sformatf("bridge payload column %0d", i));
+      end
+      if (bridge_drain != 0) begin
+        bridge_drain--;
+      end else begin
+        bridge_active = 0;
+        bridge_scan   = null;
+        bridge_cols.delete();
+      end
+    end
+  endtask
+
+  // Grants only at a record boundary with the engine empty, and no record
+  // starts while the settings change
+  task automatic monitor_apply();
+    if (reg_apply_grant) begin
+      grants_seen++;
+      check(reg_apply_req, "grant without a request");
+      check(inflight == 0 && !bridge_active && !abandon_owed, "grant while a SCAN is in the engine");
+      check(!payload_valid && !scan_desc_valid && !bridge_job_valid && !chsel_valid,
+            "grant during a hand-over");
+      if (cycle - request_cycle > longest_wait) longest_wait = cycle - request_cycle;
+      apply_quiet = 3;
+    end else if (apply_quiet != 0) begin
+      apply_quiet--;
+      check(!(scan_desc_valid && scan_desc_ready) && !chsel_valid && !tap_reset_valid &&
+                !(bridge_job_valid && bridge_job_ready), "record started next to a grant");
     end
   endtask
 
@@ -337,6 +444,11 @@ module tb;
       resp_ready      <= 1'b0;
       scan_idle       <= 1'b1;
       sel_count       <= '0;
+      scan_abandon    <= 1'b0;
+      bridge_job_ready <= 1'b0;
+      bridge_pay_ready <= 1'b0;
+      bridge_idle     <= 1'b1;
+      reg_apply_req   <= 1'b0;
     end else begin
       int unsigned slot;
       logic [CHAN_COUNT_W-1:0] sum;
@@ -345,6 +457,8 @@ module tb;
       monitor_engine();
       monitor_resp();
       monitor_records();
+      monitor_bridge();
+      monitor_apply();
       if (format_error) format_seen++;
       if (error_word) error_words_seen++;
       if (overflow) overflow_seen++;
@@ -377,7 +491,34 @@ module tb;
 
       if (drain != 0) drain--;
       if (settle != 0) settle--;
-      scan_idle       <= inflight == 0 && drain == 0 && settle == 0;
+
+      // Abandon pulse of a capturing SCAN, ahead of the engine going idle
+      scan_abandon <= 1'b0;
+      if (abandon_owed) begin
+        if (abandon_delay != 0) begin
+          abandon_delay--;
+        end else begin
+          scan_abandon  <= 1'b1;
+          abandon_owed  = 0;
+          abandons_seen++;
+          inflight--;
+        end
+      end
+
+      // Bridge handshakes
+      bridge_job_ready <= $urandom_range(0, 99) < 50;
+      bridge_pay_ready <= $urandom_range(0, 99) < 60;
+      bridge_idle      <= !bridge_active && !(bridge_job_valid && bridge_job_ready);
+
+      // Register write requests, held until granted
+      if (reg_apply_grant) begin
+        reg_apply_req <= 1'b0;
+      end else if (apply_enable && !reg_apply_req && $urandom_range(0, 99) < 2) begin
+        reg_apply_req <= 1'b1;
+        request_cycle = cycle;
+      end
+
+      scan_idle       <= inflight == 0 && drain == 0 && settle == 0 && !abandon_owed;
       scan_desc_ready <= ready_value(desc_mode);
       payload_ready   <= ready_value(payload_mode);
       resp_ready      <= ready_value(resp_mode);
@@ -395,6 +536,7 @@ module tb;
     while (quiet < 60) begin
       @(posedge core_clk);
       quiet = (rec_valid || resp_valid || scan_desc_valid || payload_valid || chsel_valid ||
+               bridge_active || bridge_job_valid || abandon_owed || model.bridge_scans.size() != 0 ||
                model.resps.size() != 0 || model.scans.size() != 0 || model.chsels.size() != 0) ? 0 : quiet + 1;
       if (cycle - start > 150000) begin
         $display("stuck: resps %0d scans %0d chsels %0d taps %0d", model.resps.size(),
@@ -418,7 +560,13 @@ module tb;
     check(error_hold == model.hold, $sformatf(
           "%s: error hold %b, expected %b", name, error_hold, model.hold));
     check(!desel_pending, $sformatf("%s: desel_pending with nothing queued", name));
-    check(overflow_seen == 0, $sformatf("%s: RX buffer overflow", name));
+    check(overflow_allowed || overflow_seen == 0, $sformatf("%s: RX buffer overflow", name));
+    check(model.bridge_scans.size() == 0, $sformatf(
+          "%s: %0d bridge SCANs missing", name, model.bridge_scans.size()));
+    check(abandons_seen == model.abandons, $sformatf(
+          "%s: %0d SCANs abandoned, expected %0d", name, abandons_seen, model.abandons));
+    check(error_words_seen == model.error_words, $sformatf(
+          "%s: %0d ERROR words, expected %0d", name, error_words_seen, model.error_words));
     $display(
         "phase %s done at cycle %0d: checks %0d errors %0d responses %0d records %0d forwarded %0d",
         name, cycle, checks, errors, resp_seen, model.records, model.forwarded);
@@ -492,6 +640,18 @@ module tb;
     taps_seen          = 0;
     chsel_seen         = 0;
     overflow_seen      = 0;
+    overflow_allowed   = 0;
+    abandons_seen      = 0;
+    abandon_owed       = 0;
+    abandon_delay      = 0;
+    bridge_active      = 0;
+    bridge_drain       = 0;
+    bridge_jobs_seen   = 0;
+    apply_enable       = 0;
+    grants_seen        = 0;
+    apply_quiet        = 0;
+    request_cycle      = 0;
+    longest_wait       = 0;
     payload_gap_count  = 0;
     count_payload_gaps = 0;
     clear_while_busy   = 0;
