@@ -194,6 +194,8 @@ module tb;
   int unsigned                     chsel_seen;
   int unsigned                     overflow_seen;
   bit                              overflow_allowed;
+  bit                              overflow_phase;
+  int unsigned                     lost_records;
 
   // Timing probes
   longint                          mark_cycle         [int];
@@ -384,6 +386,21 @@ module tb;
     end
     if (!rec.beat.last) return;
     recs_seen++;
+
+    // After an overflow the lost records give way to one FAIL marker, and the
+    // responses of the identical records behind them are not sent
+    if (overflow_phase && rec.kind == REC_FAIL && model.recs.size() != 0 &&
+        model.recs[0].kind == REC_PACKET) begin
+      while (model.recs.size() != 0 && model.recs[0].kind == REC_PACKET) begin
+        void'(model.recs.pop_front());
+        if (model.resps.size() != 0) void'(model.resps.pop_back());
+        if (model.taps.size() != 0) void'(model.taps.pop_back());
+        lost_records++;
+      end
+      model.error_words++;
+      rec_cols.delete();
+      return;
+    end
     if (model.recs.size() == 0) begin
       check(1'b0, $sformatf("record %s with nothing expected", rec.kind.name()));
     end else begin
@@ -626,6 +643,7 @@ module tb;
     cmd_pkt p;
     int unsigned words_before;
     int unsigned model_words_before;
+    int unsigned layout_before_apply;
     errors             = 0;
     checks             = 0;
     cycle              = 0;
@@ -641,6 +659,8 @@ module tb;
     chsel_seen         = 0;
     overflow_seen      = 0;
     overflow_allowed   = 0;
+    overflow_phase     = 0;
+    lost_records       = 0;
     abandons_seen      = 0;
     abandon_owed       = 0;
     abandon_delay      = 0;
@@ -872,6 +892,130 @@ module tb;
     run_phase("stream");
     check(payload_gap_count == 0, $sformatf(
           "%0d payload gaps between back-to-back SCANs", payload_gap_count));
+
+    // Bridge SCANs between engine SCANs, RESETs and responses, with the
+    // bridge entry cleared in between
+    gap_percent = 10;
+    regs.ilv    = 2'd1;
+    model.regs  = regs;
+    model.add_packet(pkt_chselect(16'd5, '{16'h0F0F}));
+    model.add_packet(pkt_scan(8'd0, 4'b0010, 1, 12));
+    model.add_clear(null, 1'b0);
+    for (int i = 0; i < 60; i++) begin
+      automatic int unsigned pick = $urandom_range(0, 9);
+      if (i % 20 == 0) model.add_packet(pkt_chselect(16'd0, '{16'(i % 40 == 0)}));
+      if (pick < 4) begin
+        p = fitting_scan(8'd0, $urandom_range(1, 200), 4'($urandom_range(0, 15)) | 4'b0010);
+        if (!model.bridge_entry) p = pkt_scan(8'd0, 4'b0010, 1, 5);
+      end else if (pick < 7) begin
+        p = fitting_scan(8'd5, $urandom_range(1, 100));
+      end else if (pick == 7) begin
+        p = pkt_short(CMD_RESET, 16'($urandom_range(0, 1)));
+      end else begin
+        p = pkt_short(CMD_TARGET, OWN_ID);
+      end
+      model.add_packet(p);
+      if ($urandom_range(0, 9) == 0) model.add_clear(null, 1'b0);
+    end
+    model.add_clear(null, 1'b0);
+    run_phase("bridge");
+    check(bridge_jobs_seen >= 4, $sformatf("only %0d bridge jobs", bridge_jobs_seen));
+    regs       = REGS_RESET;
+    model.regs = regs;
+
+    // Register writes granted at record boundaries under random traffic
+    apply_enable = 1;
+    model.add_packet(pkt_chselect(16'd0, '{16'h0001}));
+    for (int i = 0; i < 200; i++) begin
+      automatic int unsigned pick = $urandom_range(0, 9);
+      if (pick < 3) p = fitting_scan(busy_group(), $urandom_range(1, 200));
+      else if (pick < 5) p = fitting_scan(8'd0, $urandom_range(1, 60));
+      else if (pick < 7) p = random_chselect();
+      else if (pick < 8) p = pkt_short(CMD_RESET, 16'($urandom_range(0, 1)));
+      else p = pkt_short(CMD_TARGET, OWN_ID);
+      model.add_packet(p, $urandom_range(0, 3));
+    end
+    run_phase("apply");
+    apply_enable = 0;
+    check(grants_seen >= 5, $sformatf("only %0d grants", grants_seen));
+    check(longest_wait < 3000, $sformatf("a request waited %0d cycles", longest_wait));
+
+    layout_before_apply = model.layout_errors;
+    // A write that changes the interleave waits for the SCAN in flight, and
+    // the SCAN behind it is checked with the new setting
+    begin
+      automatic int unsigned grants_before = grants_seen;
+      payload_mode = READY_STALL;
+      model.add_packet(pkt_chselect(16'd3, '{16'h00FF}));
+      model.add_packet(fitting_scan(8'd3, 200));
+      regs.ilv   = 2'd1;
+      model.regs = regs;
+      model.add_packet(fitting_scan(8'd3, 40));
+      model.add_packet(fitting_scan(8'd0, 9));
+      regs.ilv = 2'd0;
+      model.finish();
+      while (model.words.size() != 0) @(posedge core_clk);
+      repeat (40) @(posedge core_clk);
+      reg_apply_req <= 1'b1;
+      request_cycle = cycle;
+      repeat (200) @(posedge core_clk);
+      check(grants_seen == grants_before, "grant while a SCAN waits for its payload");
+      payload_mode = READY_RANDOM;
+      while (!reg_apply_grant) @(posedge core_clk);
+      regs.ilv = 2'd1;
+      run_phase("apply_layout");
+      check(model.layout_errors == layout_before_apply, "layout error in the model");
+      regs       = REGS_RESET;
+      model.regs = regs;
+    end
+
+    // Capture timeouts: the abandoned SCAN returns no SCANR and holds until
+    // CLEAR, also when ingress has moved past that CLEAR already
+    begin
+      automatic int unsigned layout_count = model.layout_errors;
+      model.add_packet(pkt_chselect(16'd9, '{16'h0033}));
+      for (int i = 0; i < 24; i++) begin
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0110));
+        model.abandon_next = (i % 3 == 1);
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0111));
+        model.abandon_next = 0;
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0010));
+        model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+        if (i % 2 == 0) model.add_clear(null, 1'b0);
+        if (i % 4 == 0) begin
+          p = fitting_scan(8'd9, 20);
+          p.bad_crc = 1;
+          model.add_packet(p);
+          model.add_clear(null, 1'b1);
+        end
+      end
+      model.add_clear(null, 1'b0);
+      run_phase("abandon");
+      check(model.abandons == (CFG.has_capture ? 8 : 0), $sformatf(
+            "%0d SCANs abandoned, expected 8", model.abandons));
+      check(model.layout_errors == layout_count, "layout errors in the abandon phase");
+    end
+
+    // RX buffer overflow with the executor stalled by its responses
+    overflow_allowed = 1;
+    overflow_phase   = 1;
+    lost_records     = 0;
+    resp_mode        = READY_STALL;
+    gap_percent      = 0;
+    for (int i = 0; i < 9400; i++) model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    model.add_clear(null, 1'b0);
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    repeat (20) @(posedge core_clk);
+    resp_mode = READY_RANDOM;
+    run_phase("overflow");
+    check(overflow_seen > 0 && lost_records > 0, $sformatf(
+          "%0d overflows, %0d records lost", overflow_seen, lost_records));
+    overflow_phase   = 0;
+    overflow_allowed = 0;
+    overflow_seen    = 0;
+    model.add_packet(pkt_short(CMD_RESET, 16'h0001));
+    run_phase("after_overflow");
 
     // Deselect: acted-on commands are forwarded from here on
     begin
