@@ -893,6 +893,20 @@ module tb;
     check(payload_gap_count == 0, $sformatf(
           "%0d payload gaps between back-to-back SCANs", payload_gap_count));
 
+    // A failed TARGET of the own ID reaching a deselected device is dropped
+    // without error hold
+    for (int i = 0; i < 6; i++) begin
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+      p = pkt_short(CMD_TARGET, OWN_ID);
+      if (i % 2 == 0) p.bad_crc = 1;
+      else p.cols.push_back('0);
+      model.add_packet(p);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    end
+    run_phase("deselected_fail");
+    check(!model.hold, "model in error hold after the deselected failures");
+
     // Bridge SCANs between engine SCANs, RESETs and responses, with the
     // bridge entry cleared in between
     gap_percent = 10;
@@ -915,7 +929,7 @@ module tb;
         p = pkt_short(CMD_TARGET, OWN_ID);
       end
       model.add_packet(p);
-      if ($urandom_range(0, 9) == 0) model.add_clear(null, 1'b0);
+      if ($urandom_range(0, 9) == 0 || model.hold) model.add_clear(null, 1'b0);
     end
     model.add_clear(null, 1'b0);
     run_phase("bridge");
