@@ -418,7 +418,7 @@ A tile takes part in a SCAN when at least one of its channels is selected.
 ------------------
 
 Let N be the number of selected channels (for 0xFE the popcount of the broadcast
-entry), I the interleave (1, 2, 4 or 8 from the SCAN register) and R the round
+entry, for 0 one channel when the bridge entry is 0x0001 and none when it is 0x0000), I the interleave (1, 2, 4 or 8 from the SCAN register) and R the round
 size (SCAN register, 0 meaning R = N x I). The payload is a stream of bits, read
 least significant bit first from bytes in transmission order, starting with the
 first byte after CYCLES.
@@ -469,6 +469,15 @@ started under the last shift of the previous SCAN where possible.
 Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
 overlap the capture of the next.
+
+In a build with capture controllers a capture can still be abandoned after the
+SCAN has been handed to the engine. The SCANR of a SCAN with C is therefore
+issued only when the SCAN has left the engine and the collector, and the records
+behind it wait until then.
+
+A SCAN to the bridge starts when every earlier SCAN has left the engine and the
+collector, and the records behind it wait until the bridge has written its SCANR
+payload.
 
 ``tile_scan_en`` is high after reset and outside captures. ``tile_scan_update`` is
 low after reset.
@@ -536,6 +545,17 @@ A selected device enters error hold when it discards an acted-on packet. On entr
 it sends one ERROR word (E in every column of one word) at the next packet
 boundary of its TX stream. Further errors in error hold send no further ERROR
 word. Records are discarded between the FAIL marker and the next CLEAR marker.
+
+Error hold is counted per CLEAR interval of the received stream, so at most one
+ERROR word is sent for the records between two CLEAR sets. A failed packet, a
+format error and an RX buffer overflow are found at ingress and send their word
+at once. A layout error and a capture timeout are found by the executor, which
+can lag ingress by several CLEAR intervals. When the executor is still in the
+interval that ingress is in, the word is sent at once. Otherwise it is sent when
+the executor reaches the CLEAR marker that ends the interval, and not at all when
+a failed packet later in the same interval has already sent one. A failed packet
+that a deselected device acts on (a TARGET naming its own ID) is dropped without
+error hold.
 
 A CLEAR set drops the packet in progress at ingress, ends error hold, and is
 regenerated on TX in stream order, after any forwarded packet in progress has
