@@ -34,6 +34,7 @@ module tb;
   logic             rec_ready;
   logic             xoff;
   logic             overflow;
+  logic             record_overflow;
   logic      [10:0] free_words;
 
   initial begin
@@ -54,6 +55,7 @@ module tb;
       .rec_ready   (rec_ready),
       .xoff        (xoff),
       .overflow    (overflow),
+      .record_overflow(record_overflow),
       .free_words  (free_words)
   );
 
@@ -75,6 +77,8 @@ module tb;
   longint      words_sent;
   int unsigned delivered_entries;
   int unsigned overflow_count;
+  int unsigned record_overflow_count;
+  bit          write_hist[3];
   int unsigned replaced;
   int unsigned xoff_rises;
   int unsigned xon_falls;
@@ -278,6 +282,15 @@ module tb;
         overflow_count++;
         check(free_words <= 11'd4, $sformatf("overflow with %0d free words", free_words));
       end
+
+      // The record overflow flag follows its record write by two cycles
+      if (record_overflow) begin
+        record_overflow_count++;
+        check(write_hist[1], "record overflow without a write two cycles before");
+      end
+      write_hist[2] = write_hist[1];
+      write_hist[1] = write_hist[0];
+      write_hist[0] = rec_wr_valid || verdict.valid != '0;
     end
   end
 
@@ -320,6 +333,8 @@ module tb;
     words_sent        = 0;
     delivered_entries = 0;
     overflow_count    = 0;
+    record_overflow_count = 0;
+    foreach (write_hist[i]) write_hist[i] = 1'b0;
     replaced          = 0;
     xoff_rises        = 0;
     xon_falls         = 0;
@@ -444,6 +459,8 @@ module tb;
           "only %0d overflows", overflow_count - overflow_before));
     check(replaced >= 1 && replaced <= overflow_count, $sformatf(
           "%0d records lost for %0d overflows", replaced, overflow_count));
+    check(record_overflow_count >= 1 && record_overflow_count <= overflow_count, $sformatf(
+          "%0d record overflow cycles for %0d overflows", record_overflow_count, overflow_count));
 
     // Coverage of the flow levels
     check(xoff_rises >= 3 && xon_falls >= 3, $sformatf(
