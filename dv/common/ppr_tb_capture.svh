@@ -2,6 +2,8 @@
 // ppr_tb_capture.svh : tile functional clocks and capture train meter
 // =============================================================================
 
+typedef class ppr_ref_device;
+
 // -----------------------------------------------------------------------------
 // One capture train as seen on one channel
 // -----------------------------------------------------------------------------
@@ -47,11 +49,8 @@ class ppr_tile_clocks;
   bit                    count_waived   [NUM_GROUPS];
   bit                    running;
 
-  // Applied CAPTURE and SCAN settings
-  int unsigned           pulses                       = 1;
-  int unsigned           spacing                      = 1;
-  int unsigned           se_settle                    = 2;
-  int unsigned           divider                      = 2;
+  // The model holds the applied CAPTURE register
+  ppr_ref_device         model;
 
   // Edges of the current capture window of each channel
   realtime               func_rises     [NUM_GROUPS][$];
@@ -86,14 +85,6 @@ class ppr_tile_clocks;
     h *= 32'hC2B2_AE35;
     h ^= h >> 13;
     return h;
-  endfunction
-
-  function realtime scan_cycle();
-    return (divider < 2 ? 2 : divider) * CORE_PERIOD;
-  endfunction
-
-  function realtime settle_time();
-    return se_settle * scan_cycle();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -208,7 +199,8 @@ class ppr_tile_clocks;
     realtime high   = (train.period_ps / 2) * 1ps;
     realtime low    = period - high;
     int unsigned n  = train.pulses();
-    int unsigned space = spacing == 0 ? 1 : spacing;
+    int unsigned pulses = model.capture_pulses;
+    int unsigned space = model.capture_reg[7:2] == 0 ? 1 : model.capture_reg[7:2];
 
     trains_checked++;
     ppr_log::checks++;

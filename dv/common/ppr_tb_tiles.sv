@@ -18,8 +18,6 @@ module ppr_tb_tiles
     input  logic [NUM_GROUPS-1:0] func_clk
 );
 
-  // Scan register at its reset value: D = 2
-  localparam realtime SCAN_CYCLE = 2 * CORE_PERIOD;
   localparam realtime TOLERANCE = 0.02ns;
   localparam realtime MIN_PULSE = CORE_PERIOD / 2 - TOLERANCE;
 
@@ -31,10 +29,15 @@ module ppr_tb_tiles
     return ppr_env::current == null ? null : ppr_env::current.tile_clocks[DEVICE];
   endfunction
 
-  // SE settle from the applied CAPTURE register
+  // Scan cycle and SE settle time from the registers the model has applied
+  function automatic realtime scan_cycle();
+    if (ppr_env::current == null) return 2 * CORE_PERIOD;
+    return ppr_env::current.models[DEVICE].divider() * CORE_PERIOD;
+  endfunction
+
   function automatic realtime settle();
-    ppr_tile_clocks tiles = clocks();
-    return tiles == null ? 2 * SCAN_CYCLE : tiles.settle_time();
+    if (ppr_env::current == null) return 4 * CORE_PERIOD;
+    return ppr_env::current.models[DEVICE].se_settle() * scan_cycle();
   endfunction
 
   realtime en_rise[NUM_GROUPS];
@@ -89,7 +92,9 @@ module ppr_tb_tiles
     always @(negedge tile_scan_update[g]) begin
       if (t_update >= 0.0 && core_rst_n === 1'b1) begin
         automatic realtime width = $realtime - t_update;
-        ppr_log::check(width > SCAN_CYCLE - TOLERANCE && width < SCAN_CYCLE + TOLERANCE, $sformatf(
+        automatic realtime cycle = ppr_env::current == null ? 2 * CORE_PERIOD
+            : ppr_env::current.sbs[DEVICE].update_divider[g] * CORE_PERIOD;
+        ppr_log::check(width > cycle - TOLERANCE && width < cycle + TOLERANCE, $sformatf(
                        "D%0d tile %0d: tile_scan_update high for %0.3f ns, not one scan cycle",
                        DEVICE,
                        g + 1,
