@@ -87,6 +87,31 @@ low captures the bitwise inverse of the chain, so that a capture is visible in t
 next SCANR. A rising ``tile_scan_update`` copies the tile's chains into shadow
 registers. Every shift, capture and update goes to the scoreboard.
 
+Each tile has a functional clock of its own, with a period between 1,667 ps
+(600 MHz) and 3,333 ps and a phase drawn from the seed, so that no two tiles are
+related. A test can stop the clock of a tile (it stays low from its next falling
+edge) and hold its ``func_rst_n`` low. The tile model records every ``chan_clk``
+pulse while ``tile_scan_en`` is low as one capture train and checks it against the
+functional clock of its tile and the CAPTURE register in force. The checks are
+given below.
+
+=============================== ====================================================
+Check                           Rule
+=============================== ====================================================
+pulse count                     PULSES + 1, one pulse in the lean build
+rising edges                    on a rising edge of the tile's functional clock
+spacing                         SPACING functional periods between rising edges
+high phase                      at least the functional high phase, half a core
+                                cycle in the lean build
+low phase between pulses        at least the functional low phase
+low phase before the first      at least the functional low phase
+pulse
+=============================== ====================================================
+
+A tile model can invert the bit that a channel presents for a given shift of its
+next SCAN, leaving the chain itself intact, which models a faulty tile in a
+broadcast compare.
+
 1.5 Reference model
 -------------------
 
@@ -158,6 +183,13 @@ ERROR words of an upstream device       may be forwarded or not
 CLEAR and BOND in the lean build        regenerated on TX as in the default build
 first packet after a core reset         accepted without a BOND set, in x1
 first packet after a lane reset         follows a BOND set, which realigns the lane
+capture timeout with several tiles      TIMEOUT_TILE names the lowest tile that cannot
+                                        answer; the tests starve one tile only
+FIRST_FAIL                              the shift index within the SCAN that failed
+                                        first since MODE was written, kept by later SCANs
+tile against tile compare               the reference tile is compared with itself and
+                                        never fails
+TAP reset of the test registers         clears FAIL and FIRST_FAIL with MODE
 ======================================= ==================================================
 
 The ATE sends a BOND set once every link has locked after power-up. Across a
@@ -206,6 +238,27 @@ target_rule_broken              TARGET to another device with four SCANRs       
                                 outstanding
 capture_timeout                 capture with the functional clock stopped and     DR-9
                                 with ``func_rst_n`` held, then a capture again
+capture_trains                  PULSES 0 to 3 with SPACING 0, 1, 2, 3 and 63 on   capture
+                                two tiles with unrelated functional clocks, every
+                                train measured
+capture_many_tiles              three-pulse trains on every tile at once in C, S  capture
+                                and U SCANs
+capture_stopped_clock           a stopped functional clock: no shift, update or   DR-9
+                                SCANR, one ERROR word, CAPTURE_TIMEOUT and
+                                TIMEOUT_TILE, then captures again
+capture_func_reset              ``func_rst_n`` between the first two pulses of a  resets
+                                four-pulse train, then captures on another tile
+                                and on the same one
+bcast_compare                   modes 1 and 2 with faults at known shifts, a      compare
+                                masked fault, a fault in the reference tile, MODE
+                                rewritten, COMPARE read field by field
+scan_duty_csu                   C, S and U in six SCANs at 512 channels, with the performance
+                                scan-clock duty
+hold_deselected                 a failed TARGET naming the ID of a deselected     errors
+                                device sends no ERROR word
+lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
+                                capture is one scan-clock pulse with four
+                                programmed
 random_traffic                  random commands with CRC, E column, format,       random
                                 FRAMES and lane bit errors, CLEAR, backpressure,
                                 random chains, clocks, skews and reaction times
@@ -246,6 +299,10 @@ rx_level_at_xon_dN              words    level from the XOFF level at the next X
 xoff_count_dN                   events   XOFF sets from device N
 ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
+scan_duty_csu_512               %        shift cycles over scan cycles from the first to the last
+                                         shift edge of scan_duty_csu, limited by one lane
+capture_pP_sS_spacing           periods  largest distance between pulses at PULSES P and SPACING S
+capture_pP_sS_high_min          ns       shortest high phase of a capture pulse at P and S
 =============================== ======== ===========================================================
 
 Forwarding latency is measured on every run and checked against its target in
@@ -313,8 +370,8 @@ x2 and x4, IDLE damage in deskew    the ATE stripes x2 and x4, but the tests nee
                                     LINK register
 scan clock duty and no stall at     needs four lanes, because one lane carries a quarter word a
 256 channels                        cycle
-RAW, bridge SCANs, broadcast        not modelled yet
-compare, registers, OpenOCD
+RAW, bridge SCANs, registers,       not modelled yet
+OpenOCD
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
                                     minute, and +SCANS scales it
 =================================== ==================================================================

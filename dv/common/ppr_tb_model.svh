@@ -50,6 +50,7 @@ class ppr_ref_device;
 
   // Capture controllers that cannot answer, and the STATUS they leave
   bit [NUM_GROUPS-1:0] starved;
+  int unsigned        partial_pulses       [  NUM_GROUPS];
   bit                 status_timeout;
   int unsigned        timeout_tile;
 
@@ -525,6 +526,13 @@ class ppr_ref_device;
       for (int g = NUM_GROUPS - 1; g >= 0; g--) if (tiles[g] && starved[g]) starved_tile = g;
       status_timeout = 1'b1;
       timeout_tile   = starved_tile;
+      // Pulses that a tile gave before its reset cut the train short
+      foreach (chans[x]) begin
+        for (int p = 0; p < partial_pulses[chans[x]/GROUP_CHANS]; p++) begin
+          sb.expect_op(chans[x], OP_CAPTURE, 1'b0, scan_seq + 1, p);
+          chains[chans[x]].capture();
+        end
+      end
       enter_hold("capture timeout");
       return;
     end

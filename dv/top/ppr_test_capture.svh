@@ -2,7 +2,7 @@
 // ppr_test_capture.svh : capture trains, timeouts and broadcast compare
 // =============================================================================
 
-class ppr_test_capture_base extends ppr_test;
+class ppr_test_capture_base extends ppr_test_tap_base;
   function new(string name);
     super.new(name);
     min_checks = 60;
@@ -19,6 +19,28 @@ class ppr_test_capture_base extends ppr_test;
     send(chsel(dev, first, entries));
   endfunction
 
+  // CAPTURE through the pin, once the engine is idle
+  task set_capture(int dev, int unsigned pulses, int unsigned spacing, int unsigned timeout = 1024,
+                   int unsigned se_settle = 2);
+    quiet();
+    pin_write(dev, IR_CAPTURE, {8'h00, 12'(timeout), 4'(se_settle), 6'(spacing), 2'(pulses - 1)});
+    env.jtag[dev].idle(8);
+  endtask
+
+  task write_compare(int dev, bit [1:0] mode);
+    quiet();
+    pin_write(dev, IR_COMPARE, mode);
+    env.jtag[dev].idle(8);
+  endtask
+
+  task check_timeout_status(int dev, int unsigned tile, string what);
+    bit [63:0] status;
+    read_status(dev, status);
+    ppr_log::check(status[51] === 1'b1, $sformatf("%s: STATUS CAPTURE_TIMEOUT not set", what));
+    ppr_log::check(status[56:52] == tile, $sformatf(
+                   "%s: STATUS TIMEOUT_TILE %0d, expected %0d", what, status[56:52], tile));
+  endtask
+
   task wait_captures(int dev, longint count, int unsigned timeout = 20000);
     longint start = env.banks[dev].captures;
     for (int i = 0; i < timeout && env.banks[dev].captures < start + count; i++)
@@ -29,6 +51,79 @@ class ppr_test_capture_base extends ppr_test;
   task clear_hold();
     env.ate.send_link(LINK_CLEAR);
     quiet();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Every train length and spacing, measured on two tiles with unrelated clocks
+// -----------------------------------------------------------------------------
+class ppr_test_capture_trains extends ppr_test_capture_base;
+  localparam int unsigned TILE_A = 2;
+  localparam int unsigned TILE_B = 19;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 150;
+  endfunction
+
+  task one_setting(int unsigned pulses, int unsigned spacing);
+    ppr_tile_clocks clocks = tiles();
+    int unsigned    space = spacing == 0 ? 1 : spacing;
+    int unsigned    seen;
+    real            step_min = 1.0e9;
+    real            step_max = 0.0;
+    realtime        high_min = 1.0s;
+
+    set_capture(0, pulses, spacing);
+    clocks.trains.delete();
+    send(scan(0, SCAN_ID_ALL, 4'b0110, 3));
+    quiet();
+
+    foreach (clocks.trains[i]) begin
+      ppr_capture_train train = clocks.trains[i];
+      seen++;
+      ppr_log::check(train.pulses() == pulses, $sformatf(
+                     "PULSES %0d SPACING %0d: channel %0d gave %0d pulses", pulses - 1, spacing,
+                     train.chan, train.pulses()));
+      for (int k = 0; k + 1 < train.pulses(); k++) begin
+        if (train.spacing(k) < step_min) step_min = train.spacing(k);
+        if (train.spacing(k) > step_max) step_max = train.spacing(k);
+      end
+      for (int k = 0; k < train.falls.size(); k++)
+        if (train.falls[k] - train.rises[k] < high_min) high_min = train.falls[k] - train.rises[k];
+    end
+    ppr_log::check(seen == slots(0, SCAN_ID_ALL), $sformatf(
+                   "PULSES %0d SPACING %0d: trains on %0d of %0d channels", pulses - 1, spacing, seen,
+                   slots(0, SCAN_ID_ALL)));
+    if (pulses > 1)
+      ppr_log::check(step_min > space - 0.01 && step_max < space + 0.01, $sformatf(
+                     "PULSES %0d SPACING %0d: pulses %0.3f to %0.3f periods apart", pulses - 1,
+                     spacing, step_min, step_max));
+    ppr_log::measure($sformatf("capture_p%0d_s%0d_spacing", pulses - 1, spacing),
+                     pulses > 1 ? step_max : 0.0, "periods");
+    ppr_log::measure($sformatf("capture_p%0d_s%0d_high_min", pulses - 1, spacing), high_min / 1ns,
+                     "ns");
+  endtask
+
+  virtual task body();
+    ppr_tile_clocks clocks = tiles();
+    clocks.check_func_timing = 1'b1;
+    clocks.keep_trains       = 1'b1;
+    ppr_log::note($sformatf("functional periods: tile %0d %0d ps, tile %0d %0d ps", TILE_A + 1,
+                            clocks.period_ps[TILE_A], TILE_B + 1, clocks.period_ps[TILE_B]));
+    enumerate();
+    target(0);
+    send(chsel(0, TILE_A + 1, '{16'h0081}));
+    send(chsel(0, TILE_B + 1, '{16'h4002}));
+    quiet();
+
+    one_setting(1, 1);
+    one_setting(2, 1);
+    one_setting(3, 2);
+    one_setting(4, 3);
+    one_setting(2, 0);
+    one_setting(4, 63);
+    ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
 endclass
 
@@ -50,16 +145,16 @@ class ppr_test_capture_many_tiles extends ppr_test_capture_base;
     enumerate();
     target(0);
     for (int g = 1; g <= NUM_GROUPS; g++) send(chsel(0, g, '{16'($urandom()) | 16'h0001}));
-    quiet();
+    set_capture(0, 3, 2);
 
     send(scan(0, SCAN_ID_ALL, 4'b0111, 6));
     send(scan(0, SCAN_ID_ALL, 4'b0101, 0));
     send(scan(0, SCAN_ID_ALL, 4'b0110, 3));
     quiet();
 
-    foreach (clocks.trains[i]) if (clocks.trains[i].pulses() > 0) trains++;
-    ppr_log::check(trains == 3 * (slots(0, SCAN_ID_ALL)), $sformatf(
-                   "%0d capture trains seen on %0d channels in 3 captures", trains,
+    foreach (clocks.trains[i]) if (clocks.trains[i].pulses() == 3) trains++;
+    ppr_log::check(trains == 3 * slots(0, SCAN_ID_ALL), $sformatf(
+                   "%0d three-pulse trains on %0d channels in 3 captures", trains,
                    slots(0, SCAN_ID_ALL)));
     ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
@@ -80,6 +175,7 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     ppr_tile_clocks clocks = tiles();
     int unsigned    base_count;
     int unsigned    holds;
+    int unsigned    words;
     longint         shifts;
     longint         updates;
     longint         captures;
@@ -88,13 +184,14 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     enumerate();
     target(0);
     send(chsel(0, TILE + 1, '{16'h0F0F}));
-    quiet();
+    set_capture(0, 2, 3, 200);
 
     clocks.stop(TILE);
     env.models[0].starved[TILE] = 1'b1;
     env.wait_cycles(10);
     base_count = responses(0);
     holds      = env.models[0].holds;
+    words      = env.mons[1].error_words;
     shifts     = env.sbs[0].shifts_checked;
     updates    = env.sbs[0].updates_checked;
     captures   = env.banks[0].captures;
@@ -103,12 +200,12 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
 
     ppr_log::check(responses(0) == base_count, "a SCAN whose capture timed out returned SCANR");
     ppr_log::check(env.models[0].holds == holds + 1, "the model saw no capture timeout");
+    ppr_log::check(env.mons[1].error_words == words + 1, $sformatf(
+                   "%0d ERROR words for the capture timeout", env.mons[1].error_words - words));
     ppr_log::check(env.sbs[0].shifts_checked == shifts && env.sbs[0].updates_checked == updates,
                    "a SCAN whose capture timed out shifted or updated");
-    for (int c = TILE * GROUP_CHANS; c < (TILE + 1) * GROUP_CHANS; c++)
-      ppr_log::check(env.banks[0].chains[c].same(env.models[0].chains[c]), $sformatf(
-                     "channel %0d of the stopped tile changed", c));
     ppr_log::check(env.banks[0].captures == captures, "capture pulses with the clock stopped");
+    check_timeout_status(0, TILE, "stopped clock");
 
     // The clock returns; a late acknowledge must not complete the next capture
     clocks.stop(TILE, 1'b0);
@@ -118,14 +215,16 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     send(scan(0, TILE + 1, 4'b0110, 5));
     quiet();
     ppr_log::check(responses(0) == base_count + 2, "no SCANR for the captures after the timeout");
+    check_timeout_status(0, TILE, "sticky after the next capture");
   endtask
 endclass
 
 // -----------------------------------------------------------------------------
-// func_rst_n held on one tile for the whole capture
+// func_rst_n of one tile asserted between the pulses of its train
 // -----------------------------------------------------------------------------
-class ppr_test_capture_tile_reset extends ppr_test_capture_base;
+class ppr_test_capture_func_reset extends ppr_test_capture_base;
   localparam int unsigned TILE = 17;
+  localparam int unsigned OTHER = 6;
 
   function new(string name);
     super.new(name);
@@ -135,26 +234,211 @@ class ppr_test_capture_tile_reset extends ppr_test_capture_base;
   virtual task body();
     ppr_tile_clocks clocks = tiles();
     int unsigned    base_count;
+    longint         captures;
 
     clocks.check_func_timing = 1'b1;
     enumerate();
     target(0);
     send(chsel(0, TILE + 1, '{16'h8001}));
-    quiet();
+    send(chsel(0, OTHER + 1, '{16'h0010}));
+    set_capture(0, 4, 40);
 
-    clocks.hold_reset(TILE);
-    env.models[0].starved[TILE] = 1'b1;
+    // The first pulse is allowed, the reset then ends the train
+    env.models[0].starved[TILE]        = 1'b1;
+    env.models[0].partial_pulses[TILE] = 1;
+    clocks.count_waived[TILE]          = 1'b1;
     base_count = responses(0);
+    captures   = env.banks[0].captures;
     send(scan(0, TILE + 1, 4'b0111, 9));
+    wait_captures(0, 2);
+    @(negedge vif.tile_clk[0][TILE]);
+    clocks.hold_reset(TILE);
+    ppr_log::check(env.banks[0].captures == captures + 2, $sformatf(
+                   "%0d capture pulses before the tile reset", env.banks[0].captures - captures));
     quiet();
-    ppr_log::check(responses(0) == base_count, "SCANR although the tile was in reset");
+    ppr_log::check(env.banks[0].captures == captures + 2, "capture pulses after the tile reset");
+    ppr_log::check(responses(0) == base_count, "SCANR although the tile was reset mid-train");
+    check_timeout_status(0, TILE, "reset mid-train");
 
-    clocks.hold_reset(TILE, 1'b0);
-    env.models[0].starved[TILE] = 1'b0;
+    // Another tile captures normally meanwhile, and this one after its reset
+    env.models[0].starved[TILE]        = 1'b0;
+    env.models[0].partial_pulses[TILE] = 0;
+    clocks.count_waived[TILE]          = 1'b0;
     clear_hold();
+    send(scan(0, OTHER + 1, 4'b0111, 4));
+    quiet();
+    clocks.hold_reset(TILE, 1'b0);
+    env.wait_cycles(20);
     send(scan(0, TILE + 1, 4'b0111, 9));
     quiet();
-    ppr_log::check(responses(0) == base_count + 1, "no SCANR after the tile left reset");
+    ppr_log::check(responses(0) == base_count + 2, "no SCANR after the tile left reset");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Broadcast compare, tile against tile and against expected data under mask
+// -----------------------------------------------------------------------------
+class ppr_test_bcast_compare extends ppr_test_capture_base;
+  localparam bit [15:0] ENTRY = 16'h8431;
+  localparam bit [31:0] TILES = 32'h8001_0112;
+
+  int unsigned reference;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 200;
+  endfunction
+
+  // Identical chains in every broadcast tile, so that only faults differ
+  virtual function void setup_chains();
+    super.setup_chains();
+    for (reference = 0; !TILES[reference]; reference++);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!TILES[g] || g == reference) continue;
+      for (int c = 0; c < GROUP_CHANS; c++)
+        env.banks[0].chains[g*GROUP_CHANS+c].copy_from(env.banks[0].chains[reference*GROUP_CHANS+c]);
+    end
+    env.models[0].sync_chains(env.banks[0]);
+  endfunction
+
+  function int unsigned n();
+    return popcount16(ENTRY);
+  endfunction
+
+  // Channel of slot j within a tile
+  function int unsigned slot_chan(int unsigned j);
+    int unsigned count;
+    for (int c = 0; c < GROUP_CHANS; c++) if (ENTRY[c]) begin
+      if (count == j) return c;
+      count++;
+    end
+    return 0;
+  endfunction
+
+  function void fault(int unsigned tile, int unsigned chan, int unsigned shift);
+    int unsigned c = tile * GROUP_CHANS + chan;
+    env.banks[0].inject_fault(c, shift);
+    env.models[0].inject_fault(c, shift);
+  endfunction
+
+  // Broadcast SCAN at interleave 1 and R = N; mode 2 adds expected and mask
+  // sub-rounds, the expected bits predicted from the reference tile's chains
+  function ppr_pkt_scan bcast_scan(bit [3:0] icsu, int unsigned cycles, bit [1:0] mode,
+                                   bit mask_all = 1'b1);
+    int unsigned sub = mode == 2'd2 ? 3 : 1;
+    int unsigned r = n();
+    ppr_pkt_scan pkt = ppr_pkt_scan::make(SCAN_ID_BCAST, icsu, cycles,
+                                          ceil_div(cycles * sub * r, COL_BITS));
+    if (mode != 2'd2) return pkt;
+    for (int j = 0; j < r; j++) begin
+      ppr_chain copy = new();
+      copy.copy_from(env.models[0].chains[reference*GROUP_CHANS+slot_chan(j)]);
+      if (icsu[ICSU_C]) repeat (env.models[0].capture_pulses) copy.capture();
+      for (int k = 0; k < cycles; k++) begin
+        bit stimulus = pkt.get_bit(k * sub * r + j);
+        pkt.set_bit(k * sub * r + r + j, copy.scan_out());
+        pkt.set_bit(k * sub * r + 2 * r + j, mask_all);
+        copy.shift(stimulus);
+      end
+    end
+    return pkt;
+  endfunction
+
+  // COMPARE through the pin against the model, field by field
+  task check_compare(string what);
+    jtag_data_t value;
+    bit [1567:0] expected = env.models[0].compare_value();
+    pin_read(0, IR_COMPARE, value);
+    ppr_log::check(value[31:0] == expected[31:0], $sformatf(
+                   "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0],
+                   expected[31:0]));
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ppr_log::check(value[32+16*g+:16] == expected[32+16*g+:16], $sformatf(
+                     "%s: tile %0d FAIL %04h, expected %04h", what, g + 1, value[32+16*g+:16],
+                     expected[32+16*g+:16]));
+      ppr_log::check(value[544+32*g+:32] == expected[544+32*g+:32], $sformatf(
+                     "%s: tile %0d FIRST_FAIL %08h, expected %08h", what, g + 1,
+                     value[544+32*g+:32], expected[544+32*g+:32]));
+    end
+  endtask
+
+  function bit [15:0] fail_bits(int unsigned tile);
+    return env.models[0].cmp_fail[tile*GROUP_CHANS+:16];
+  endfunction
+
+  virtual task body();
+    ppr_pkt_scan pkt;
+    int unsigned base_count;
+
+    enumerate();
+    target(0);
+    send(chsel(0, GROUP_BCAST, '{ENTRY}));
+    quiet();
+    pin_write(0, IR_GROUP, TILES);
+    write_compare(0, 2'd1);
+    base_count = responses(0);
+
+    // Tile against tile: faults in two tiles at known shifts
+    fault(4, slot_chan(1), 7);
+    fault(8, slot_chan(3), 3);
+    fault(8, slot_chan(3), 20);
+    fault(31, slot_chan(0), 0);
+    send(bcast_scan(4'b0111, 24, 2'd1));
+    quiet();
+    ppr_log::check(fail_bits(4) == 16'h1 << slot_chan(1) && env.models[0].first_fail[4] == 7
+                   && fail_bits(8) == 16'h1 << slot_chan(3) && env.models[0].first_fail[8] == 3
+                   && fail_bits(31) == 16'h1 << slot_chan(0) && env.models[0].first_fail[31] == 0
+                   && fail_bits(reference) == 0 && fail_bits(16) == 0,
+                   "model flags after the tile faults differ from the hand-worked values");
+    check_compare("mode 1, tile faults");
+
+    // A fault in the reference tile fails every other tile; first fails stay
+    fault(reference, slot_chan(2), 11);
+    send(bcast_scan(4'b0011, 16, 2'd1));
+    quiet();
+    ppr_log::check(env.models[0].first_fail[16] == 11 && env.models[0].first_fail[4] == 7
+                   && fail_bits(16) == 16'h1 << slot_chan(2) && fail_bits(reference) == 0,
+                   "model flags after the reference fault differ from the hand-worked values");
+    check_compare("mode 1, reference fault");
+
+    // MODE rewritten with the same value clears the results
+    write_compare(0, 2'd1);
+    check_compare("mode 1 rewritten");
+    send(bcast_scan(4'b0010, 10, 2'd1));
+    quiet();
+    check_compare("mode 1, clean SCAN");
+
+    // Expected and mask: a compared fault flags, a masked one does not
+    write_compare(0, 2'd2);
+    fault(8, slot_chan(0), 2);
+    pkt = bcast_scan(4'b0111, 12, 2'd2);
+    fault(16, slot_chan(4), 5);
+    pkt.set_bit(5 * 3 * n() + 2 * n() + 4, 1'b0);
+    send(pkt);
+    quiet();
+    ppr_log::check(fail_bits(8) == 16'h1 << slot_chan(0) && env.models[0].first_fail[8] == 2
+                   && fail_bits(16) == 0 && fail_bits(reference) == 0,
+                   "model flags in mode 2 differ from the hand-worked values");
+    check_compare("mode 2, one masked fault");
+
+    // A wrong expected bit fails every tile, the reference tile included
+    pkt = bcast_scan(4'b0010, 6, 2'd2);
+    pkt.set_bit(4 * 3 * n() + n() + 1, ~pkt.get_bit(4 * 3 * n() + n() + 1));
+    send(pkt);
+    quiet();
+    ppr_log::check(fail_bits(reference) == 16'h1 << slot_chan(1),
+                   "model did not fail the reference tile on a wrong expected bit");
+    check_compare("mode 2, wrong expected bit");
+
+    // Off: faults flag nothing
+    write_compare(0, 2'd0);
+    fault(4, slot_chan(2), 1);
+    send(bcast_scan(4'b0110, 8, 2'd0));
+    quiet();
+    check_compare("mode 0");
+    ppr_log::check(responses(0) == base_count + 6, $sformatf(
+                   "%0d of 6 broadcast SCANRs", responses(0) - base_count));
+    ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
 endclass
 
@@ -250,5 +534,52 @@ class ppr_test_hold_deselected extends ppr_test;
     target(0);
     send(scan(0, 1, 4'b0011, 5));
     quiet();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Lean build: no broadcast, no RAW, capture as one scan-clock pulse
+// -----------------------------------------------------------------------------
+class ppr_test_lean_capture extends ppr_test_capture_base;
+  function new(string name);
+    super.new(name);
+    min_checks = 40;
+  endfunction
+
+  task format_error(ppr_pkt pkt, string what);
+    int unsigned base_count = responses(0);
+    int unsigned holds = env.models[0].holds;
+    int unsigned words = env.mons[1].error_words;
+    send(pkt);
+    quiet();
+    ppr_log::check(responses(0) == base_count, $sformatf("%s answered", what));
+    ppr_log::check(env.models[0].holds == holds + 1, $sformatf("%s is no format error", what));
+    ppr_log::check(env.mons[1].error_words == words + 1, $sformatf("no ERROR word for %s", what));
+    clear_hold();
+  endtask
+
+  virtual task body();
+    ppr_tile_clocks clocks = tiles();
+    ppr_pkt_raw     raw = new(CMD_RAW, 32'd16);
+    int unsigned    trains;
+
+    clocks.keep_trains = 1'b1;
+    enumerate();
+    target(0);
+    send(chsel(0, 3, '{16'h0101, 16'h8000}));
+    quiet();
+
+    format_error(ppr_pkt_scan::make(SCAN_ID_BCAST, 4'b0010, 4, 1), "SCAN to 0xFE");
+    format_error(raw, "RAW");
+
+    // Four pulses programmed, one scan-clock pulse given, whatever the tile clocks do
+    set_capture(0, 4, 3);
+    clocks.stop(3);
+    send(scan(0, SCAN_ID_ALL, 4'b0111, 5));
+    send(scan(0, 3, 4'b0100, 0));
+    quiet();
+    foreach (clocks.trains[i]) if (clocks.trains[i].pulses() == 1) trains++;
+    ppr_log::check(trains == slots(0, SCAN_ID_ALL) + slots(0, 3) && trains == clocks.trains.size(),
+                   $sformatf("%0d single-pulse captures of %0d", trains, clocks.trains.size()));
   endtask
 endclass

@@ -34,7 +34,10 @@ package ppr_top_tests_pkg;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_capture_many_tiles  capture_many_tiles;
       ppr_test_capture_stopped_clock capture_stopped_clock;
-      ppr_test_capture_tile_reset  capture_tile_reset;
+      ppr_test_capture_func_reset  capture_func_reset;
+      ppr_test_capture_trains      capture_trains;
+      ppr_test_bcast_compare       bcast_compare;
+      ppr_test_lean_capture        lean_capture;
       ppr_test_scan_duty_csu       scan_duty_csu;
       ppr_test_hold_deselected     hold_deselected;
       ppr_test_openocd_walk        openocd_walk;
@@ -112,9 +115,21 @@ package ppr_top_tests_pkg;
           capture_stopped_clock = new(name);
           return capture_stopped_clock;
         end
-        "capture_tile_reset": begin
-          capture_tile_reset = new(name);
-          return capture_tile_reset;
+        "capture_func_reset": begin
+          capture_func_reset = new(name);
+          return capture_func_reset;
+        end
+        "capture_trains": begin
+          capture_trains = new(name);
+          return capture_trains;
+        end
+        "bcast_compare": begin
+          bcast_compare = new(name);
+          return bcast_compare;
+        end
+        "lean_capture": begin
+          lean_capture = new(name);
+          return lean_capture;
         end
         "scan_duty_csu": begin
           scan_duty_csu = new(name);
