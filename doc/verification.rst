@@ -303,6 +303,7 @@ scan_duty_csu_512               %        shift cycles over scan cycles from the 
                                          shift edge of scan_duty_csu, limited by one lane
 capture_pP_sS_spacing           periods  largest distance between pulses at PULSES P and SPACING S
 capture_pP_sS_high_min          ns       shortest high phase of a capture pulse at P and S
+capture_timeout_to_error_word   ns       from scan enable low at a stopped tile to its ERROR word
 =============================== ======== ===========================================================
 
 Forwarding latency is measured on every run and checked against its target in
