@@ -63,7 +63,25 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  regs_t regs;
+  regs_t                                      regs;
+  logic                                       tap_rst_n;
+  logic                                       snap_hold;
+  logic                                       pin_wr_valid;
+  reg_wr_t                                    pin_wr;
+  reg_words_t                                 pin_words;
+  reg_words_t                                 reg_words;
+  logic                                       bridge_reg_wr_valid;
+  reg_wr_t                                    bridge_reg_wr;
+  logic                                       compare_clear;
+  logic                                       reg_apply_req;
+  logic                                       reg_apply_grant;
+  status_evt_t                                status_evt;
+  logic [STATUS_BITS-1:0]                     status_word;
+  logic [STATUS_BITS-1:0]                     status_snap;
+  cmp_snap_t                                  compare_snap;
+  logic [NUM_CHANS-1:0]                       cmp_fail;
+  logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
+  logic                                       format_err_pulse;
 
   // ---------------------------------------------------------------------------
   // Lane receive
@@ -280,19 +298,86 @@ module ppr_hstap
     .released     (pay_released)
   );
 
+  // ---------------------------------------------------------------------------
+  // Bridge and response buffer
+  // ---------------------------------------------------------------------------
+  logic      bridge_job_valid;
+  scan_job_t bridge_job;
+  logic      bridge_job_ready;
+  logic      bridge_pay_valid;
+  colword_t  bridge_pay;
+  logic      bridge_pay_ready;
+  logic      bridge_wr_valid;
+  colword_t  bridge_wr;
+  logic      bridge_wr_ready;
+  logic      bridge_idle;
+  logic      resp_wr_valid;
+  colword_t  resp_wr;
+  logic      resp_wr_ready;
+  logic      resp_released;
+
+  // Until the executor hands SCANs to ID 0 over, the bridge gets no job
+  assign bridge_job_valid = 1'b0;
+  assign bridge_job       = '0;
+  assign bridge_pay_valid = 1'b0;
+  assign bridge_pay       = '0;
+
+  ppr_bridge #(
+    .CFG   (CFG),
+    .job_t (scan_job_t),
+    .beat_t(colword_t)
+  ) u_bridge (
+    .core_clk    (core_clk),
+    .core_rst_n  (core_rst_sync_n),
+    .job_valid   (bridge_job_valid),
+    .job         (bridge_job),
+    .job_ready   (bridge_job_ready),
+    .pay_valid   (bridge_pay_valid),
+    .pay         (bridge_pay),
+    .pay_ready   (bridge_pay_ready),
+    .wr_valid    (bridge_wr_valid),
+    .wr          (bridge_wr),
+    .wr_ready    (bridge_wr_ready),
+    .idle        (bridge_idle),
+    .tms_reset   (tap_reset_valid && !tap_reset_trst),
+    .words       (reg_words),
+    .status      (status_snap),
+    .compare     (compare_snap),
+    .reg_wr_valid(bridge_reg_wr_valid),
+    .reg_wr      (bridge_reg_wr)
+  );
+
+  ppr_resp_mux #(
+    .beat_t(colword_t)
+  ) u_resp_mux (
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .collect_valid   (collect_wr_valid),
+    .collect         (collect_wr),
+    .collect_ready   (collect_wr_ready),
+    .collect_released(pay_released),
+    .bridge_valid    (bridge_wr_valid),
+    .bridge          (bridge_wr),
+    .bridge_ready    (bridge_wr_ready),
+    .out_valid       (resp_wr_valid),
+    .out             (resp_wr),
+    .out_ready       (resp_wr_ready),
+    .released        (resp_released)
+  );
+
   ppr_resp_buffer #(
     .CFG(CFG)
   ) u_resp_buffer (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
-    .wr_valid  (collect_wr_valid),
-    .wr        (collect_wr),
-    .wr_ready  (collect_wr_ready),
+    .wr_valid  (resp_wr_valid),
+    .wr        (resp_wr),
+    .wr_ready  (resp_wr_ready),
     .rd_valid  (pay_valid),
     .rd        (pay),
     .rd_ready  (pay_ready),
     .complete  (pay_complete),
-    .released  (pay_released)
+    .released  (resp_released)
   );
 
   // ---------------------------------------------------------------------------
@@ -345,24 +430,6 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Pin TAP, registers and status
   // ---------------------------------------------------------------------------
-  logic                                       tap_rst_n;
-  logic                                       snap_hold;
-  logic                                       pin_wr_valid;
-  reg_wr_t                                    pin_wr;
-  reg_words_t                                 pin_words;
-  reg_words_t                                 reg_words;
-  logic                                       bridge_reg_wr_valid;
-  reg_wr_t                                    bridge_reg_wr;
-  logic                                       compare_clear;
-  logic                                       reg_apply_req;
-  logic                                       reg_apply_grant;
-  status_evt_t                                status_evt;
-  logic [STATUS_BITS-1:0]                     status_word;
-  logic [STATUS_BITS-1:0]                     status_snap;
-  cmp_snap_t                                  compare_snap;
-  logic [NUM_CHANS-1:0]                       cmp_fail;
-  logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
-  logic                                       format_err_pulse;
 
   // Until the compare collector drives them, no channel has failed
   assign cmp_fail       = '0;
@@ -371,10 +438,6 @@ module ppr_hstap
   // Until the executor grants, pin writes apply whenever the scan engine and
   // collector are idle
   assign reg_apply_grant = reg_apply_req && scan_idle && collect_idle;
-
-  // Until the bridge is built, only the pin TAP writes
-  assign bridge_reg_wr_valid = 1'b0;
-  assign bridge_reg_wr       = '0;
 
   // Framing and format errors share one counter and may fall in one cycle
   ppr_pulse_queue #(
@@ -388,19 +451,19 @@ module ppr_hstap
   );
 
   always_comb begin
-    status_evt.code_err        =  lane_code_err;
-    status_evt.crc_err         =  crc_error;
-    status_evt.format_err      =  format_err_pulse;
-    status_evt.discard         =  fwd_discard;
-    status_evt.align_loss      =  align_lost;
-    status_evt.overflow        =  overflow;
-    status_evt.error_hold      =  error_hold;
-    status_evt.aligned         =  aligned;
-    status_evt.xoff            =  flow_xoff;
+    status_evt.code_err        = lane_code_err;
+    status_evt.crc_err         = crc_error;
+    status_evt.format_err      = format_err_pulse;
+    status_evt.discard         = fwd_discard;
+    status_evt.align_loss      = align_lost;
+    status_evt.overflow        = overflow;
+    status_evt.error_hold      = error_hold;
+    status_evt.aligned         = aligned;
+    status_evt.xoff            = flow_xoff;
     // Capture timeouts come with the capture controllers
-    status_evt.capture_timeout =  1'b0;
-    status_evt.timeout_tile    =  '0;
-    status_evt.locked          =  lane_locked;
+    status_evt.capture_timeout = 1'b0;
+    status_evt.timeout_tile    = '0;
+    status_evt.locked          = lane_locked;
   end
 
   ppr_tap #(
