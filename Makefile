@@ -42,9 +42,11 @@ lint-slang-lean:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-$(DPI_LIB).so: dv/common/dpi/ppr_dpi.c
+DPI_SRC = dv/common/dpi/ppr_dpi.c dv/unit/tap_header/ppr_header_dpi.c
+
+$(DPI_LIB).so: $(DPI_SRC) sw/ppr_hstap_regs.h
 	@mkdir -p $(dir $@)
-	gcc $(CFLAGS_DPI) -o $@ $< -lz
+	gcc $(CFLAGS_DPI) -Isw -o $@ $(DPI_SRC) -lz
 
 test: $(DPI_LIB).so
 	@dv/bin/run_suite $(BUILD)/test $(UNIT_TESTS)
