@@ -645,7 +645,10 @@ Code   Register   Bits   Access
 ====== ========== ====== ================================================================
 
 A data register shifts least significant bit first. Capture-DR loads the current
-value, and Update-DR writes the writable fields.
+value, and Update-DR writes the writable fields. Every Update-DR writes, so a read
+must shift in the value that the register is to keep. Test-Logic-Reset reached
+through TMS resets the controller and sets the IR to IDCODE, and leaves every
+register unchanged.
 
 11.3 Register fields
 --------------------
@@ -697,8 +700,11 @@ COMPARE   1567:544    FIRST_FAIL        first failing shift of each tile, 32 bit
 
 STATUS and COMPARE are read from a snapshot that the core refreshes every 16 core
 cycles. The snapshot seen at Capture-DR is at most 16 core cycles plus the
-synchronizer delay (three TCK cycles) old. Writing MODE clears the FAIL and
-FIRST_FAIL fields.
+synchronizer delay (three TCK cycles) old. The core skips the refresh while the
+pin TAP is in Select-DR-Scan or Capture-DR, so that Capture-DR sees a stable
+snapshot, and makes a skipped refresh up when the hold ends. Every write of
+COMPARE clears the FAIL and FIRST_FAIL fields, even one that leaves MODE
+unchanged. LANES reads back as written, 3 included.
 
 11.4 Register access and the bridge
 -----------------------------------
@@ -717,6 +723,38 @@ payload. A RESET of type TMS returns the bridge controller to Test-Logic-Reset,
 and a RESET of type TRST resets the pin TAP as ``trst_n`` does. A TAP reset returns
 the test registers other than LINK to their reset values at a record boundary,
 never during a SCAN.
+
+A pin write and a TAP reset wait for the next record boundary with the scan engine
+and the collector empty. Applied in one cycle, a TAP reset acts first, then the
+pin write, then the bridge write. The reset of a RESET of type TRST is driven
+from a core flop and, like ``trst_n``, is released with no synchronizer, so it acts
+without TCK and costs no TCK edge. The test registers are reset once for each
+assertion of either reset.
+
+11.5 Bridge moves
+-----------------
+
+The bridge steps its controller once per core cycle and shifts one bit per core
+cycle. The moves for the ICSU bits of a SCAN to ID 0 are given below, where xR is
+the IR when I = 1 and the DR when I = 0.
+
+============================================= ==========================================================
+Case                                          Moves
+============================================= ==========================================================
+C = 1, or the controller is not parked in     through Update of any open scan, to Capture-xR
+Pause-xR
+S = 1                                         to Shift-xR (from Pause-xR through Exit2-xR), then exactly
+                                              CYCLES shifts, TMS high with the last
+U = 1                                         through Update-xR to Run-Test/Idle
+U = 0                                         to Pause-xR, where the scan stays parked
+C = S = U = 0                                 none, and no SCANR payload
+============================================= ==========================================================
+
+A SCAN with S or U but without C passes Capture-xR unless it continues a scan
+parked in Pause-xR, because the controller has no other way in. A SCAN on the
+other register than the parked one first passes Update of the parked one. The
+SCANR payload uses the layout of section 7.2 with N = 1, the interleave and round
+size of the SCAN register, and the bit of shift k is the TDO before that shift.
 
 12 Resets
 =========
