@@ -183,12 +183,6 @@ ERROR words of an upstream device       may be forwarded or not
 CLEAR and BOND in the lean build        regenerated on TX as in the default build
 first packet after a core reset         accepted without a BOND set, in x1
 first packet after a lane reset         follows a BOND set, which realigns the lane
-capture timeout with several tiles      TIMEOUT_TILE names the lowest tile that cannot
-                                        answer; the tests starve one tile only
-FIRST_FAIL                              the shift index within the SCAN that failed
-                                        first since MODE was written, kept by later SCANs
-tile against tile compare               the reference tile is compared with itself and
-                                        never fails
 TAP reset of the test registers         clears FAIL and FIRST_FAIL with MODE
 ======================================= ==================================================
 

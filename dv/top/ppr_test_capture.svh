@@ -197,12 +197,13 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     captures   = env.banks[0].captures;
     send(scan(0, TILE + 1, 4'b0111, 12));
 
-    // The ERROR word cannot leave before TIMEOUT scan cycles of scan enable low
+    // The request may be issued up to SE settle before scan enable falls, and
+    // the ERROR word cannot leave before TIMEOUT scan cycles from the request
     for (int i = 0; i < 20000 && env.mons[1].error_words == words; i++) @(posedge vif.ate_clk);
     if (env.mons[1].error_words != words) begin
       realtime waited = $realtime - clocks.en_fall[TILE];
       ppr_log::measure("capture_timeout_to_error_word", waited / 1ns, "ns");
-      ppr_log::check(waited >= 200 * 2 * CORE_PERIOD, $sformatf(
+      ppr_log::check(waited >= (200 - 2) * 2 * CORE_PERIOD, $sformatf(
                      "ERROR word %0.1f ns after scan enable fell, TIMEOUT is 200 scan cycles",
                      waited / 1ns));
     end
