@@ -241,8 +241,8 @@ capture_stopped_clock           a stopped functional clock: no shift, update or 
                                 SCANR, one ERROR word, CAPTURE_TIMEOUT and
                                 TIMEOUT_TILE, then captures again
 capture_func_reset              ``func_rst_n`` between the first two pulses of a  resets
-                                four-pulse train, then captures on another tile
-                                and on the same one
+                                four-pulse train, captures on another tile and on
+                                the same one, and a request pending at the release
 bcast_compare                   modes 1 and 2 with faults at known shifts, a      compare
                                 masked fault, a fault in the reference tile, MODE
                                 rewritten, COMPARE read field by field

@@ -107,7 +107,7 @@ class ppr_tile_clocks;
     process::self().set_randstate(state);
   endtask
 
-  // A stopped clock stays low; a stop takes effect after the next falling edge
+  // A stopped clock stays low from its next falling edge
   task run_tile(int unsigned tile);
     #(phase_ps[tile] * 1ps);
     forever begin

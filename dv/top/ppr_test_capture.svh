@@ -246,6 +246,7 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     ppr_tile_clocks clocks = tiles();
     int unsigned    base_count;
     longint         captures;
+    realtime        fall;
 
     clocks.check_func_timing = 1'b1;
     enumerate();
@@ -283,6 +284,16 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     send(scan(0, TILE + 1, 4'b0111, 9));
     quiet();
     ppr_log::check(responses(0) == base_count + 2, "no SCANR after the tile left reset");
+
+    // A request pending when the reset ends is served with a whole train
+    clocks.hold_reset(TILE);
+    fall = clocks.en_fall[TILE];
+    send(scan(0, TILE + 1, 4'b0111, 9));
+    for (int i = 0; i < 20000 && clocks.en_fall[TILE] == fall; i++) @(posedge vif.ate_clk);
+    env.wait_cycles(100);
+    clocks.hold_reset(TILE, 1'b0);
+    quiet();
+    ppr_log::check(responses(0) == base_count + 3, "no SCANR for a request pending at the release");
   endtask
 endclass
 
