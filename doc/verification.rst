@@ -245,7 +245,8 @@ capture_func_reset              ``func_rst_n`` between the first two pulses of a
                                 the same one, and a request pending at the release
 bcast_compare                   modes 1 and 2 with faults at known shifts, a      compare
                                 masked fault, a fault in the reference tile, MODE
-                                rewritten, COMPARE read field by field
+                                rewritten, COMPARE read field by field, results
+                                kept over two SCANs between reads
 scan_duty_csu                   C, S and U in six SCANs at 512 channels, with the performance
                                 scan-clock duty
 hold_deselected                 a failed TARGET naming the ID of a deselected     errors

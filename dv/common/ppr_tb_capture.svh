@@ -56,6 +56,7 @@ class ppr_tile_clocks;
   realtime               func_rises     [NUM_GROUPS][$];
   realtime               last_fall      [ NUM_CHANS];
   ppr_capture_train      open_train     [ NUM_CHANS];
+  int unsigned           open_trains    [NUM_GROUPS];
   realtime               en_fall        [NUM_GROUPS];
 
   // Finished trains, for the tests to inspect
@@ -134,9 +135,11 @@ class ppr_tile_clocks;
   // ---------------------------------------------------------------------------
   // Port events from the tile model
   // ---------------------------------------------------------------------------
+  // The edges of a whole capture window are kept for the alignment check
   function void func_rise(int unsigned tile, realtime t);
     func_rises[tile].push_back(t);
-    if (func_rises[tile].size() > FUNC_HISTORY) void'(func_rises[tile].pop_front());
+    if (func_rises[tile].size() > FUNC_HISTORY && open_trains[tile] == 0)
+      void'(func_rises[tile].pop_front());
   endfunction
 
   function void chan_rise(int unsigned chan, realtime t, bit scan_en);
@@ -150,6 +153,7 @@ class ppr_tile_clocks;
       open_train[chan].period_ps  = period_ps[tile];
       open_train[chan].t_en_fall  = en_fall[tile];
       open_train[chan].low_before = last_fall[chan] >= 0.0 ? t - last_fall[chan] : -1.0ns;
+      open_trains[tile]++;
     end
     open_train[chan].rises.push_back(t);
   endfunction
@@ -171,12 +175,14 @@ class ppr_tile_clocks;
       check_train(open_train[c]);
       if (keep_trains) trains.push_back(open_train[c]);
       open_train[c] = null;
+      open_trains[tile]--;
     end
   endfunction
 
   // A core reset ends every window without a verdict
   function void drop_open();
     foreach (open_train[c]) open_train[c] = null;
+    foreach (open_trains[g]) open_trains[g] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -41,6 +41,12 @@ class ppr_test_capture_base extends ppr_test_tap_base;
                    "%s: STATUS TIMEOUT_TILE %0d, expected %0d", what, status[56:52], tile));
   endtask
 
+  // A timeout ends with the ERROR word, which can come long after the link is quiet
+  task wait_error_word(int dev, int unsigned words, int unsigned timeout = 20000);
+    for (int i = 0; i < timeout && env.mons[dev+1].error_words == words; i++)
+      @(posedge vif.ate_clk);
+  endtask
+
   task wait_captures(int dev, longint count, int unsigned timeout = 20000);
     longint start = env.banks[dev].captures;
     for (int i = 0; i < timeout && env.banks[dev].captures < start + count; i++)
@@ -199,7 +205,7 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
 
     // The request may be issued up to SE settle before scan enable falls, and
     // the ERROR word cannot leave before TIMEOUT scan cycles from the request
-    for (int i = 0; i < 20000 && env.mons[1].error_words == words; i++) @(posedge vif.ate_clk);
+    wait_error_word(0, words);
     if (env.mons[1].error_words != words) begin
       realtime waited = $realtime - clocks.en_fall[TILE];
       ppr_log::measure("capture_timeout_to_error_word", waited / 1ns, "ns");
@@ -247,13 +253,14 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     int unsigned    base_count;
     longint         captures;
     realtime        fall;
+    int unsigned    words;
 
     clocks.check_func_timing = 1'b1;
     enumerate();
     target(0);
     send(chsel(0, TILE + 1, '{16'h8001}));
     send(chsel(0, OTHER + 1, '{16'h0010}));
-    set_capture(0, 4, 40);
+    set_capture(0, 4, 40, 400);
 
     // The first pulse is allowed, the reset then ends the train
     env.models[0].starved[TILE]        = 1'b1;
@@ -261,12 +268,14 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     clocks.count_waived[TILE]          = 1'b1;
     base_count = responses(0);
     captures   = env.banks[0].captures;
+    words      = env.mons[1].error_words;
     send(scan(0, TILE + 1, 4'b0111, 9));
     wait_captures(0, 2);
     @(negedge vif.tile_clk[0][TILE]);
     clocks.hold_reset(TILE);
     ppr_log::check(env.banks[0].captures == captures + 2, $sformatf(
                    "%0d capture pulses before the tile reset", env.banks[0].captures - captures));
+    wait_error_word(0, words);
     quiet();
     ppr_log::check(env.banks[0].captures == captures + 2, "capture pulses after the tile reset");
     ppr_log::check(responses(0) == base_count, "SCANR although the tile was reset mid-train");
@@ -366,11 +375,15 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     return pkt;
   endfunction
 
-  // COMPARE through the pin against the model, field by field
+  // COMPARE through the pin against the model, field by field. Update-DR of
+  // the read writes MODE back, which clears the results, so the read is a
+  // write for the model too and is given time to be applied.
   task check_compare(string what);
     jtag_data_t value;
     bit [1567:0] expected = env.models[0].compare_value();
     pin_read(0, IR_COMPARE, value);
+    model(0).pin_write(IR_COMPARE, value[1:0]);
+    env.jtag[0].idle(8);
     ppr_log::check(value[31:0] == expected[31:0], $sformatf(
                    "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0],
                    expected[31:0]));
@@ -400,7 +413,7 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     write_compare(0, 2'd1);
     base_count = responses(0);
 
-    // Tile against tile: faults in two tiles at known shifts
+    // Tile against tile: faults in three tiles at known shifts
     fault(4, slot_chan(1), 7);
     fault(8, slot_chan(3), 3);
     fault(8, slot_chan(3), 20);
@@ -414,17 +427,24 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
                    "model flags after the tile faults differ from the hand-worked values");
     check_compare("mode 1, tile faults");
 
-    // A fault in the reference tile fails every other tile; first fails stay
+    // A tile fault, then a reference fault that fails every other tile, with
+    // no read between, so the first fails of the first SCAN stay
+    fault(4, slot_chan(1), 7);
+    send(bcast_scan(4'b0010, 12, 2'd1));
     fault(reference, slot_chan(2), 11);
     send(bcast_scan(4'b0011, 16, 2'd1));
     quiet();
     ppr_log::check(env.models[0].first_fail[16] == 11 && env.models[0].first_fail[4] == 7
+                   && fail_bits(4) == (16'h1 << slot_chan(1) | 16'h1 << slot_chan(2))
                    && fail_bits(16) == 16'h1 << slot_chan(2) && fail_bits(reference) == 0,
                    "model flags after the reference fault differ from the hand-worked values");
-    check_compare("mode 1, reference fault");
+    check_compare("mode 1, two SCANs");
 
-    // MODE rewritten with the same value clears the results
+    // MODE rewritten with the value it holds clears the results
+    fault(8, slot_chan(4), 2);
+    send(bcast_scan(4'b0010, 6, 2'd1));
     write_compare(0, 2'd1);
+    ppr_log::check(env.models[0].cmp_fail == '0, "model kept flags after MODE was written");
     check_compare("mode 1 rewritten");
     send(bcast_scan(4'b0010, 10, 2'd1));
     quiet();
@@ -448,7 +468,8 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     pkt.set_bit(4 * 3 * n() + n() + 1, ~pkt.get_bit(4 * 3 * n() + n() + 1));
     send(pkt);
     quiet();
-    ppr_log::check(fail_bits(reference) == 16'h1 << slot_chan(1),
+    ppr_log::check(fail_bits(reference) == 16'h1 << slot_chan(1)
+                   && env.models[0].first_fail[reference] == 4,
                    "model did not fail the reference tile on a wrong expected bit");
     check_compare("mode 2, wrong expected bit");
 
@@ -458,8 +479,8 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     send(bcast_scan(4'b0110, 8, 2'd0));
     quiet();
     check_compare("mode 0");
-    ppr_log::check(responses(0) == base_count + 6, $sformatf(
-                   "%0d of 6 broadcast SCANRs", responses(0) - base_count));
+    ppr_log::check(responses(0) == base_count + 8, $sformatf(
+                   "%0d of 8 broadcast SCANRs", responses(0) - base_count));
     ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
 endclass
