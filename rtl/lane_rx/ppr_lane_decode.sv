@@ -3,13 +3,15 @@
 // =============================================================================
 module ppr_lane_decode
   import ppr_pkg::*;
-(
+#(
+    parameter type blk_t = block_t
+) (
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    in_valid,
     input  logic   [BLOCK_BITS-1:0] in_block,
     output logic                    out_valid,
-    output block_t                  out_block
+    output blk_t                    out_block
 );
 
   localparam int unsigned PAYLOAD_BITS = BLOCK_BITS - 2;
@@ -50,20 +52,22 @@ module ppr_lane_decode
     return !(char inside {CHAR_EOP, CHAR_IDLE, CHAR_ERROR});
   endfunction
 
-  logic   [7:0] block_type;
-  logic   [7:0] char_first;
-  logic   [7:0] char_second;
-  block_t       decoded;
+  logic [7:0] block_type;
+  logic [7:0] char_first;
+  logic [7:0] char_second;
+  blk_t       decoded;
 
   assign block_type  = payload[7:0];
   assign char_first  = payload[15:8];
   assign char_second = payload[47:40];
 
   always_comb begin
-    decoded.link     = LINK_NONE;
-    decoded.code_err = 1'b0;
-    decoded.col[0]   = COL_E_CHAR;
-    decoded.col[1]   = COL_E_CHAR;
+    decoded.link      = LINK_NONE;
+    decoded.code_err  = 1'b0;
+    decoded.eb_insert = 1'b0;
+    decoded.eb_delete = 1'b0;
+    decoded.col[0]    = COL_E_CHAR;
+    decoded.col[1]    = COL_E_CHAR;
 
     if (in_block[1:0] == SYNC_DATA) begin
       decoded.col[0] = '{kind: COL_D, data: payload[31:0]};

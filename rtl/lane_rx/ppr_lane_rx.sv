@@ -6,8 +6,9 @@ module ppr_lane_rx
 #(
     // The lane has no build options of its own
     // verilator lint_off UNUSEDPARAM
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG = CFG_BUILD,
     // verilator lint_on UNUSEDPARAM
+    parameter type blk_t = block_t
 ) (
     // Lane side
     input logic                  rx_clk,
@@ -18,7 +19,7 @@ module ppr_lane_rx
     input  logic   core_clk,
     input  logic   core_rst_n,
     output logic   blk_valid,
-    output block_t blk,
+    output blk_t   blk,
     output logic   locked,
     output logic   code_err,
     output logic   lock_lost
@@ -33,9 +34,11 @@ module ppr_lane_rx
   localparam int unsigned HOLDOFF_BITS = $clog2(DELETE_HOLDOFF);
 
   localparam col_t COL_P_CHAR = '{kind: COL_P, data: COL_DATA_P};
-  localparam block_t IDLE_BLOCK = '{
+  localparam blk_t IDLE_BLOCK = '{
       link: LINK_IDLE,
       code_err: 1'b0,
+      eb_insert: 1'b1,
+      eb_delete: 1'b0,
       col: '{COL_P_CHAR, COL_P_CHAR}
   };
 
@@ -43,8 +46,8 @@ module ppr_lane_rx
 
   // First block written after a gap, which restarts the read side
   typedef struct packed {
-    logic   first;
-    block_t blk;
+    logic first;
+    blk_t blk;
   } eb_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -64,10 +67,12 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // Descramble and decode
   // ---------------------------------------------------------------------------
-  logic   decoded_valid;
-  block_t decoded_block;
+  logic decoded_valid;
+  blk_t decoded_block;
 
-  ppr_lane_decode u_decode (
+  ppr_lane_decode #(
+      .blk_t(blk_t)
+  ) u_decode (
       .clk      (rx_clk),
       .rst_n    (rx_rst_n),
       .in_valid (rx_locked),
@@ -81,10 +86,12 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // The read side flags a fill above target. One IDLE is then dropped and the
   // next drop waits out the flag's round trip, so one excursion never costs
-  // more than one block.
+  // more than one block. The block written after a deleted IDLE carries the
+  // mark, so the deskew unit can restore the position.
   logic                         fill_high_rx;
   logic      [HOLDOFF_BITS-1:0] holdoff_q;
   logic                         first_pending_q;
+  logic                         deleted_q;
   logic                         delete;
   logic                         wr_valid;
   logic                         wr_ready;
@@ -94,17 +101,28 @@ module ppr_lane_rx
   assign delete   = decoded_valid & fill_high_rx & (holdoff_q == '0)
                   & (decoded_block.link == LINK_IDLE);
   assign wr_valid = decoded_valid & ~delete;
-  assign wr_entry = '{first: first_pending_q, blk: decoded_block};
+
+  always_comb begin
+    wr_entry               = '{first: first_pending_q, blk: decoded_block};
+    wr_entry.blk.eb_delete = deleted_q & ~first_pending_q;
+  end
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       holdoff_q       <= '0;
       first_pending_q <= 1'b1;
+      deleted_q       <= 1'b0;
     end else begin
       if (delete) begin
         holdoff_q <= HOLDOFF_BITS'(DELETE_HOLDOFF - 1);
       end else if (holdoff_q != '0) begin
         holdoff_q <= holdoff_q - 1'b1;
+      end
+
+      if (delete) begin
+        deleted_q <= 1'b1;
+      end else if (wr_valid && wr_ready || !decoded_valid) begin
+        deleted_q <= 1'b0;
       end
 
       // A block lost to lock or to a buffer reset marks the next one first

@@ -118,10 +118,13 @@ package ppr_pkg;
     LINK_BOND  = 3'd5
   } link_e;
 
-  // col[0] is column 0, the first on the link
+  // col[0] is column 0, the first on the link. The elastic buffer marks the
+  // IDLE blocks it inserts and the block written after an IDLE it deleted.
   typedef struct packed {
     link_e          link;
     logic           code_err;
+    logic           eb_insert;
+    logic           eb_delete;
     col_t [1:0]     col;
   } block_t;
 

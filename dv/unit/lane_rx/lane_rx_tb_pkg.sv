@@ -73,10 +73,18 @@ package lane_rx_tb_pkg;
 
     static function block_t empty_block();
       block_t b;
-      b.link     = LINK_NONE;
-      b.code_err = 1'b0;
-      b.col[0]   = column(COL_E, COL_DATA_E);
-      b.col[1]   = column(COL_E, COL_DATA_E);
+      b.link      = LINK_NONE;
+      b.code_err  = 1'b0;
+      b.eb_insert = 1'b0;
+      b.eb_delete = 1'b0;
+      b.col[0]    = column(COL_E, COL_DATA_E);
+      b.col[1]    = column(COL_E, COL_DATA_E);
+      return b;
+    endfunction
+
+    static function block_t strip_marks(block_t b);
+      b.eb_insert = 1'b0;
+      b.eb_delete = 1'b0;
       return b;
     endfunction
 
@@ -300,6 +308,10 @@ package lane_rx_tb_pkg;
     longint      inserted_min             = 0;
     int unsigned gap_idle_out             = 0;
     int unsigned gap_idle_expected        = 0;
+    int unsigned gap_inserted             = 0;
+    int unsigned gap_deleted              = 0;
+    longint      inserted_marks           = 0;
+    longint      deleted_marks            = 0;
     int unsigned kind_count[string];
     real         latency_min              = 1.0e9;
     real         latency_max              = 0.0;
@@ -317,6 +329,8 @@ package lane_rx_tb_pkg;
 
     function void clear_counts();
       matched              = 0;
+      inserted_marks       = 0;
+      deleted_marks        = 0;
       deleted_min          = 0;
       inserted_min         = 0;
       latency_min          = 1.0e9;
@@ -342,7 +356,16 @@ package lane_rx_tb_pkg;
     endfunction
 
     // Called at each matched block, with the IDLE seen since the last one
+    // The marks must account for every IDLE the buffer added or removed: the
+    // unmarked IDLE out plus the deletion marks equal the IDLE sent
     function void close_gap(tx_block t);
+      tb_stats::check(gap_idle_out - gap_inserted + gap_deleted == gap_idle_expected, $sformatf(
+                      "%s: %0d IDLE out, %0d marked inserted, %0d deletion marks, %0d IDLE sent",
+                      name, gap_idle_out, gap_inserted, gap_deleted, gap_idle_expected));
+      inserted_marks += gap_inserted;
+      deleted_marks += gap_deleted;
+      gap_inserted = 0;
+      gap_deleted  = 0;
       if (gap_idle_expected > gap_idle_out) deleted_min += gap_idle_expected - gap_idle_out;
       else inserted_min += gap_idle_out - gap_idle_expected;
       if (window_start_pending) begin
@@ -381,13 +404,20 @@ package lane_rx_tb_pkg;
         return;
       end
 
+      // An inserted IDLE never carries a deletion mark
+      tb_stats::check(!(blk.eb_insert && (blk.eb_delete || blk.link != LINK_IDLE)), $sformatf(
+                      "%s: insertion mark on %p", name, blk));
+
       // IDLE, sent or inserted
       if (blk.link == LINK_IDLE) begin
-        tb_stats::check(blk == block_source::idle_expected() && !code_err, $sformatf(
-                        "%s: malformed IDLE %p", name, blk));
+        tb_stats::check(block_source::strip_marks(blk) == block_source::idle_expected()
+                        && !code_err, $sformatf("%s: malformed IDLE %p", name, blk));
         gap_idle_out++;
+        gap_inserted += blk.eb_insert;
+        gap_deleted += blk.eb_delete;
         return;
       end
+      gap_deleted += blk.eb_delete;
 
       case (mode)
         SB_IGNORE: return;
@@ -401,7 +431,10 @@ package lane_rx_tb_pkg;
           end
           while (expected_q.size() != 0) begin
             t = expected_q.pop_front();
-            if (!t.barrier && t.sent_at >= resync_after && t.expected == blk) break;
+            if (!t.barrier && t.sent_at >= resync_after
+                && t.expected == block_source::strip_marks(blk)) begin
+              break;
+            end
             t = null;
           end
           tb_stats::check(t != null, $sformatf(
@@ -411,6 +444,8 @@ package lane_rx_tb_pkg;
           search_misses     = 0;
           gap_idle_out      = 0;
           gap_idle_expected = 0;
+          gap_inserted      = 0;
+          gap_deleted       = 0;
           resyncs++;
           matched++;
           tb_stats::check(code_err == t.expected.code_err, $sformatf(
@@ -436,7 +471,7 @@ package lane_rx_tb_pkg;
           close_gap(t);
           matched++;
           kind_count[t.kind]++;
-          tb_stats::check(t.expected == blk, $sformatf(
+          tb_stats::check(t.expected == block_source::strip_marks(blk), $sformatf(
                           "%s: block mismatch, got %p expected %p", name, blk, t.expected));
           tb_stats::check(code_err == t.expected.code_err, $sformatf(
                           "%s: code_err %0b, expected %0b", name, code_err, t.expected.code_err));
