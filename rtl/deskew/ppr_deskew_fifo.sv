@@ -24,41 +24,103 @@ module ppr_deskew_fifo #(
 );
 
   // ---------------------------------------------------------------------------
-  // Output queue
+  // Constants and types
   // ---------------------------------------------------------------------------
-  // Three entries in flops in front of the RAM keep one read per cycle going
-  // with the RAM's read latency, and a write into an empty FIFO lands here
-  // directly so that it is visible in the next cycle.
-  localparam int unsigned QUEUE = 3;
+  // Entries alternate between two RAM banks, so two can be read in a cycle.
+  // Five entries in flops in front of them keep two visible through single
+  // pops at full rate and through a double pop. A write lands there directly
+  // once the RAM is empty, behind the entries still landing, and a write in
+  // the cycle that reads the last RAM entries waits one cycle in a holding
+  // register. Otherwise a lane whose backlog shrank would keep every new
+  // entry on the slower path through the RAM.
+  localparam int unsigned QUEUE = 5;
   localparam int unsigned QUEUE_BITS = $clog2(QUEUE + 1);
+  localparam int unsigned BANK_DEPTH = (DEPTH + 1) / 2;
+  localparam int unsigned BANK_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int unsigned SLOTS = 2 * BANK_DEPTH;
+  localparam int unsigned PW = $clog2(SLOTS);
   localparam int unsigned WIDTH = $bits(T);
 
   typedef logic [QUEUE_BITS-1:0] queue_count_t;
   typedef logic [AW:0] ram_count_t;
+  typedef logic [PW-1:0] ptr_t;
 
+  // ---------------------------------------------------------------------------
+  // Read and write decisions
+  // ---------------------------------------------------------------------------
   T                         queue_q       [QUEUE];
   T                         queue_d       [QUEUE];
   queue_count_t             queue_count_q;
   queue_count_t             queue_base;
-  logic         [   AW-1:0] wr_ptr_q;
-  logic         [   AW-1:0] rd_ptr_q;
+  queue_count_t             space;
+  ptr_t                     wr_ptr_q;
+  ptr_t                     rd_ptr_q;
+  ptr_t                     rd_ptr_second;
   ram_count_t               ram_count_q;
-  logic                     inflight_q;
+  logic         [      1:0] inflight_q;
+  logic                     land_bank_q;
+  logic         [      1:0] reads;
   logic                     bypass;
+  logic                     hold;
+  logic                     held_q;
+  T                         held_data_q;
   logic                     ram_write;
-  logic                     ram_read;
-  logic                     append;
-  T                         append_data;
-  logic         [WIDTH-1:0] ram_rd_data;
+  logic         [      2:0] appends;
+  T                         append_data   [    4];
+  logic         [WIDTH-1:0] bank_rd_data  [    2];
 
-  assign bypass      = wr_valid && ram_count_q == '0 && !inflight_q
-                       && queue_count_q != queue_count_t'(QUEUE);
-  assign ram_write = wr_valid && !bypass && ram_count_q != ram_count_t'(DEPTH) && !flush;
-  assign ram_read = ram_count_q != '0 && 32'(queue_count_q) + 32'(inflight_q) < QUEUE;
-  assign append = bypass || inflight_q;
-  assign append_data = inflight_q ? T'(ram_rd_data) : wr_data;
+  function automatic ptr_t advance(ptr_t ptr);
+    return (ptr == PW'(SLOTS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign space = queue_count_t'(QUEUE) - queue_count_q - queue_count_t'(inflight_q)
+               - queue_count_t'(held_q);
+  assign rd_ptr_second = advance(rd_ptr_q);
+
+  always_comb begin
+    reads = 2'd0;
+    if (ram_count_q >= ram_count_t'(2) && space >= queue_count_t'(2)) begin
+      reads = 2'd2;
+    end else if (ram_count_q != '0 && space != '0) begin
+      reads = 2'd1;
+    end
+  end
+
   assign queue_base = queue_count_q - queue_count_t'(pop);
+  assign bypass = wr_valid && ram_count_q == '0
+                  && 32'(queue_base) + 32'(inflight_q) + 32'(held_q) < QUEUE;
+  assign hold = wr_valid && ram_count_q != '0 && ram_count_q == ram_count_t'(reads)
+                && 32'(space) > 32'(reads);
+  assign ram_write = wr_valid && !bypass && !hold && ram_count_q != ram_count_t'(DEPTH) && !flush;
+  assign appends = 3'(inflight_q) + 3'(held_q) + 3'(bypass);
 
+  // Landing entries first, then the held write, then this cycle's write
+  always_comb begin
+    append_data[0] = T'(bank_rd_data[land_bank_q]);
+    append_data[1] = T'(bank_rd_data[!land_bank_q]);
+    append_data[2] = held_data_q;
+    append_data[3] = wr_data;
+    unique case ({
+      inflight_q, held_q
+    })
+      3'b00_1: begin
+        append_data[0] = held_data_q;
+        append_data[1] = wr_data;
+      end
+      3'b00_0: append_data[0] = wr_data;
+      3'b01_1: begin
+        append_data[1] = held_data_q;
+        append_data[2] = wr_data;
+      end
+      3'b01_0: append_data[1] = wr_data;
+      3'b10_0: append_data[2] = wr_data;
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < QUEUE; i++) begin
       queue_d[i] = queue_q[i];
@@ -66,8 +128,10 @@ module ppr_deskew_fifo #(
         queue_d[i] = queue_q[i+32'(pop)];
       end
     end
-    if (append) begin
-      queue_d[queue_base] = append_data;
+    for (int unsigned a = 0; a < 4; a++) begin
+      if (a < 32'(appends) && 32'(queue_base) + a < QUEUE) begin
+        queue_d[32'(queue_base)+a] = append_data[a];
+      end
     end
   end
 
@@ -75,59 +139,75 @@ module ppr_deskew_fifo #(
     for (int unsigned i = 0; i < QUEUE; i++) begin
       queue_q[i] <= queue_d[i];
     end
+    if (hold) begin
+      held_data_q <= wr_data;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Pointers and counts
   // ---------------------------------------------------------------------------
-  function automatic logic [AW-1:0] advance(logic [AW-1:0] ptr);
-    return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       queue_count_q <= '0;
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
-      inflight_q    <= 1'b0;
+      inflight_q    <= '0;
+      land_bank_q   <= 1'b0;
+      held_q        <= 1'b0;
       overflow      <= 1'b0;
     end else if (flush) begin
       queue_count_q <= '0;
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
-      inflight_q    <= 1'b0;
+      inflight_q    <= '0;
+      land_bank_q   <= 1'b0;
+      held_q        <= 1'b0;
       overflow      <= 1'b0;
     end else begin
-      queue_count_q <= queue_base + queue_count_t'(append);
-      inflight_q    <= ram_read;
-      overflow      <= wr_valid && !bypass && !ram_write;
+      queue_count_q <= queue_base + queue_count_t'(appends);
+      inflight_q    <= reads;
+      land_bank_q   <= rd_ptr_q[0];
+      held_q        <= hold;
+      overflow      <= wr_valid && !bypass && !hold && !ram_write;
       if (ram_write) begin
         wr_ptr_q <= advance(wr_ptr_q);
       end
-      if (ram_read) begin
-        rd_ptr_q <= advance(rd_ptr_q);
+      if (reads == 2'd2) begin
+        rd_ptr_q <= advance(rd_ptr_second);
+      end else if (reads == 2'd1) begin
+        rd_ptr_q <= rd_ptr_second;
       end
-      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(ram_read);
+      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(reads);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
-  ppr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_ram (
-      .clk    (core_clk),
-      .wr_en  (ram_write),
-      .wr_addr(wr_ptr_q),
-      .wr_data(wr_data),
-      .rd_en  (ram_read),
-      .rd_addr(rd_ptr_q),
-      .rd_data(ram_rd_data)
-  );
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic               rd_en;
+    logic [BANK_AW-1:0] rd_addr;
+
+    assign rd_en = (reads != '0 && rd_ptr_q[0] == 1'(bank))
+                   || (reads == 2'd2 && rd_ptr_q[0] != 1'(bank));
+    assign rd_addr = BANK_AW'((rd_ptr_q[0] == 1'(bank) ? rd_ptr_q : rd_ptr_second) >> 1);
+
+    ppr_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_ram (
+        .clk    (core_clk),
+        .wr_en  (ram_write && wr_ptr_q[0] == 1'(bank)),
+        .wr_addr(BANK_AW'(wr_ptr_q >> 1)),
+        .wr_data(wr_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(bank_rd_data[bank])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Outputs
@@ -153,11 +233,19 @@ module ppr_deskew_fifo #(
 
   a_landing_has_room :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   inflight_q |-> queue_base < queue_count_t'(QUEUE));
+                   32'(queue_base) + 32'(appends) <= QUEUE);
 
   a_order_kept :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   bypass |-> !inflight_q && ram_count_q == '0);
+                   bypass || hold |-> ram_count_q == ram_count_t'(reads));
+
+  a_one_path :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $onehot0(
+      {bypass, hold, ram_write}
+  ));
+
+  a_slots_hold_depth :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) 32'(ram_count_q) <= SLOTS);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -6,12 +6,12 @@ module ppr_lane_decode
 #(
     parameter type blk_t = block_t
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  logic   [BLOCK_BITS-1:0] in_block,
-    output logic                    out_valid,
-    output blk_t                    out_block
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    input  logic [BLOCK_BITS-1:0] in_block,
+    output logic                  out_valid,
+    output blk_t                  out_block
 );
 
   localparam int unsigned PAYLOAD_BITS = BLOCK_BITS - 2;

@@ -16,13 +16,13 @@ module ppr_lane_rx
     input logic [BLOCK_BITS-1:0] rx_data,
 
     // Core side
-    input  logic   core_clk,
-    input  logic   core_rst_n,
-    output logic   blk_valid,
-    output blk_t   blk,
-    output logic   locked,
-    output logic   code_err,
-    output logic   lock_lost
+    input  logic core_clk,
+    input  logic core_rst_n,
+    output logic blk_valid,
+    output blk_t blk,
+    output logic locked,
+    output logic code_err,
+    output logic lock_lost
 );
 
   localparam int unsigned EB_DEPTH = 16;

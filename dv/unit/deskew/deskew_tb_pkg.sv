@@ -1,5 +1,5 @@
 // =============================================================================
-// deskew_tb_pkg.sv : x1 block stimulus and reference model
+// deskew_tb_pkg.sv : block stimulus and reference models, x1 and bonded
 // =============================================================================
 package deskew_tb_pkg;
   import ppr_pkg::*;
@@ -12,6 +12,7 @@ package deskew_tb_pkg;
 
   localparam int unsigned WORD_BLOCKS = WORD_COLS / BLOCK_COLS;
   localparam int unsigned DRAIN = 4;
+  localparam int unsigned LATENCY_BONDED = 2;
 
   // Inputs of one cycle
   typedef struct packed {
@@ -355,6 +356,547 @@ package deskew_tb_pkg;
       end
       active = now_active;
       if (active && c.valid[0]) block_in(c.blk[0], cycle, c.lagging);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Bonded links
+  // ---------------------------------------------------------------------------
+  // The ATE stream is a list of sets, one block per logical lane each. Every
+  // physical lane then gets its own skew, elastic buffer insertions and
+  // deletions, damage and lock events, and the drive cycle of every set on
+  // every lane is kept. The model walks the sets in order of the cycle at
+  // which their last block has arrived on every lane, and gives each expected
+  // item that cycle plus the deskew latency.
+  typedef enum {
+    SET_WORD,
+    SET_IDLE,
+    SET_LINK,
+    SET_BOND_HEAD,
+    SET_BOND_TAIL,
+    SET_SPLIT
+  } set_kind_e;
+
+  typedef struct {
+    set_kind_e   kind;
+    block_t      blk       [NUM_LANES];
+    int unsigned item;
+    int unsigned word_part;
+  } bset_t;
+
+  typedef enum {
+    ITEM_WORD,
+    ITEM_IDLE,
+    ITEM_LINK,
+    ITEM_BOND,
+    ITEM_SPLIT
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e  kind;
+    link_e       link;
+    word_t       word;
+    bit          good;
+    int unsigned first_set;
+    int unsigned last_set;
+  } item_t;
+
+  typedef struct {
+    token_kind_e kind;
+    link_e       evt;
+    word_t       word;
+    longint      cycle;
+    bit          exact;
+  } btoken_t;
+
+  typedef enum {
+    LANE_NONE,
+    LANE_UNLOCK,
+    LANE_STALL
+  } lane_event_e;
+
+  typedef struct {
+    lane_event_e kind;
+    int unsigned lane;
+    int unsigned before_set;
+    int unsigned cycles;
+  } lane_event_t;
+
+  function automatic col_t plain_col();
+    // Any column but an S column that could read as a BOND packet
+    col_t col = random_col();
+    if (col.kind == COL_S) col.data[15:8] = CMD_SCAN;
+    return col;
+  endfunction
+
+  function automatic block_t damaged_block();
+    block_t b = column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E));
+    b.code_err = 1'b1;
+    return b;
+  endfunction
+
+  class bond_stim;
+    // Output of all phases
+    cycle_t        cycles        [$];
+    btoken_t       tokens        [$];
+    int unsigned   losses             = 0;
+
+    // Coverage
+    int unsigned   words              = 0;
+    int unsigned   bonds_aligned      = 0;
+    int unsigned   bonds_rejected     = 0;
+    int unsigned   inserted           = 0;
+    int unsigned   deleted            = 0;
+    int unsigned   damaged            = 0;
+    int unsigned   splits             = 0;
+    int unsigned   lock_events        = 0;
+    int unsigned   stalls             = 0;
+    int unsigned   max_skew_aligned   = 0;
+
+    // Phase, following an x1 link
+    lanes_e        mode               = LANES_X1;
+    int unsigned   n                  = 4;
+    int unsigned   perm          [NUM_LANES];
+    int unsigned   skew          [NUM_LANES];
+    bset_t         sets          [$];
+    item_t         items         [$];
+    lane_event_t   events        [$];
+    int unsigned   ins_permille       = 0;
+    int unsigned   del_permille       = 0;
+    bit            aligned_at_end     = 0;
+
+    // Logical lane of every set block goes to physical lane perm[k]
+    function void start_phase(lanes_e value, int unsigned max_skew, bit zero_and_max = 1);
+      int unsigned order[NUM_LANES];
+      mode = value;
+      n    = value == LANES_X4 ? 4 : 2;
+      sets.delete();
+      items.delete();
+      events.delete();
+      for (int unsigned k = 0; k < NUM_LANES; k++) order[k] = k;
+      if (n == 4) order.shuffle();
+      else if ($urandom_range(1)) begin
+        order[0] = 1;
+        order[1] = 0;
+      end
+      for (int unsigned k = 0; k < NUM_LANES; k++) begin
+        perm[k] = order[k];
+        skew[k] = $urandom_range(max_skew);
+      end
+      if (zero_and_max) begin
+        int unsigned low = $urandom_range(n - 1);
+        skew[perm[low]]           = 0;
+        skew[perm[(low + 1) % n]] = max_skew;
+      end
+    endfunction
+
+    function void add_set(set_kind_e kind, block_t blk[NUM_LANES], int unsigned part = 0);
+      bset_t s;
+      s.kind      = kind;
+      s.blk       = blk;
+      s.item      = items.size();
+      s.word_part = part;
+      sets.push_back(s);
+    endfunction
+
+    function void new_item(item_kind_e kind, link_e link, word_t word, bit good, int unsigned first);
+      item_t it;
+      it.kind      = kind;
+      it.link      = link;
+      it.word      = word;
+      it.good      = good;
+      it.first_set = first;
+      it.last_set  = sets.size() - 1;
+      items.push_back(it);
+    endfunction
+
+    function void add_word();
+      word_t       w;
+      block_t      blk   [NUM_LANES];
+      int unsigned first = sets.size();
+      for (int unsigned c = 0; c < WORD_COLS; c++) w[c] = plain_col();
+      // Block b of the word goes to logical lane b mod n as its block b / n
+      for (int unsigned part = 0; part < WORD_BLOCKS / n; part++) begin
+        for (int unsigned k = 0; k < n; k++) begin
+          int unsigned b = part * n + k;
+          blk[k] = column_block(w[2*b], w[2*b+1]);
+        end
+        add_set(SET_WORD, blk, part);
+      end
+      new_item(ITEM_WORD, LINK_NONE, w, 1, first);
+    endfunction
+
+    // damaged_lane below n puts a damaged block on that logical lane
+    function void add_idle(int unsigned damaged_lane = NUM_LANES);
+      block_t blk[NUM_LANES];
+      for (int unsigned k = 0; k < NUM_LANES; k++) begin
+        blk[k] = k == damaged_lane ? damaged_block() : link_block(LINK_IDLE);
+      end
+      if (damaged_lane < n) damaged++;
+      add_set(SET_IDLE, blk);
+      new_item(ITEM_IDLE, LINK_NONE, '0, 1, sets.size() - 1);
+    endfunction
+
+    function void add_link(link_e link = LINK_NONE);
+      block_t blk[NUM_LANES];
+      if (link == LINK_NONE) link = link_e'($urandom_range(LINK_CLEAR, LINK_XOFF));
+      for (int unsigned k = 0; k < NUM_LANES; k++) blk[k] = link_block(link);
+      add_set(SET_LINK, blk);
+      new_item(ITEM_LINK, link, '0, 1, sets.size() - 1);
+    endfunction
+
+    // A link word on every lane but one, which carries a data block
+    function void add_split();
+      block_t      blk [NUM_LANES];
+      link_e       link = link_e'($urandom_range(LINK_CLEAR, LINK_XOFF));
+      int unsigned odd = $urandom_range(n - 1);
+      for (int unsigned k = 0; k < NUM_LANES; k++) begin
+        blk[k] = k == odd ? column_block(plain_col(), plain_col()) : link_block(link);
+      end
+      splits++;
+      add_set(SET_SPLIT, blk);
+      new_item(ITEM_SPLIT, LINK_NONE, '0, 0, sets.size() - 1);
+    endfunction
+
+    // fields[k] is the LANE field sent on logical lane k
+    function void add_bond_fields(int unsigned fields[NUM_LANES], bit good, int unsigned bad_crc_lane = NUM_LANES);
+      block_t      head  [NUM_LANES];
+      block_t      tail  [NUM_LANES];
+      int unsigned first = sets.size();
+      for (int unsigned k = 0; k < NUM_LANES; k++) begin
+        logic [7:0]  lane = 8'(fields[k]);
+        logic [31:0] crc = bond_crc(lane);
+        if (k == bad_crc_lane) crc ^= 32'(1) << $urandom_range(31);
+        head[k] = column_block(make_col(COL_S, {lane, 8'h00, CMD_BOND, CHAR_SOP}), make_col(COL_D, crc));
+        tail[k] = column_block(make_col(COL_T, COL_DATA_T), make_col(COL_P, COL_DATA_P));
+      end
+      add_set(SET_BOND_HEAD, head);
+      add_set(SET_BOND_TAIL, tail);
+      new_item(ITEM_BOND, LINK_NONE, '0, good, first);
+    endfunction
+
+    function void add_bond();
+      int unsigned fields[NUM_LANES];
+      for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
+      add_bond_fields(fields, 1);
+    endfunction
+
+    // Two lanes carry the same LANE number
+    function void add_bond_repeated();
+      int unsigned fields[NUM_LANES];
+      int unsigned a = $urandom_range(n - 1);
+      int unsigned b = (a + 1 + $urandom_range(n - 2)) % n;
+      for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
+      fields[a] = b;
+      add_bond_fields(fields, 0);
+    endfunction
+
+    function void add_bond_bad_crc();
+      int unsigned fields[NUM_LANES];
+      for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
+      add_bond_fields(fields, 0, $urandom_range(n - 1));
+    endfunction
+
+    function void add_random(int unsigned count, int unsigned idle_pct = 8, int unsigned link_pct = 6);
+      repeat (count) begin
+        int unsigned pick = $urandom_range(99);
+        if (pick < idle_pct) begin
+          repeat ($urandom_range(3, 1)) add_idle();
+        end else if (pick < idle_pct + link_pct) begin
+          add_link();
+        end else begin
+          add_word();
+        end
+      end
+    endfunction
+
+    function int unsigned latest_logical();
+      int unsigned best = 0;
+      for (int unsigned k = 1; k < n; k++) if (skew[perm[k]] > skew[perm[best]]) best = k;
+      return best;
+    endfunction
+
+    function int unsigned logical_of(int unsigned physical);
+      for (int unsigned k = 0; k < n; k++) if (perm[k] == physical) return k;
+      return 0;
+    endfunction
+
+    // physical lane of logical lane k
+    function void lane_event(lane_event_e kind, int unsigned logical, int unsigned cycles_held);
+      lane_event_t e;
+      e.kind       = kind;
+      e.lane       = perm[logical];
+      e.before_set = sets.size();
+      e.cycles     = cycles_held;
+      events.push_back(e);
+      if (kind == LANE_UNLOCK) lock_events++;
+      else stalls++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Schedule of one phase
+    // -------------------------------------------------------------------------
+    function void finish_phase(bit expect_bonds_feasible = 1);
+      int unsigned    start = cycles.size();
+      longint         drive         [NUM_LANES][$];
+      cycle_t         lane_cycles   [NUM_LANES][$];
+      bit             lane_locked   [NUM_LANES][$];
+      int             shift         [NUM_LANES];
+      int unsigned    holdoff       [NUM_LANES];
+      longint         disrupt_at    [$];
+      bit             disrupt_exact [$];
+      int unsigned    total = 0;
+
+      for (int unsigned p = 0; p < NUM_LANES; p++) begin
+        shift[p]   = 0;
+        holdoff[p] = 0;
+      end
+
+      // Per physical lane block sequence
+      for (int unsigned k = 0; k < n; k++) begin
+        int unsigned p = perm[k];
+        bit          mark = 0;
+        repeat (skew[p]) begin
+          cycle_t c = '0;
+          c.valid[p] = 1'b1;
+          c.blk[p]   = column_block(plain_col(), plain_col());
+          lane_cycles[p].push_back(c);
+          lane_locked[p].push_back(1);
+        end
+        for (int unsigned s = 0; s < sets.size(); s++) begin
+          block_t b = sets[s].blk[k];
+
+          // Lock and stall events just ahead of this set
+          foreach (events[e]) begin
+            if (events[e].lane == p && events[e].before_set == s) begin
+              int unsigned skip = 0;
+              // A stall is felt once the blocks ahead of it are out
+              disrupt_at.push_back(start + lane_cycles[p].size()
+                                   + (events[e].kind == LANE_STALL ? LATENCY_BONDED : 0));
+              disrupt_exact.push_back(events[e].kind == LANE_UNLOCK);
+              repeat (events[e].cycles) begin
+                cycle_t c = '0;
+                lane_cycles[p].push_back(c);
+                lane_locked[p].push_back(events[e].kind != LANE_UNLOCK);
+                if (events[e].kind == LANE_UNLOCK) skip++;
+              end
+              // Sets sent while the lane was down are lost to it
+              while (skip > 0 && s < sets.size()) begin
+                drive[p].push_back(-1);
+                s++;
+                skip--;
+              end
+              mark = 0;
+            end
+          end
+          if (s >= sets.size()) break;
+          b = sets[s].blk[k];
+
+          // An inserted IDLE ahead of the block, at most two ahead of the others
+          if (ins_permille != 0 && $urandom_range(999) < ins_permille) begin
+            int min_shift = shift[perm[0]];
+            for (int unsigned j = 1; j < n; j++) if (shift[perm[j]] < min_shift) min_shift = shift[perm[j]];
+            if (shift[p] - min_shift < 2) begin
+              cycle_t c = '0;
+              c.valid[p]          = 1'b1;
+              c.blk[p]            = link_block(LINK_IDLE);
+              c.blk[p].eb_insert  = 1'b1;
+              lane_cycles[p].push_back(c);
+              lane_locked[p].push_back(1);
+              shift[p]++;
+              inserted++;
+            end
+          end
+
+          // A sent IDLE deleted, its mark on the next block
+          if (holdoff[p] != 0) holdoff[p]--;
+          if (del_permille != 0 && b.link == LINK_IDLE && holdoff[p] == 0
+              && $urandom_range(999) < del_permille) begin
+            int max_shift = shift[perm[0]];
+            for (int unsigned j = 1; j < n; j++) if (shift[perm[j]] > max_shift) max_shift = shift[perm[j]];
+            if (max_shift - shift[p] < 2) begin
+              drive[p].push_back(-1);
+              mark = 1;
+              holdoff[p] = 16;
+              shift[p]--;
+              deleted++;
+              continue;
+            end
+          end
+
+          begin
+            cycle_t c = '0;
+            c.valid[p]         = 1'b1;
+            c.blk[p]           = b;
+            c.blk[p].eb_delete = mark;
+            mark               = 0;
+            drive[p].push_back(start + lane_cycles[p].size());
+            lane_cycles[p].push_back(c);
+            lane_locked[p].push_back(1);
+          end
+        end
+        if (lane_cycles[p].size() > total) total = lane_cycles[p].size();
+      end
+
+      // Merge the lanes into cycles
+      for (int unsigned t = 0; t < total + 8; t++) begin
+        cycle_t c = '0;
+        c.lanes = mode;
+        for (int unsigned p = 0; p < NUM_LANES; p++) begin
+          c.locked[p] = 1'b1;
+          if (t < lane_cycles[p].size()) begin
+            c.valid[p]  = lane_cycles[p][t].valid[p];
+            c.blk[p]    = lane_cycles[p][t].blk[p];
+            c.locked[p] = lane_locked[p][t];
+          end else begin
+            c.blk[p] = link_block(LINK_IDLE);
+          end
+        end
+        cycles.push_back(c);
+      end
+
+      model_phase(drive, disrupt_at, disrupt_exact, expect_bonds_feasible);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Model of one phase
+    // -------------------------------------------------------------------------
+    function void push_token(token_kind_e kind, link_e evt, word_t word, longint cycle, bit exact);
+      btoken_t t;
+      t.kind  = kind;
+      t.evt   = evt;
+      t.word  = word;
+      t.cycle = cycle;
+      t.exact = exact;
+      tokens.push_back(t);
+    endfunction
+
+    function void model_phase(longint drive[NUM_LANES][$], longint disrupt_at[$],
+                              bit disrupt_exact[$], bit feasible);
+      // Keys are twice the output cycle; a disruption at cycle c sorts after
+      // every item that is out by cycle c and ahead of the rest
+      typedef struct {
+        longint      key;
+        int          item;
+        int          disrupt;
+      } ev_t;
+      ev_t    evs     [$];
+      bit     aligned = 0;
+      longint spread;
+
+      foreach (items[i]) begin
+        ev_t    e;
+        longint ready = 0;
+        bit     lost = 0;
+        for (int unsigned s = items[i].first_set; s <= items[i].last_set; s++) begin
+          for (int unsigned k = 0; k < n; k++) begin
+            longint d = drive[perm[k]][s];
+            // IDLE deleted by one lane stays an IDLE set
+            if (d < 0 && items[i].kind != ITEM_IDLE) lost = 1;
+            if (d > ready) ready = d;
+          end
+        end
+        if (lost) continue;
+        e.key     = 2 * (ready + LATENCY_BONDED);
+        e.item    = i;
+        e.disrupt = -1;
+        evs.push_back(e);
+      end
+      foreach (disrupt_at[d]) begin
+        ev_t e;
+        e.key     = 2 * disrupt_at[d] + 1;
+        e.item    = -1;
+        e.disrupt = d;
+        evs.push_back(e);
+      end
+      evs.sort() with (item.key);
+
+      spread = 0;
+      for (int unsigned k = 0; k < n; k++) if (skew[perm[k]] > spread) spread = skew[perm[k]];
+
+      foreach (evs[i]) begin
+        longint cycle = evs[i].key / 2;
+        if (evs[i].item < 0) begin
+          if (aligned) begin
+            push_token(TOKEN_BREAK, LINK_NONE, '0, (evs[i].key - 1) / 2 + 1,
+                       disrupt_exact[evs[i].disrupt]);
+            losses++;
+            aligned = 0;
+          end
+          continue;
+        end
+        case (items[evs[i].item].kind)
+          ITEM_WORD: begin
+            if (aligned) begin
+              push_token(TOKEN_WORD, LINK_NONE, items[evs[i].item].word, cycle, 1);
+              words++;
+            end
+          end
+          ITEM_LINK: begin
+            if (aligned) push_token(TOKEN_EVENT, items[evs[i].item].link, '0, cycle, 1);
+          end
+          ITEM_SPLIT: begin
+            if (aligned) begin
+              push_token(TOKEN_BREAK, LINK_NONE, '0, cycle, 1);
+              losses++;
+              aligned = 0;
+            end
+          end
+          ITEM_BOND: begin
+            if (items[evs[i].item].good && feasible) begin
+              push_token(TOKEN_EVENT, LINK_BOND, '0, cycle, 1);
+              if (!aligned && spread > max_skew_aligned) max_skew_aligned = spread;
+              aligned = 1;
+              bonds_aligned++;
+            end else begin
+              bonds_rejected++;
+              if (aligned) begin
+                push_token(TOKEN_BREAK, LINK_NONE, '0, cycle, 1);
+                losses++;
+                aligned = 0;
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+      aligned_at_end = aligned;
+    endfunction
+
+    // Gap cycles with no blocks, then a LINK value or a core reset
+    function void transition(lanes_e value, bit core_rst);
+      repeat (4) begin
+        cycle_t c = '0;
+        c.lanes  = mode;
+        c.locked = '1;
+        cycles.push_back(c);
+      end
+      if (core_rst) begin
+        // Lanes stay unlocked until the new LINK value has taken effect, so
+        // that x1 does not align in between
+        repeat (3) begin
+          cycle_t c = '0;
+          c.rst    = 1'b1;
+          c.lanes  = value;
+          cycles.push_back(c);
+        end
+        repeat (3) begin
+          cycle_t c = '0;
+          c.lanes = value;
+          cycles.push_back(c);
+        end
+      end else if (aligned_at_end) begin
+        // The LINK change breaks the stream two cycles after it is driven
+        push_token(TOKEN_BREAK, LINK_NONE, '0, cycles.size() + 2, 1);
+      end
+      aligned_at_end = 0;
+      repeat (6) begin
+        cycle_t c = '0;
+        c.lanes  = value;
+        c.locked = '1;
+        cycles.push_back(c);
+      end
+      mode = value;
     endfunction
   endclass
 
