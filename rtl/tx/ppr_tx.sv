@@ -4,33 +4,37 @@
 module ppr_tx
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG    = CFG_BUILD,
+    parameter type      fwd_t  = fwd_out_t,
+    parameter type      resp_t = resp_col_t,
+    parameter type      pay_t  = colword_t
 ) (
     input logic   core_clk,
     input logic   core_rst_n,
     input lanes_e lanes,
 
     // Forwarded stream
-    input  logic           fwd_valid,
-    input  fwd_out_t       fwd,
-    output logic           fwd_ready,
-    input  logic     [8:0] fwd_fifo_free,
+    input  logic       fwd_valid,
+    input  fwd_t       fwd,
+    output logic       fwd_ready,
+    input  logic [8:0] fwd_fifo_free,
 
     // Own response header columns
-    input  logic      resp_valid,
-    input  resp_col_t resp,
-    output logic      resp_ready,
+    input  logic  resp_valid,
+    input  resp_t resp,
+    output logic  resp_ready,
 
     // SCANR payload
-    input  logic           pay_valid,
-    input  colword_t       pay,
-    output logic           pay_ready,
-    input  logic     [1:0] pay_complete,
+    input  logic       pay_valid,
+    input  pay_t       pay,
+    output logic       pay_ready,
+    input  logic [1:0] pay_complete,
 
     // Flow and error
     input logic own_xoff,
     input logic desel_pending,
     input logic error_word,
+    input logic align_lost,
 
     // Lanes and status
     output logic [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data,
@@ -48,7 +52,10 @@ module ppr_tx
   logic        frame_last;
   logic        frame_pop;
 
-  ppr_tx_frame u_frame (
+  ppr_tx_frame #(
+      .resp_t(resp_t),
+      .pay_t (pay_t)
+  ) u_frame (
       .core_clk    (core_clk),
       .core_rst_n  (core_rst_n),
       .resp_valid  (resp_valid),
@@ -76,7 +83,8 @@ module ppr_tx
   lanes_e       slot_lanes;
 
   ppr_tx_arb #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .fwd_t(fwd_t)
   ) u_arb (
       .core_clk     (core_clk),
       .core_rst_n   (core_rst_n),
@@ -95,6 +103,7 @@ module ppr_tx
       .own_xoff     (own_xoff),
       .desel_pending(desel_pending),
       .error_word   (error_word),
+      .align_lost   (align_lost),
       .flow_xoff    (flow_xoff),
       .slot_word    (slot_word),
       .slot_link    (slot_link),

@@ -4,17 +4,18 @@
 module ppr_tx_arb
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG   = CFG_BUILD,
+    parameter type      fwd_t = fwd_out_t
 ) (
     input logic   core_clk,
     input logic   core_rst_n,
     input lanes_e lanes,
 
     // Forwarded stream
-    input  logic           fwd_valid,
-    input  fwd_out_t       fwd,
-    output logic           fwd_ready,
-    input  logic     [8:0] fwd_fifo_free,
+    input  logic       fwd_valid,
+    input  fwd_t       fwd,
+    output logic       fwd_ready,
+    input  logic [8:0] fwd_fifo_free,
 
     // Own responses
     input  logic        frame_ready,
@@ -29,6 +30,7 @@ module ppr_tx_arb
     input  logic own_xoff,
     input  logic desel_pending,
     input  logic error_word,
+    input  logic align_lost,
     output logic flow_xoff,
 
     // Slot to the encoder
@@ -409,12 +411,9 @@ module ppr_tx_arb
         idle_count_q <= idle_count_q + 1'b1;
       end
 
-      // ERROR words, one for every entry into error hold
-      if (error_word && !error_go) begin
-        error_count_q <= error_count_q + 1'b1;
-      end else if (error_go && !error_word) begin
-        error_count_q <= error_count_q - 1'b1;
-      end
+      // ERROR words, one for every entry into error hold and every loss of
+      // alignment
+      error_count_q <= error_count_q + 2'(error_word) + 2'(align_lost) - 2'(error_go);
 
       // Hold release and response priority
       if (!path_empty) begin
@@ -460,7 +459,7 @@ module ppr_tx_arb
 
   a_error_count_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   error_word && !error_go |-> error_count_q != '1);
+                   3'(error_count_q) + 3'(error_word) + 3'(align_lost) - 3'(error_go) <= 3'd3);
 
   a_start_spaced :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_start |-> !sop_tail_q);

@@ -3,20 +3,23 @@
 // =============================================================================
 module ppr_tx_frame
   import ppr_pkg::*;
-(
+#(
+    parameter type resp_t = resp_col_t,
+    parameter type pay_t  = colword_t
+) (
     input logic core_clk,
     input logic core_rst_n,
 
     // Response header columns
-    input  logic      resp_valid,
-    input  resp_col_t resp,
-    output logic      resp_ready,
+    input  logic  resp_valid,
+    input  resp_t resp,
+    output logic  resp_ready,
 
     // SCANR payload
-    input  logic           pay_valid,
-    input  colword_t       pay,
-    output logic           pay_ready,
-    input  logic     [1:0] pay_complete,
+    input  logic       pay_valid,
+    input  pay_t       pay,
+    output logic       pay_ready,
+    input  logic [1:0] pay_complete,
 
     // Start control
     output logic       frame_ready,

@@ -45,6 +45,7 @@ module tb;
   logic                                      own_xoff = 1'b0;
   logic                                      desel_pending = 1'b0;
   logic                                      error_word = 1'b0;
+  logic                                      align_lost = 1'b0;
   logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data;
   logic                                      flow_xoff;
 
@@ -84,6 +85,7 @@ module tb;
       .own_xoff     (own_xoff),
       .desel_pending(desel_pending),
       .error_word   (error_word),
+      .align_lost   (align_lost),
       .tx_data      (tx_data),
       .flow_xoff    (flow_xoff)
   );
@@ -107,6 +109,9 @@ module tb;
   longint        last_error_at = 0;
   longint        second_error_at = -1;
   int unsigned   error_pairs = 0;
+  longint        last_align_at = 0;
+  int unsigned   align_requests = 0;
+  int unsigned   double_requests = 0;
   bit            paused = 0;
   bit            ate_xoff = 0;
   bit            ate_follows_flow = 0;
@@ -404,6 +409,7 @@ module tb;
     rsrc.drive_payload(pay_valid, pay);
     pay_complete = rsrc.completes();
     error_word   = 1'b0;
+    align_lost   = 1'b0;
   endtask
 
   task automatic run(int unsigned cycles, int unsigned own_toggle_permille = 0,
@@ -429,6 +435,19 @@ module tb;
         last_error_at = cycle;
         error_words_sent++;
         if ($urandom_range(2) == 0) second_error_at = cycle + $urandom_range(12, 2);
+      end
+      // A loss of alignment asks for its own ERROR word, sometimes in the
+      // same cycle as an entry into error hold
+      if ($urandom_range(99_999) < error_permille && cycle > last_align_at + 3000) begin
+        align_lost    = 1'b1;
+        last_align_at = cycle;
+        error_words_sent++;
+        align_requests++;
+        if (!error_word && $urandom_range(1)) begin
+          error_word = 1'b1;
+          error_words_sent++;
+        end
+        if (error_word) double_requests++;
       end
     end
   endtask
@@ -776,6 +795,9 @@ module tb;
           error_pairs
           ));
     check(own_seen > 100 && clears_seen > 10 && bonds_seen > 10, "too little traffic");
+    $display("tx: %0d alignment losses, %0d in the cycle of an error hold entry", align_requests,
+             double_requests);
+    check(align_requests >= 5 && double_requests >= 2, "too few alignment losses");
     check(LEAN ? fwd_packets_seen == 0 : fwd_packets_seen > 5000, $sformatf(
           "%0d forwarded packets", fwd_packets_seen));
     check(xoff_windows_start.size() > 10, "too few received XOFF windows");
