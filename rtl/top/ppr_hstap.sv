@@ -79,7 +79,8 @@ module ppr_hstap
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     ppr_lane_rx #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .blk_t(block_t)
     ) u_lane_rx (
       .rx_clk    (rx_clk[lane]),
       .rx_rst_n  (rx_rst_sync_n[lane]),
@@ -106,7 +107,9 @@ module ppr_hstap
   logic     frame_error;
 
   ppr_deskew #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .blk_t(block_t),
+    .ws_t (wstream_t)
   ) u_deskew (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
@@ -322,7 +325,10 @@ module ppr_hstap
   );
 
   ppr_tx #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .fwd_t (fwd_out_t),
+    .resp_t(resp_col_t),
+    .pay_t (colword_t)
   ) u_tx (
     .core_clk     (core_clk),
     .core_rst_n   (core_rst_sync_n),
@@ -341,6 +347,7 @@ module ppr_hstap
     .own_xoff     (own_xoff),
     .desel_pending(desel_pending),
     .error_word   (error_word),
+    .align_lost   (align_lost),
     .tx_data      (tx_data),
     .flow_xoff    (flow_xoff)
   );
