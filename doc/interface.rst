@@ -172,7 +172,8 @@ the device runs on lane 0 alone. A word is four blocks, and block k of a word
 (columns 2k and 2k + 1) travels on logical lane k mod n as that lane's block
 k / n of the word, where n is the number of active lanes. In x1 a word is
 therefore four consecutive column blocks of lane 0, in x2 two blocks of each
-lane and in x4 one block of each lane.
+lane and in x4 one block of each lane. x2 uses lanes 0 and 1 in both
+directions, and the transmitter sends IDLE on the lanes it does not use.
 
 Bonding uses BOND packets. The ATE sends a BOND set on every enabled lane at
 once, each a complete three-column packet (S, CRC, T, sent as two blocks, the
@@ -181,17 +182,30 @@ lane of the deskew unit recognises its own BOND packet and checks its CRC. A BON
 packet never reaches the framer. Alignment is reached when every enabled lane
 holds a good BOND packet at the head of its deskew FIFO, and the LANE fields,
 which must be a permutation of 0 to n-1, set the lane map. Up to 64 blocks of
-skew between lanes are absorbed.
+skew between lanes are absorbed. A larger skew can overflow a deskew FIFO, and
+the link then does not align. Before alignment, a BOND set with a bad CRC or
+with LANE fields that are not a permutation (a repeated or out-of-range number)
+is discarded, and the link waits for the next set. An IDLE block between the two
+blocks of a BOND packet is removed.
 
 Once aligned, the following are a loss of alignment: a BOND set that is not
 simultaneous on all active lanes, a split link-word set, a lost block lock on an
-active lane, and a deskew FIFO overflow. Loss of alignment is reported (sticky
+active lane, and a deskew FIFO overflow. A BOND set that arrives together on all
+lanes but fails its CRC or LANE check counts as not simultaneous, and a link-word
+set is split when the active lanes do not all carry the same link word in the
+same position. XOFF, XON and CLEAR act only as whole sets. Loss of alignment is reported (sticky
 status bit, counter, one ERROR word on TX), the packet in progress is dropped,
-and the condition is held until the next good BOND set. In x1 the link counts
+and the condition is held until the next good BOND set. Each loss of alignment
+sends its own ERROR word, also when an entry into error hold asks for one in the
+same cycle. A change of LINK empties the deskew FIFOs, and x2 or x4 then waits
+for a BOND set. A link-word set or BOND set that arrives after only half of an x2
+word drops that half word and breaks the stream, as a link word inside a word
+does in x1. In x1 the link counts
 as aligned as soon as lane 0 has block lock, so the first packet after a reset
 needs no BOND set, and a BOND packet on lane 0 realigns the lane at once.
 
-A good BOND set is passed downstream as a BOND token in the word stream, and the
+A good BOND set, whether it aligns the link or realigns an aligned one, is
+passed downstream as a BOND token in the word stream, and the
 transmitter sends a BOND set of its own on its active lanes at the same stream
 position, so that every device of a chain bonds.
 
@@ -199,8 +213,14 @@ IDLE deletion and insertion by the elastic buffers can differ between lanes. In
 bonded operation the deskew unit removes IDLE as whole sets. Each elastic buffer
 marks the IDLE blocks it inserts and the positions where it deleted one, so that
 the deskew unit keeps the lanes aligned by position, and a damaged block inside
-an IDLE set is removed with its set. A damaged IDLE block therefore costs at most
-the packet in progress.
+an IDLE set is removed with its set. A set in which any active lane holds an IDLE
+block or a deletion mark is an IDLE set, and the blocks of the other lanes in that
+position are dropped with it. A damaged IDLE block therefore costs at most the
+packet in progress. In x1 every IDLE block is removed on its own and the marks
+are not used.
+
+In x2 and x4 the deskew unit passes a word on two core cycles after its last
+block has arrived on the latest lane. Removing an IDLE set costs no cycle.
 
 3.5 Packets
 -----------
