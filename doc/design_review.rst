@@ -149,8 +149,8 @@ DR-13 to DR-18 come from the second reading.
      - high
      - Elastic buffers mark their insertions and deletions, and IDLE is removed
        as whole sets.
-     - Not built. Bonding in x2 and x4 is not built, so the rule stands in
-       the specification only.
+     - Built. The deskew unit test damages IDLE blocks on one lane of aligned
+       x2 and x4 links and loses no word.
    * - DR-17
      - The data left at XON did not cover the ATE's reaction and the loop, so
        the scan clock stalled at 256 channels.

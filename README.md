@@ -24,9 +24,14 @@ exercised by the tests that `make test` runs.
 
 * Lane receive on four lanes: block lock with bit slip, the x^58 + x^39 + 1
   descrambler, block decode with code errors, and an elastic buffer into the core
-  clock that deletes and inserts IDLE blocks only.
-* Deskew in x1: IDLE removal, XOFF, XON and CLEAR as events, BOND packets
-  checked by their own CRC and passed on as BOND tokens, word assembly.
+  clock that deletes and inserts IDLE blocks only and marks each deletion and
+  insertion.
+* Deskew in x1, x2 and x4: alignment on BOND sets with up to 64 blocks of skew
+  and a lane map from their LANE fields, IDLE removed as whole sets by the
+  elastic buffers' marks, XOFF, XON and CLEAR as events, loss of alignment with
+  an ERROR word on TX, BOND packets checked by their own CRC and passed on as
+  BOND tokens, word assembly. x2 and x4 are reached only through the LINK
+  register, so they are tested at unit level so far.
 * Framer with two parallel CRC-32 engines (a word can close two packets) and
   every framing error of the specification.
 * Command control: CONFIG enumeration, TARGET selection honoured for a packet
@@ -83,8 +88,6 @@ interleave 1, round size N x I, compare off).
 * Capture controllers: every capture is one scan-clock pulse with scan enable
   low, also in the default build, and `func_clk` and `func_rst_n` are unused.
 * RAW mode: a RAW packet is a format error in both builds.
-* Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
-  buffers that keep bonded lanes aligned.
 * Broadcast compare: a broadcast SCAN distributes its stimulus and returns the
   reference tile's scan-out, with no compare and no fail flags.
 * STATUS counters and the register header's fields have no hardware behind them.
