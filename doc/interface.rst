@@ -185,8 +185,10 @@ which must be a permutation of 0 to n-1, set the lane map. Up to 64 blocks of
 skew between lanes are absorbed. A larger skew can overflow a deskew FIFO, and
 the link then does not align. Before alignment, a BOND set with a bad CRC or
 with LANE fields that are not a permutation (a repeated or out-of-range number)
-is discarded, and the link waits for the next set. An IDLE block between the two
-blocks of a BOND packet is removed.
+is discarded, and the link waits for the next set. A BOND packet whose set
+missed a lane waits at the head of its FIFO until the FIFO overflows and is
+emptied, so the ATE sends BOND sets at least 256 blocks apart. An IDLE block
+between the two blocks of a BOND packet is removed.
 
 Once aligned, the following are a loss of alignment: a BOND set that is not
 simultaneous on all active lanes, a split link-word set, a lost block lock on an

@@ -396,7 +396,9 @@ module ppr_deskew
       // Bonded search: each lane drops everything ahead of a whole BOND packet
       // and holds the packet until every active lane has one. Two entries go
       // per cycle where possible, so a backlog left from the last alignment
-      // drains and no lane reaches its BOND packet late.
+      // drains and no lane reaches its BOND packet late. A packet whose set
+      // missed a lane is held until its FIFO overflows and is emptied, which
+      // the spacing of BOND sets lets happen before the next set arrives.
       if ((is_bond | ~lane_active) == '1 && (locked | ~lane_active) == '1) begin
         for (int unsigned l = 0; l < NUM_LANES; l++) begin
           pop[l] = lane_active[l] ? 2'd2 : 2'd0;

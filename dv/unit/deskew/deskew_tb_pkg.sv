@@ -397,6 +397,7 @@ package deskew_tb_pkg;
     link_e       link;
     word_t       word;
     bit          good;
+    int unsigned odd_lane;
     int unsigned first_set;
     int unsigned last_set;
   } item_t;
@@ -449,6 +450,7 @@ package deskew_tb_pkg;
     int unsigned   deleted            = 0;
     int unsigned   damaged            = 0;
     int unsigned   splits             = 0;
+    int unsigned   partial_bonds      = 0;
     int unsigned   lock_events        = 0;
     int unsigned   stalls             = 0;
     int unsigned   max_skew_aligned   = 0;
@@ -505,6 +507,7 @@ package deskew_tb_pkg;
       it.link      = link;
       it.word      = word;
       it.good      = good;
+      it.odd_lane  = NUM_LANES;
       it.first_set = first;
       it.last_set  = sets.size() - 1;
       items.push_back(it);
@@ -589,6 +592,18 @@ package deskew_tb_pkg;
       for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
       fields[a] = b;
       add_bond_fields(fields, 0);
+    endfunction
+
+    // One logical lane carries two data blocks instead of its BOND packet
+    function void add_bond_partial();
+      int unsigned fields[NUM_LANES];
+      int unsigned odd = $urandom_range(n - 1);
+      for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
+      add_bond_fields(fields, 0);
+      sets[sets.size()-2].blk[odd] = column_block(plain_col(), plain_col());
+      sets[sets.size()-1].blk[odd] = column_block(plain_col(), plain_col());
+      items[items.size()-1].odd_lane = odd;
+      partial_bonds++;
     endfunction
 
     function void add_bond_bad_crc();
@@ -791,6 +806,8 @@ package deskew_tb_pkg;
         for (int unsigned s = items[i].first_set; s <= items[i].last_set; s++) begin
           for (int unsigned k = 0; k < n; k++) begin
             longint d = drive[perm[k]][s];
+            // The lane without its BOND packet counts with its first block
+            if (k == items[i].odd_lane && s == items[i].last_set) continue;
             // IDLE deleted by one lane stays an IDLE set
             if (d < 0 && items[i].kind != ITEM_IDLE) lost = 1;
             if (d > ready) ready = d;

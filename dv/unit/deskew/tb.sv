@@ -185,6 +185,7 @@ module tb;
     check_cover(bstim.deleted, 50, "IDLE deletions");
     check_cover(bstim.damaged, 10, "damaged IDLE blocks");
     check_cover(bstim.splits, 2, "split link-word sets");
+    check_cover(bstim.partial_bonds, 2, "BOND sets missing a lane");
     check_cover(bstim.lock_events, 3, "lock losses on one lane");
     check_cover(bstim.stalls, 1, "lane stalls to overflow");
     check_cover(bstim.losses, 8, "bonded losses of alignment");
@@ -298,6 +299,10 @@ module tb;
     bstim.add_random(30);
     bstim.add_bond();
     bstim.add_random(100);
+    bstim.add_bond_partial();
+    bstim.add_random(250);
+    bstim.add_bond();
+    bstim.add_random(100);
     bstim.finish_phase();
 
     // LINK change to x2: repeated LANE rejected before alignment, one lane
@@ -309,6 +314,8 @@ module tb;
     bstim.add_random(10);
     bstim.add_bond_repeated();
     bstim.add_random(30);
+    bstim.add_bond_partial();
+    bstim.add_random(150);
     bstim.add_bond();
     bstim.add_random(400, 10);
     repeat (4) begin
