@@ -87,8 +87,9 @@ module ppr_deskew_fifo #(
   end
 
   assign queue_base = queue_count_q - queue_count_t'(pop);
-  assign bypass = wr_valid && ram_count_q == '0
-                  && 32'(queue_base) + 32'(inflight_q) + 32'(held_q) < QUEUE;
+  // Room is taken before this cycle's pop, so the pop does not reach the RAM
+  // write enable
+  assign bypass = wr_valid && ram_count_q == '0 && space != '0;
   assign hold = wr_valid && ram_count_q != '0 && ram_count_q == ram_count_t'(reads)
                 && 32'(space) > 32'(reads);
   assign ram_write = wr_valid && !bypass && !hold && ram_count_q != ram_count_t'(DEPTH) && !flush;
