@@ -109,7 +109,7 @@ endfunction
 // Decode one descrambled block
 // -----------------------------------------------------------------------------
 function automatic block_t block_decode(bit [65:0] raw);
-  block_t       blk;
+  block_t       blk = '0;
   bit     [7:0] bytes      [8];
   bit           bad = 1'b0;
 
@@ -184,7 +184,7 @@ class ppr_scrambler;
 endclass
 
 function automatic block_t column_block(col_t col0, col_t col1);
-  block_t blk;
+  block_t blk = '0;
   blk.link     = LINK_NONE;
   blk.code_err = 1'b0;
   blk.col[0]   = col0;
@@ -193,7 +193,7 @@ function automatic block_t column_block(col_t col0, col_t col1);
 endfunction
 
 function automatic block_t link_block(link_e link);
-  block_t blk;
+  block_t blk = '0;
   blk.link     = link;
   blk.code_err = 1'b0;
   blk.col[0]   = make_col(COL_P, COL_DATA_P);
