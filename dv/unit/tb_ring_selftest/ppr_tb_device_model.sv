@@ -40,8 +40,49 @@ module ppr_tb_device_model
   bit            synced;
   bit            xoff;
 
-  assign tdo    = 1'b0;
-  assign tdo_en = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Pin TAP over the stand-in's model registers
+  // ---------------------------------------------------------------------------
+  jtag_state_e         tap_state;
+  logic [IR_BITS-1:0] tap_ir;
+  logic [IR_BITS-1:0] ir_shift;
+  jtag_data_t         dr_shift;
+  int unsigned        trst_seen;
+
+  // A RESET TRST acts at the next TCK edge here, not at once
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n || (model != null && model.trst_packets != trst_seen)) begin
+      if (model != null) trst_seen = model.trst_packets;
+      tap_state <= JTAG_RESET;
+      tap_ir    <= IR_IDCODE;
+      if (model != null) model.test_reset();
+    end else begin
+      case (tap_state)
+        JTAG_RESET:      tap_ir <= IR_IDCODE;
+        JTAG_CAPTURE_IR: ir_shift <= 4'b0001;
+        JTAG_SHIFT_IR:   ir_shift <= {tdi, ir_shift[IR_BITS-1:1]};
+        JTAG_UPDATE_IR:  tap_ir <= ir_shift;
+        JTAG_CAPTURE_DR: dr_shift <= model.reg_value(tap_ir);
+        JTAG_SHIFT_DR: begin
+          dr_shift                            <= dr_shift >> 1;
+          dr_shift[model.reg_width(tap_ir)-1] <= tdi;
+        end
+        JTAG_UPDATE_DR:  if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
+        default: ;
+      endcase
+      tap_state <= jtag_next(tap_state, tms);
+    end
+  end
+
+  always @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tdo    <= 1'b0;
+      tdo_en <= 1'b0;
+    end else begin
+      tdo    <= tap_state == JTAG_SHIFT_IR ? ir_shift[0] : dr_shift[0];
+      tdo_en <= tap_state inside {JTAG_SHIFT_IR, JTAG_SHIFT_DR};
+    end
+  end
 
   initial begin
     automatic string path = $sformatf("%m");
