@@ -263,6 +263,14 @@ module ppr_lane_rx
 
   a_block_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) blk_valid |-> !$isunknown(blk));
+
+  a_insert_marks_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   blk_valid && blk.eb_insert |-> blk.link == LINK_IDLE && !blk.eb_delete);
+
+  a_delete_only_idle :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+                   delete |-> decoded_block.link == LINK_IDLE && !deleted_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -58,6 +58,11 @@ module tb;
   int unsigned max_level = 0;
   int unsigned double_pops = 0;
   int unsigned empty_run = 0;
+  int unsigned born        [$];
+  int unsigned quiet = 0;
+  int unsigned held_writes = 0;
+  int unsigned double_reads = 0;
+  int unsigned visible_checks = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -106,7 +111,10 @@ module tb;
         overflows++;
         check(last_was_write && last_level >= DEPTH, $sformatf(
               "cycle %0d: overflow at level %0d", cycle, last_level));
-        if (model.size() > 0 && model[$] == last_write) void'(model.pop_back());
+        if (model.size() > 0 && model[$] == last_write) begin
+          void'(model.pop_back());
+          void'(born.pop_back());
+        end
       end
       if (model.size() > max_level) max_level = model.size();
 
@@ -127,13 +135,26 @@ module tb;
       end
       check(empty_run <= 2, $sformatf("cycle %0d: %0d entries but no head", cycle, model.size()));
 
+      // Two entries written three cycles ago are both visible once pops have
+      // paused for two cycles, whichever path they took
+      if (model.size() >= 2 && born[1] + 3 <= cycle && quiet >= 2) begin
+        visible_checks++;
+        check(head_valid && next_valid, $sformatf("cycle %0d: two old entries not visible", cycle));
+      end
+      held_writes += 32'(dut.hold);
+      double_reads += 32'(dut.reads == 2'd2);
+
       // Next cycle
       pop = 2'd0;
       if (head_valid && $urandom_range(99) < pop_pct(cycle)) begin
         pop = (next_valid && $urandom_range(2) == 0) ? 2'd2 : 2'd1;
         if (pop == 2'd2) double_pops++;
-        repeat (pop) void'(model.pop_front());
+        repeat (pop) begin
+          void'(model.pop_front());
+          void'(born.pop_front());
+        end
       end
+      quiet = (pop == 2'd0) ? quiet + 1 : 0;
       flush = $urandom_range(2999) == 0;
       wr_valid = $urandom_range(99) < write_pct(cycle);
       wr_data = random_entry();
@@ -142,9 +163,11 @@ module tb;
       last_write = wr_data;
       if (flush) begin
         model.delete();
+        born.delete();
         pop = 2'd0;
       end else if (wr_valid) begin
         model.push_back(wr_data);
+        born.push_back(cycle);
       end
     end
 
@@ -153,6 +176,10 @@ module tb;
     check(overflows > 0, "no overflow reached");
     check(max_level >= DEPTH, $sformatf("largest level %0d below %0d", max_level, DEPTH));
     check(double_pops > 100, "too few double pops");
+    $display("deskew_fifo: %0d writes held a cycle, %0d double reads, %0d visibility checks",
+             held_writes, double_reads, visible_checks);
+    check(held_writes > 20 && double_reads > 100 && visible_checks > 1000,
+          "too few held writes, double reads or visibility checks");
     if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
