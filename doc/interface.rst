@@ -194,22 +194,22 @@ Once aligned, the following are a loss of alignment: a BOND set that is not
 simultaneous on all active lanes, a split link-word set, a lost block lock on an
 active lane, and a deskew FIFO overflow. A BOND set that arrives together on all
 lanes but fails its CRC or LANE check counts as not simultaneous, and a link-word
-set is split when the active lanes do not all carry the same link word in the
-same position. XOFF, XON and CLEAR act only as whole sets. Loss of alignment is reported (sticky
-status bit, counter, one ERROR word on TX), the packet in progress is dropped,
-and the condition is held until the next good BOND set. Each loss of alignment
-sends its own ERROR word, also when an entry into error hold asks for one in the
-same cycle. A change of LINK empties the deskew FIFOs, and x2 or x4 then waits
-for a BOND set. A link-word set or BOND set that arrives after only half of an x2
-word drops that half word and breaks the stream, as a link word inside a word
-does in x1. In x1 the link counts
-as aligned as soon as lane 0 has block lock, so the first packet after a reset
-needs no BOND set, and a BOND packet on lane 0 realigns the lane at once.
+set is split when the active lanes do not all carry the same link word in the same
+position. XOFF, XON and CLEAR act only as whole sets. Loss of alignment is
+reported (sticky status bit, counter, one ERROR word on TX), the packet in
+progress is dropped, and the condition is held until the next good BOND set. Each
+loss of alignment sends its own ERROR word, also when an entry into error hold
+asks for one in the same cycle. A change of LINK empties the deskew FIFOs, and x2
+or x4 then waits for a BOND set. A link-word set or BOND set that arrives after
+only half of an x2 word drops that half word and breaks the stream, as a link word
+inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
+block lock, so the first packet after a reset needs no BOND set, and a BOND packet
+on lane 0 realigns the lane at once.
 
-A good BOND set, whether it aligns the link or realigns an aligned one, is
-passed downstream as a BOND token in the word stream, and the
-transmitter sends a BOND set of its own on its active lanes at the same stream
-position, so that every device of a chain bonds.
+A good BOND set, whether it aligns the link or realigns an aligned one, is passed
+downstream as a BOND token in the word stream, and the transmitter sends a BOND
+set of its own on its active lanes at the same stream position, so that every
+device of a chain bonds.
 
 IDLE deletion and insertion by the elastic buffers can differ between lanes. In
 bonded operation the deskew unit removes IDLE as whole sets. Each elastic buffer
