@@ -73,8 +73,10 @@ module ppr_regs
   // Crossings
   // ---------------------------------------------------------------------------
   logic     pin_send_valid_q;
+  logic     pin_send_valid;
   logic     pin_send_ready;
   reg_msg_t pin_send_q;
+  reg_msg_t pin_send;
   logic     pin_in_valid;
   logic     pin_in_ready;
   reg_msg_t pin_in;
@@ -89,9 +91,9 @@ module ppr_regs
   ) u_pin_write (
       .src_clk  (tck),
       .src_rst_n(tck_core_rst_n),
-      .src_valid(pin_send_valid_q),
+      .src_valid(pin_send_valid),
       .src_ready(pin_send_ready),
-      .src_data (pin_send_q),
+      .src_data (pin_send),
       .dst_clk  (core_clk),
       .dst_rst_n(core_rst_n),
       .dst_valid(pin_in_valid),
@@ -161,26 +163,48 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Pin write sender
   // ---------------------------------------------------------------------------
+  // A write that finds the crossing free starts it on its own Update-DR edge,
+  // because the host may stop TCK in Run-Test/Idle right after it. A write
+  // that finds the crossing busy is marked and sent on a later TCK edge.
+  logic     [NUM_WREGS-1:0] pin_wanted;
+  reg_msg_t                 pin_pick_msg;
+
   always_comb begin
+    pin_wanted = pin_dirty_q;
+    if (pin_wr_valid) begin
+      pin_wanted[pin_wr.sel] = 1'b1;
+    end
     pin_pick_sel = REG_LINK;
     for (int index = NUM_WREGS - 1; index >= 0; index--) begin
-      if (pin_dirty_q[index]) begin
+      if (pin_wanted[index]) begin
         pin_pick_sel = reg_sel_e'(index);
       end
     end
   end
 
-  assign pin_pick = !pin_send_valid_q && pin_dirty_q != '0;
+  assign pin_pick = !pin_send_valid_q && pin_wanted != '0;
+
+  always_comb begin
+    pin_pick_msg.sel   = pin_pick_sel;
+    pin_pick_msg.seq   = !pin_seq_q[pin_pick_sel];
+    pin_pick_msg.value = pin_words[pin_pick_sel];
+    if (pin_wr_valid && pin_wr.sel == pin_pick_sel) begin
+      pin_pick_msg.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
+    end
+  end
+
+  assign pin_send_valid = pin_send_valid_q || pin_pick;
+  assign pin_send       = pin_send_valid_q ? pin_send_q : pin_pick_msg;
 
   always_ff @(posedge tck or negedge mirror_rst_n) begin
     if (!mirror_rst_n) begin
       pin_dirty_q <= '0;
     end else begin
       for (int index = 0; index < NUM_WREGS; index++) begin
-        if (pin_wr_valid && pin_wr.sel == reg_sel_e'(index)) begin
-          pin_dirty_q[index] <= 1'b1;
-        end else if (pin_pick && pin_pick_sel == reg_sel_e'(index)) begin
+        if (pin_pick && pin_pick_sel == reg_sel_e'(index)) begin
           pin_dirty_q[index] <= 1'b0;
+        end else if (pin_wr_valid && pin_wr.sel == reg_sel_e'(index)) begin
+          pin_dirty_q[index] <= 1'b1;
         end
       end
     end
@@ -200,11 +224,7 @@ module ppr_regs
 
   always_ff @(posedge tck) begin
     if (pin_pick) begin
-      pin_send_q <= '{
-          sel: pin_pick_sel,
-          seq: !pin_seq_q[pin_pick_sel],
-          value: pin_words[pin_pick_sel]
-      };
+      pin_send_q <= pin_pick_msg;
     end
   end
 
