@@ -80,7 +80,9 @@ module ppr_resp_buffer
   logic                  read_last;
 
   assign row_write    = row_valid_q && phase_q == WRITE_PHASE;
-  assign row_done     = pair_valid_q || wr.last;
+  // The flags of an idle input are not read, because a writer that has
+  // sent nothing since reset leaves them unknown.
+  assign row_done     = pair_valid_q || (wr_valid && wr.last);
   assign slot_free    = in_payload_q || held_q != SLOT_W'(SLOTS);
   assign row_free     = formed_q - issued_q != (ROW_AW + 1)'(ROWS);
   assign row_reg_free = !row_valid_q || row_write;
