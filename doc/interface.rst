@@ -735,6 +735,13 @@ mirror at Update-DR and crosses to the core with a handshake on stable data, and
 every write applied in the core, from either master, is copied back to the
 mirror, so a pin read after a pin write returns the new value.
 
+A pin write starts its crossing on the Update-DR edge itself, so it reaches the
+core even when the host stops TCK in Run-Test/Idle right after it. The
+handshake of a pin write stays open until the fifth rising edge of TCK after the
+core has applied it, and a pin write made while it is open waits for further TCK
+cycles. The copy back needs three rising edges of TCK after the core has applied
+the write.
+
 The bridge is a second TAP controller in the core domain with its own instruction
 register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map
 to Capture, Shift and Update of the IR (I = 1) or the DR (I = 0), a shift that
