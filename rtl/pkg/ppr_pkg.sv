@@ -286,6 +286,15 @@ package ppr_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Broadcast compare
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] CMP_OFF      = 2'd0;
+  localparam logic [1:0] CMP_TILE     = 2'd1;
+  localparam logic [1:0] CMP_EXPECTED = 2'd2;
+
+  localparam int unsigned CMP_SHIFT_BITS = 32;
+
+  // ---------------------------------------------------------------------------
   // Build configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {

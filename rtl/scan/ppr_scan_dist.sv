@@ -4,10 +4,7 @@
 module ppr_scan_dist
   import ppr_pkg::*;
 #(
-    // The build options do not change the distribution path
-    // verilator lint_off UNUSEDPARAM
     parameter ppr_cfg_t CFG = CFG_BUILD
-    // verilator lint_on UNUSEDPARAM
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -35,8 +32,10 @@ module ppr_scan_dist
     output logic      job_valid,
     output scan_job_t job,
     input  logic      job_ready,
-    output logic      sample,
-    input  logic      collect_idle,
+    output logic                   sample,
+    output logic [GROUP_CHANS-1:0] sample_expected,
+    output logic [GROUP_CHANS-1:0] sample_mask,
+    input  logic                   collect_idle,
 
     // Chains and tiles
     output logic [ NUM_CHANS-1:0] chan_clk,
@@ -69,6 +68,7 @@ module ppr_scan_dist
     logic [PLANE_W-1:0]       last_planes;
     logic                     all;
     logic [GROUP_CHANS-1:0]   mask;
+    logic                     split;
   } scan_ctx_t;
 
   // ---------------------------------------------------------------------------
@@ -170,6 +170,8 @@ module ppr_scan_dist
     ctx_new.last_planes = (PLANE_W'(scan_desc.cycles - 1'b1) & plane_mask) + 1'b1;
     ctx_new.all = scan_desc.id == SCAN_ID_ALL;
     ctx_new.mask = scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group];
+    ctx_new.split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
+        && regs.compare_mode == CMP_EXPECTED;
   end
 
   always_ff @(posedge core_clk) begin
@@ -247,6 +249,8 @@ module ppr_scan_dist
   logic                      round_last;
   logic                      round_all;
   logic [   GROUP_CHANS-1:0] round_mask;
+  logic                      round_split;
+  logic [               1:0] round_sub;
   logic                      vec_valid;
   logic [     NUM_CHANS-1:0] vec_data;
   logic                      vec_bypass;
@@ -275,6 +279,7 @@ module ppr_scan_dist
       .scan_last_planes(ctx_q[ext_idx].last_planes),
       .scan_all        (ctx_q[ext_idx].all),
       .scan_mask       (ctx_q[ext_idx].mask),
+      .scan_split      (ctx_q[ext_idx].split),
       .scan_done       (ext_done),
       .payload_valid   (payload_valid && active_q),
       .payload         (payload),
@@ -286,6 +291,8 @@ module ppr_scan_dist
       .round_last      (round_last),
       .round_all       (round_all),
       .round_mask      (round_mask),
+      .round_split     (round_split),
+      .round_sub       (round_sub),
       .idle            (extract_idle)
   );
 
@@ -302,7 +309,11 @@ module ppr_scan_dist
       .round_last  (round_last),
       .round_all   (round_all),
       .round_mask  (round_mask),
+      .round_split (round_split),
+      .round_sub   (round_sub),
       .vec_pop     (vec_pop),
+      .pop_expected(sample_expected),
+      .pop_mask    (sample_mask),
       .vec_valid   (vec_valid),
       .vec_data    (vec_data),
       .vec_bypass  (vec_bypass),

@@ -24,6 +24,7 @@ module ppr_scan_extract
     input  logic [      PLANE_W-1:0] scan_last_planes,
     input  logic                     scan_all,
     input  logic [  GROUP_CHANS-1:0] scan_mask,
+    input  logic                     scan_split,
     output logic                     scan_done,
 
     // Payload columns
@@ -39,12 +40,18 @@ module ppr_scan_extract
     output logic                      round_last,
     output logic                      round_all,
     output logic [   GROUP_CHANS-1:0] round_mask,
+    output logic                      round_split,
+    output logic [               1:0] round_sub,
 
     output logic idle
 );
 
   localparam int unsigned PTR_W = $clog2(WORD_BITS);
   localparam int unsigned SPAN_W = PTR_W + 1;
+
+  // Sub-rounds of a round in expected-and-mask compare
+  localparam logic [1:0] SUB_STIMULUS = 2'd0;
+  localparam logic [1:0] SUB_MASK = 2'd2;
 
   function automatic logic [PTR_W-1:0] col_start(logic [COL_IDX_BITS-1:0] col);
     return PTR_W'(col) << $clog2(COL_BITS);
@@ -93,9 +100,11 @@ module ppr_scan_extract
   // ---------------------------------------------------------------------------
   logic [  CHUNK_IDX_W-1:0] chunk_q;
   logic [ROUND_COUNT_W-1:0] round_q;
+  logic [              1:0] sub_q;
   logic                     full_q;
   logic                     last_chunk;
   logic                     last_round;
+  logic                     last_sub;
   logic                     final_chunk;
   logic [ CHUNK_BITS_W-1:0] need;
   logic [       SPAN_W-1:0] span;
@@ -107,7 +116,8 @@ module ppr_scan_extract
 
   assign last_chunk  = chunk_q == scan_last_chunk;
   assign last_round  = round_q == scan_rounds - 1'b1;
-  assign final_chunk = last_chunk && last_round;
+  assign last_sub    = !scan_split || sub_q == SUB_MASK;
+  assign final_chunk = last_chunk && last_round && last_sub;
   assign need        = last_chunk ? scan_last_bits : CHUNK_BITS_W'(WORD_BITS);
   assign span        = SPAN_W'(ptr_q) + SPAN_W'(need);
   assign bits_ready  = head_q.valid && (head_q.last || span <= SPAN_W'(WORD_BITS) || next_q.valid);
@@ -198,16 +208,20 @@ module ppr_scan_extract
   logic                                  last_q;
   logic                                  all_q;
   logic [GROUP_CHANS-1:0]                mask_q;
+  logic                                  split_q;
+  logic [            1:0]                round_sub_q;
 
   always_ff @(posedge core_clk) begin
     if (extract) begin
       fill_q[chunk_q] <= chunk;
     end
     if (extract && last_chunk) begin
-      planes_q <= last_round ? scan_last_planes : PLANE_W'(1 << ilv);
-      last_q   <= last_round;
-      all_q    <= scan_all;
-      mask_q   <= scan_mask;
+      planes_q    <= last_round ? scan_last_planes : PLANE_W'(1 << ilv);
+      last_q      <= last_round;
+      all_q       <= scan_all;
+      mask_q      <= scan_mask;
+      split_q     <= scan_split;
+      round_sub_q <= scan_split ? sub_q : SUB_STIMULUS;
     end
   end
 
@@ -216,6 +230,7 @@ module ppr_scan_extract
       full_q  <= 1'b0;
       chunk_q <= '0;
       round_q <= '0;
+      sub_q   <= SUB_STIMULUS;
     end else begin
       if (extract && last_chunk) begin
         full_q <= 1'b1;
@@ -225,8 +240,11 @@ module ppr_scan_extract
       if (extract) begin
         chunk_q <= last_chunk ? '0 : chunk_q + 1'b1;
       end
-      if (extract && last_chunk) begin
+      if (extract && last_chunk && last_sub) begin
         round_q <= last_round ? '0 : round_q + 1'b1;
+      end
+      if (extract && last_chunk) begin
+        sub_q <= last_sub ? SUB_STIMULUS : sub_q + 1'b1;
       end
     end
   end
@@ -237,8 +255,10 @@ module ppr_scan_extract
   assign round_last   = last_q;
   assign round_all    = all_q;
   assign round_mask   = mask_q;
+  assign round_split  = split_q;
+  assign round_sub    = round_sub_q;
 
-  assign idle = !head_q.valid && !full_q && chunk_q == '0 && round_q == '0;
+  assign idle = !head_q.valid && !full_q && chunk_q == '0 && round_q == '0 && sub_q == SUB_STIMULUS;
 
   // ---------------------------------------------------------------------------
   // Assertions

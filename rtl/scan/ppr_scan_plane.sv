@@ -20,9 +20,15 @@ module ppr_scan_plane
     input  logic                      round_last,
     input  logic                      round_all,
     input  logic [   GROUP_CHANS-1:0] round_mask,
+    input  logic                      round_split,
+    input  logic [               1:0] round_sub,
 
     // Shift FIFO slots freed
     input logic vec_pop,
+
+    // Expected data and mask of the vector leaving the shift FIFO
+    output logic [GROUP_CHANS-1:0] pop_expected,
+    output logic [GROUP_CHANS-1:0] pop_mask,
 
     // Vectors to the expand network
     output logic                 vec_valid,
@@ -35,6 +41,13 @@ module ppr_scan_plane
 
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(GROUP_CHANS);
+  localparam int unsigned MAX_ILV = 8;
+  localparam int unsigned SUB_BITS = GROUP_CHANS * MAX_ILV;
+  localparam int unsigned CMP_PTR_W = $clog2(FIFO_DEPTH);
+
+  localparam logic [1:0] SUB_STIMULUS = 2'd0;
+  localparam logic [1:0] SUB_EXPECTED = 2'd1;
+  localparam logic [1:0] SUB_MASK = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Round buffer
@@ -45,17 +58,32 @@ module ppr_scan_plane
   logic [       PLANE_W-1:0]             plane_q;
   logic                                  last_q;
   logic                                  all_q;
+  logic                                  split_q;
+  logic [   GROUP_CHANS-1:0]             mask_sel_q;
   logic [   GROUP_CHANS-1:0][SLOT_W-1:0] slot_q;
   logic [   GROUP_CHANS-1:0][SLOT_W-1:0] slot_d;
   logic [      CREDIT_W-1:0]             credit_q;
   logic                                  issue;
   logic                                  final_plane;
   logic                                  load;
+  logic                                  load_sub;
+  logic [                 1:0]           owed_q;
+  logic [         SUB_BITS-1:0]           expected_q;
+  logic [         SUB_BITS-1:0]           mask_q;
 
-  assign issue       = full_q && credit_q != '0;
+  // A split round issues only once its expected and mask sub-rounds, which
+  // follow the stimulus, are held.
+  assign issue       = full_q && owed_q == '0 && credit_q != '0;
   assign final_plane = plane_q == planes_q - 1'b1;
-  assign round_ready = !full_q || (issue && final_plane);
-  assign load        = round_valid && round_ready;
+  always_comb begin
+    unique case (round_sub)
+      SUB_EXPECTED: round_ready = full_q && owed_q == 2'd2;
+      SUB_MASK:     round_ready = full_q && owed_q == 2'd1;
+      default:      round_ready = !full_q || (issue && final_plane);
+    endcase
+  end
+  assign load     = round_valid && round_ready && round_sub == SUB_STIMULUS;
+  assign load_sub = round_valid && round_ready && round_sub != SUB_STIMULUS;
 
   // Slot of each channel of a group in the packed vector
   always_comb begin
@@ -72,8 +100,16 @@ module ppr_scan_plane
       round_q  <= round_data;
       planes_q <= round_planes;
       last_q   <= round_last;
-      all_q    <= round_all;
-      slot_q   <= slot_d;
+      all_q      <= round_all;
+      split_q    <= round_split;
+      mask_sel_q <= round_mask;
+      slot_q     <= slot_d;
+    end
+    if (load_sub && round_sub == SUB_EXPECTED) begin
+      expected_q <= round_data[SUB_BITS-1:0];
+    end
+    if (load_sub && round_sub == SUB_MASK) begin
+      mask_q <= round_data[SUB_BITS-1:0];
     end
   end
 
@@ -82,7 +118,13 @@ module ppr_scan_plane
       full_q   <= 1'b0;
       plane_q  <= '0;
       credit_q <= CREDIT_W'(FIFO_DEPTH);
+      owed_q   <= '0;
     end else begin
+      if (load) begin
+        owed_q <= round_split ? 2'd2 : 2'd0;
+      end else if (load_sub) begin
+        owed_q <= owed_q - 1'b1;
+      end
       if (load) begin
         full_q <= 1'b1;
       end else if (issue && final_plane) begin
@@ -126,6 +168,39 @@ module ppr_scan_plane
     end
   end
 
+  // Expected data and mask, placed as the stimulus of a group
+  logic [GROUP_CHANS-1:0] expected_slots;
+  logic [GROUP_CHANS-1:0] mask_slots;
+  logic [GROUP_CHANS-1:0] expected_bits;
+  logic [GROUP_CHANS-1:0] mask_bits;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < GROUP_CHANS; slot++) begin
+      unique case (ilv)
+        2'd0: begin
+          expected_slots[slot] = expected_q[slot];
+          mask_slots[slot]     = mask_q[slot];
+        end
+        2'd1: begin
+          expected_slots[slot] = expected_q[2*slot+int'(plane_q[0])];
+          mask_slots[slot]     = mask_q[2*slot+int'(plane_q[0])];
+        end
+        2'd2: begin
+          expected_slots[slot] = expected_q[4*slot+int'(plane_q[1:0])];
+          mask_slots[slot]     = mask_q[4*slot+int'(plane_q[1:0])];
+        end
+        default: begin
+          expected_slots[slot] = expected_q[8*slot+int'(plane_q[2:0])];
+          mask_slots[slot]     = mask_q[8*slot+int'(plane_q[2:0])];
+        end
+      endcase
+    end
+    for (int unsigned chan = 0; chan < GROUP_CHANS; chan++) begin
+      expected_bits[chan] = expected_slots[slot_q[chan]];
+      mask_bits[chan]     = mask_slots[slot_q[chan]] && split_q && mask_sel_q[chan];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Output register
   // ---------------------------------------------------------------------------
@@ -152,12 +227,42 @@ module ppr_scan_plane
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Compare FIFO
+  // ---------------------------------------------------------------------------
+  // Vectors leave the shift FIFO in issue order, and the credits keep at most
+  // FIFO_DEPTH of them between issue and pop, so this FIFO never fills.
+  logic [GROUP_CHANS-1:0] cmp_expected_q[FIFO_DEPTH];
+  logic [GROUP_CHANS-1:0] cmp_mask_q    [FIFO_DEPTH];
+  logic [    CMP_PTR_W:0] cmp_wr_ptr_q;
+  logic [    CMP_PTR_W:0] cmp_rd_ptr_q;
+
+  always_ff @(posedge core_clk) begin
+    if (issue) begin
+      cmp_expected_q[cmp_wr_ptr_q[CMP_PTR_W-1:0]] <= expected_bits;
+      cmp_mask_q[cmp_wr_ptr_q[CMP_PTR_W-1:0]]     <= mask_bits;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cmp_wr_ptr_q <= '0;
+      cmp_rd_ptr_q <= '0;
+    end else begin
+      cmp_wr_ptr_q <= cmp_wr_ptr_q + (CMP_PTR_W + 1)'(issue);
+      cmp_rd_ptr_q <= cmp_rd_ptr_q + (CMP_PTR_W + 1)'(vec_pop);
+    end
+  end
+
+  assign pop_expected = cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+  assign pop_mask     = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+
   assign vec_valid = vec_valid_q;
   assign vec_data = vec_data_q;
   assign vec_bypass = vec_bypass_q;
   assign vec_last = vec_last_q;
 
-  assign idle = !full_q && !vec_valid_q && credit_q == CREDIT_W'(FIFO_DEPTH);
+  assign idle = !full_q && !vec_valid_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -165,7 +270,7 @@ module ppr_scan_plane
 `ifndef SYNTHESIS
   logic tags_known;
 
-  assign tags_known = !$isunknown({round_planes, round_last, round_all, round_mask});
+  assign tags_known = !$isunknown({round_planes, round_last, round_all, round_mask, round_split});
 
   // The checks read the reset as data, which lint reports as mixed use
   // verilator lint_off SYNCASYNCNET
@@ -182,6 +287,15 @@ module ppr_scan_plane
 
   a_round_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) load |-> tags_known);
+
+  a_sub_rounds_in_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      round_valid && round_sub != SUB_STIMULUS |-> full_q && split_q && owed_q != '0);
+
+  a_cmp_fifo_bounded :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      cmp_wr_ptr_q - cmp_rd_ptr_q <= (CMP_PTR_W + 1)'(FIFO_DEPTH)
+          && (!vec_pop || cmp_wr_ptr_q != cmp_rd_ptr_q));
   // verilator lint_on SYNCASYNCNET
 `endif
 

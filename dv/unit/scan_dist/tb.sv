@@ -33,6 +33,8 @@ module tb;
   scan_job_t                   job;
   logic                        job_ready;
   logic                        sample;
+  logic       [GROUP_CHANS-1:0] sample_expected;
+  logic       [GROUP_CHANS-1:0] sample_mask;
   logic                        collect_idle;
   logic       [ NUM_CHANS-1:0] chan_clk;
   logic       [ NUM_CHANS-1:0] chan_scan_in;
@@ -58,6 +60,8 @@ module tb;
       .job             (job),
       .job_ready       (job_ready),
       .sample          (sample),
+      .sample_expected (sample_expected),
+      .sample_mask     (sample_mask),
       .collect_idle    (collect_idle),
       .chan_clk        (chan_clk),
       .chan_scan_in    (chan_scan_in),
