@@ -4,20 +4,21 @@
 module ppr_resp_buffer
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG   = CFG_BUILD,
+    parameter type      pay_t = colword_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
     // From the collector
-    input  logic     wr_valid,
-    input  colword_t wr,
-    output logic     wr_ready,
+    input  logic wr_valid,
+    input  pay_t wr,
+    output logic wr_ready,
 
     // To the TX builder
-    output logic     rd_valid,
-    output colword_t rd,
-    input  logic     rd_ready,
+    output logic rd_valid,
+    output pay_t rd,
+    input  logic rd_ready,
 
     output logic [1:0] complete,
     output logic       released
@@ -182,7 +183,7 @@ module ppr_resp_buffer
   // ---------------------------------------------------------------------------
   // A row is read only when the output queue has room for both of its beats
   // on top of what is already there.
-  colword_t                 out_q          [OUT_DEPTH];
+  pay_t                     out_q          [OUT_DEPTH];
   logic     [     OUT_AW:0] out_wr_q;
   logic     [     OUT_AW:0] out_rd_q;
   logic     [     OUT_AW:0] out_count;

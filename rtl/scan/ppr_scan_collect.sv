@@ -1,42 +1,58 @@
 // =============================================================================
-// ppr_scan_collect.sv : scan-out collection into SCANR payload
+// ppr_scan_collect.sv : scan-out collection, SCANR payload and broadcast compare
 // =============================================================================
 module ppr_scan_collect
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG = CFG_BUILD
+    parameter ppr_cfg_t CFG   = CFG_BUILD,
+    parameter type      job_t = scan_job_t,
+    parameter type      pay_t = colword_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
-    // Jobs from the distribution side
-    input  logic      job_valid,
-    input  scan_job_t job,
-    output logic      job_ready,
+    // Settings, static while a SCAN is in flight; only the compare fields apply
+    // verilator lint_off UNUSEDSIGNAL
+    input regs_t regs,
+    // verilator lint_on UNUSEDSIGNAL
 
-    // Scan-out
-    input logic                 sample,
-    input logic [NUM_CHANS-1:0] chan_scan_out,
+    // Jobs from the distribution side
+    input  logic job_valid,
+    input  job_t job,
+    output logic job_ready,
+
+    // Scan-out, with the expected data and mask of the same shift; the
+    // expected data and mask are read only when compare is built
+    input logic                   sample,
+    input logic [  NUM_CHANS-1:0] chan_scan_out,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [GROUP_CHANS-1:0] sample_expected,
+    input logic [GROUP_CHANS-1:0] sample_mask,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Payload to the response buffer
-    output logic     wr_valid,
-    output colword_t wr,
-    input  logic     wr_ready,
+    output logic wr_valid,
+    output pay_t wr,
+    input  logic wr_ready,
 
     output logic collect_idle,
 
-
     // Payloads read out of the response buffer
+    input logic released,
 
-    input logic released
+    // Compare results
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                           compare_clear,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [  NUM_CHANS-1:0]                         cmp_fail,
+    output logic [ NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0]     cmp_first_fail
 );
 
-  localparam int unsigned SAMPLE_DEPTH = 64;
+  localparam int unsigned SAMPLE_DEPTH = 128;
   localparam int unsigned SAMPLE_PTR_W = $clog2(SAMPLE_DEPTH);
   localparam int unsigned LEVELS = $clog2(NUM_CHANS);
   localparam int unsigned HALF_CHANS = NUM_CHANS / 2;
   localparam int unsigned CYCLES_W = $bits(job.desc.cycles);
-  localparam int unsigned CHUNK_COUNT_W = $clog2(MAX_ROUND_BITS / WORD_BITS) + 1;
 
   typedef struct packed {
     logic [1:0]              ilv;
@@ -106,7 +122,6 @@ module ppr_scan_collect
   logic                                          pop;
   logic                                          pop_first;
   logic                                          ctrl_released;
-  logic                                          hold_q;
 
   // A job is taken while the response buffer can hold its payload, so a TX
   // that holds back its responses stalls the scan engine rather than the
@@ -116,7 +131,7 @@ module ppr_scan_collect
   // makes the trip to the TX.
   localparam int unsigned PAYLOAD_SLOTS = 3;
   localparam int unsigned EXTRA_JOBS = 16;
-  localparam int unsigned EXTRA_SAMPLES = SAMPLE_DEPTH / 2;
+  localparam int unsigned EXTRA_SAMPLES = 32;
   localparam int unsigned OWED_W = $clog2(PAYLOAD_SLOTS + EXTRA_JOBS + 1);
   localparam int unsigned EXTRA_PTR_W = $clog2(EXTRA_JOBS);
   localparam int unsigned EXTRA_W = $clog2(EXTRA_SAMPLES + 1) + 1;
@@ -145,7 +160,7 @@ module ppr_scan_collect
   assign job_changed = !last_valid_q || job.sel != last_sel_q || job_bcast != last_bcast_q;
   assign job_full    = job_wr_ptr_q - job_head_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH)
       || job_wr_ptr_q - job_tag_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH);
-  assign job_ready   = core_rst_n && !job_full && !hold_q && owed_room
+  assign job_ready   = core_rst_n && !job_full && owed_room
       && !(job_shifts && job_changed && changed_wait_q);
   assign job_take = job_valid && job_ready;
   assign job_push = job_take && job_shifts;
@@ -350,7 +365,16 @@ module ppr_scan_collect
   // Sample FIFO
   // ---------------------------------------------------------------------------
   // Absorbs the setup time of a new job, and the samples of the next SCAN
-  // that arrive while the last rounds of a SCAN still leave. The head is read
+  // that arrive while the last rounds of a SCAN still leave. A round leaves
+  // at 256 bits per cycle, so rounds padded beyond that, or a short last
+  // round, leave slower than their shifts arrived. The distribution side
+  // holds at most ten rounds ahead of its shifts (eight vectors in the shift
+  // FIFO, the plane buffer and the extractor's round), and those can shift
+  // in a burst. With two more rounds in the packer, at most 12 rounds of up
+  // to 16 cycles each are owed when the next SCAN starts, and its samples
+  // arrive at most every other cycle, so 96 samples plus the burst itself
+  // must fit. 128 entries leave room for that without holding any job.
+  // The head is read
   // again every cycle, so the RAM output holds it until it is taken. A sample
   // becomes the head one cycle after its write, because a read of the row
   // written in the same cycle returns the old data.
@@ -461,7 +485,9 @@ module ppr_scan_collect
   // ---------------------------------------------------------------------------
   logic pack_idle;
 
-  ppr_scan_pack u_pack (
+  ppr_scan_pack #(
+      .pay_t(pay_t)
+  ) u_pack (
       .core_clk     (core_clk),
       .core_rst_n   (core_rst_n),
       .in_valid     (vec_valid),
@@ -479,39 +505,214 @@ module ppr_scan_collect
   );
 
   // ---------------------------------------------------------------------------
-  // Slow layouts
+  // Broadcast compare
   // ---------------------------------------------------------------------------
-  // A round leaves at 256 bits per cycle. When a round takes longer to leave
-  // than its shifts took to arrive, the distribution side can run ahead of
-  // the packer by its whole shift FIFO, and the next SCAN could then shift
-  // faster than the sample FIFO drains. No job is taken after such a SCAN
-  // until it has left the collector. The last round is the shortest, so it
-  // is the one compared.
-  logic [CHUNK_COUNT_W-1:0] round_chunks;
-  logic [              3:0] last_planes;
-  logic                     slow_layout;
-  logic                     drained;
+  // Every sample of a compared SCAN is checked on its way into the sample
+  // FIFO, so the compare never waits for the payload path. Stage one holds
+  // the sample with its job, stage two forms the mismatches of every
+  // channel, stage three sets the fail flags and first failing shifts.
+  localparam int unsigned SHIFT_IDX_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS);
 
-  assign round_chunks = CHUNK_COUNT_W'((job.round_bits + ROUND_BITS_W'(WORD_BITS - 1)) >> $clog2(
-      WORD_BITS
-  ));
-  assign last_planes = 4'((job.desc.cycles[2:0] - 1'b1) & 3'((1 << job.ilv) - 1)) + 1'b1;
-  assign slow_layout = round_chunks > CHUNK_COUNT_W'(last_planes) << 1;
-  assign drained = !head_valid && !tag_valid && remaining_q == '0 && fifo_count == '0
-      && !compress_busy && pack_idle;
+  logic                                     cmp_busy;
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      hold_q <= 1'b0;
-    end else if (job_push && slow_layout) begin
-      hold_q <= 1'b1;
-    end else if (drained) begin
-      hold_q <= 1'b0;
+  if (CFG.has_compare) begin : g_compare
+    typedef struct packed {
+      logic [1:0]             mode;
+      logic [GROUP_CHANS-1:0] entry;
+      logic [NUM_GROUPS-1:0]  tiles;
+      logic [NUM_GROUPS-1:0]  ref_tile;
+    } cmp_job_t;
+
+    cmp_job_t                                          cmp_job_q    [JOB_DEPTH];
+    cmp_job_t                                          push_job;
+    cmp_job_t                                          tag_job;
+    logic     [ SHIFT_IDX_W-1:0]                       shift_q;
+    logic     [GROUP_CHANS-1:0]                        entry_any;
+    logic     [  NUM_GROUPS-1:0]                       tiles_any;
+
+    // Job side
+    always_comb begin
+      entry_any = '0;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        entry_any |= job.sel[group*GROUP_CHANS+:GROUP_CHANS];
+        tiles_any[group] = |job.sel[group*GROUP_CHANS+:GROUP_CHANS];
+      end
+      push_job.mode = job_bcast && (regs.compare_mode == CMP_TILE
+                                    || regs.compare_mode == CMP_EXPECTED) ? regs.compare_mode : CMP_OFF;
+      push_job.entry     = entry_any;
+      push_job.tiles     = tiles_any;
+      push_job.ref_tile = tiles_any & ~(tiles_any - 1'b1);
     end
+
+    always_ff @(posedge core_clk) begin
+      if (job_push) begin
+        cmp_job_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= push_job;
+      end
+    end
+
+    assign tag_job = cmp_job_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
+
+    // Shift of each sample, from 0 at the first shift of its SCAN
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        shift_q <= '0;
+      end else if (sample) begin
+        shift_q <= sample_last ? '0 : shift_q + 1'b1;
+      end
+    end
+
+    // Stage one: sample
+    logic                                    one_valid_q;
+    logic     [   NUM_CHANS-1:0]             one_data_q;
+    logic     [ GROUP_CHANS-1:0]             one_expected_q;
+    logic     [ GROUP_CHANS-1:0]             one_mask_q;
+    cmp_job_t                                one_job_q;
+    logic     [ SHIFT_IDX_W-1:0]             one_shift_q;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        one_valid_q <= 1'b0;
+      end else begin
+        one_valid_q <= sample && tag_job.mode != CMP_OFF;
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (sample) begin
+        one_data_q     <= chan_scan_out;
+        one_expected_q <= sample_expected;
+        one_mask_q     <= sample_mask;
+        one_job_q      <= tag_job;
+        one_shift_q    <= shift_q;
+      end
+    end
+
+    // Stage two: mismatches
+    logic [GROUP_CHANS-1:0]                  reference_bits;
+    logic [GROUP_CHANS-1:0]                  golden;
+    logic [GROUP_CHANS-1:0]                  care;
+    logic [ NUM_CHANS-1:0]                   miss;
+    logic                                    two_valid_q;
+    logic [ NUM_CHANS-1:0]                   two_miss_q;
+    logic [SHIFT_IDX_W-1:0]                  two_shift_q;
+
+    always_comb begin
+      reference_bits = '0;
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        reference_bits |= one_data_q[group*GROUP_CHANS+:GROUP_CHANS]
+            & {GROUP_CHANS{one_job_q.ref_tile[group]}};
+      end
+      if (one_job_q.mode == CMP_TILE) begin
+        golden = reference_bits;
+        care   = one_job_q.entry;
+      end else begin
+        golden = one_expected_q;
+        care   = one_job_q.entry & one_mask_q;
+      end
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        miss[group*GROUP_CHANS+:GROUP_CHANS] = (one_data_q[group*GROUP_CHANS+:GROUP_CHANS] ^ golden)
+            & care & {GROUP_CHANS{one_job_q.tiles[group]}};
+      end
+    end
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        two_valid_q <= 1'b0;
+      end else begin
+        two_valid_q <= one_valid_q;
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      if (one_valid_q) begin
+        two_miss_q  <= miss;
+        two_shift_q <= one_shift_q;
+      end
+    end
+
+    // Stage three: results
+    // A clear in the same cycle as a mismatch wins, since MODE is written
+    // only with the engine empty.
+    logic [ NUM_CHANS-1:0]                   fail_q;
+    logic [NUM_GROUPS-1:0]                   found_q;
+    logic [NUM_GROUPS-1:0][SHIFT_IDX_W-1:0]  first_q;
+    logic [NUM_GROUPS-1:0]                   tile_miss;
+
+    always_comb begin
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        tile_miss[group] = two_valid_q && |two_miss_q[group*GROUP_CHANS+:GROUP_CHANS];
+      end
+    end
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        fail_q  <= '0;
+        found_q <= '0;
+      end else if (compare_clear) begin
+        fail_q  <= '0;
+        found_q <= '0;
+      end else if (two_valid_q) begin
+        fail_q  <= fail_q | two_miss_q;
+        found_q <= found_q | tile_miss;
+      end
+    end
+
+    always_ff @(posedge core_clk) begin
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        if (tile_miss[group] && !found_q[group]) begin
+          first_q[group] <= two_shift_q;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        cmp_first_fail[group] = found_q[group] ? CMP_SHIFT_BITS'(first_q[group]) : '1;
+      end
+    end
+
+    assign cmp_fail = fail_q;
+    assign cmp_busy = one_valid_q || two_valid_q;
+
+`ifndef SYNTHESIS
+    // The checks read the reset as data, which lint reports as mixed use
+    // verilator lint_off SYNCASYNCNET
+    a_compare_known :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        !$isunknown({one_valid_q, two_valid_q, fail_q, found_q, compare_clear}));
+
+    a_compare_job_known :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        sample && tag_job.mode != CMP_OFF |-> !$isunknown(tag_job));
+
+    a_expected_known :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        sample && tag_job.mode == CMP_EXPECTED |-> !$isunknown({sample_expected & tag_job.entry, sample_mask}));
+
+    a_compare_tiles :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        job_push && push_job.mode != CMP_OFF |-> tiles_any == regs.group_set && entry_any != '0);
+
+    logic [NUM_GROUPS-1:0] fail_tiles;
+
+    always_comb begin
+      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+        fail_tiles[group] = |fail_q[group*GROUP_CHANS+:GROUP_CHANS];
+      end
+    end
+
+    a_first_fail_with_flags :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n) fail_tiles == found_q);
+    // verilator lint_on SYNCASYNCNET
+`endif
+  end else begin : g_no_compare
+    assign cmp_fail       = '0;
+    assign cmp_first_fail = '1;
+    assign cmp_busy       = 1'b0;
   end
 
   assign collect_idle = !head_valid && !tag_valid && state_q == JOB_CHECK && remaining_q == '0
-                        && fifo_count == '0 && !compress_busy && !setup_busy && pack_idle;
+                        && fifo_count == '0 && !compress_busy && !setup_busy && pack_idle && !cmp_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -592,6 +793,18 @@ module ppr_scan_collect
   int unsigned                   check_samples;
   int unsigned                   check_columns;
 
+  // An expected-and-mask SCAN returns the stimulus sub-rounds' size
+  logic        [FRAMES_BITS-1:0] check_frames;
+  longint unsigned               check_rounds;
+
+  always_comb begin
+    check_rounds = (longint'(job.desc.cycles) + (longint'(1) << job.ilv) - 1) >> job.ilv;
+    check_frames = job.desc.frames;
+    if (job_bcast && regs.compare_mode == CMP_EXPECTED) begin
+      check_frames = FRAMES_BITS'((check_rounds * longint'(job.round_bits) + 31) / 32);
+    end
+  end
+
   assign check_samples = check_samples_q + 1;
   assign check_columns = check_columns_q + $countones(wr.col_valid);
 
@@ -604,7 +817,7 @@ module ppr_scan_collect
     end else begin
       if (job_take && job_shifts) begin
         check_cycles_q.push_back(job.desc.cycles);
-        check_frames_q.push_back(job.desc.frames);
+        check_frames_q.push_back(check_frames);
       end
 
       if (sample) begin

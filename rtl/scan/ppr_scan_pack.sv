@@ -3,7 +3,9 @@
 // =============================================================================
 module ppr_scan_pack
   import ppr_pkg::*;
-(
+#(
+    parameter type pay_t = colword_t
+) (
     input logic core_clk,
     input logic core_rst_n,
 
@@ -18,9 +20,9 @@ module ppr_scan_pack
     input  logic [ROUND_BITS_W-1:0] in_used_bits,
 
     // Payload beats
-    output logic     wr_valid,
-    output colword_t wr,
-    input  logic     wr_ready,
+    output logic wr_valid,
+    output pay_t wr,
+    input  logic wr_ready,
 
     output logic idle
 );

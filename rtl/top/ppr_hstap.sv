@@ -227,6 +227,8 @@ module ppr_hstap
   scan_job_t   job;
   logic        job_ready;
   logic        sample;
+  logic [GROUP_CHANS-1:0] sample_expected;
+  logic [GROUP_CHANS-1:0] sample_mask;
   logic        collect_idle;
   logic        shift_active;
   logic        collect_wr_valid;
@@ -237,6 +239,12 @@ module ppr_hstap
   logic        pay_ready;
   logic [1:0]  pay_complete;
   logic        pay_released;
+  logic        compare_clear;
+  logic [NUM_CHANS-1:0]                     cmp_fail;
+  logic [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail;
+
+  // Tied low until the register file drives the MODE write strobe
+  assign compare_clear = 1'b0;
 
   ppr_scan_dist #(
     .CFG(CFG)
@@ -258,6 +266,8 @@ module ppr_hstap
     .job             (job),
     .job_ready       (job_ready),
     .sample          (sample),
+    .sample_expected (sample_expected),
+    .sample_mask     (sample_mask),
     .collect_idle    (collect_idle),
     .chan_clk        (chan_clk),
     .chan_scan_in    (chan_scan_in),
@@ -267,24 +277,33 @@ module ppr_hstap
   );
 
   ppr_scan_collect #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .job_t(scan_job_t),
+    .pay_t(colword_t)
   ) u_scan_collect (
-    .core_clk     (core_clk),
-    .core_rst_n   (core_rst_sync_n),
-    .job_valid    (job_valid),
-    .job          (job),
-    .job_ready    (job_ready),
-    .sample       (sample),
-    .chan_scan_out(chan_scan_out),
-    .wr_valid     (collect_wr_valid),
-    .wr           (collect_wr),
-    .wr_ready     (collect_wr_ready),
-    .collect_idle (collect_idle),
-    .released     (pay_released)
+    .core_clk       (core_clk),
+    .core_rst_n     (core_rst_sync_n),
+    .regs           (regs),
+    .job_valid      (job_valid),
+    .job            (job),
+    .job_ready      (job_ready),
+    .sample         (sample),
+    .chan_scan_out  (chan_scan_out),
+    .sample_expected(sample_expected),
+    .sample_mask    (sample_mask),
+    .wr_valid       (collect_wr_valid),
+    .wr             (collect_wr),
+    .wr_ready       (collect_wr_ready),
+    .collect_idle   (collect_idle),
+    .released       (pay_released),
+    .compare_clear  (compare_clear),
+    .cmp_fail       (cmp_fail),
+    .cmp_first_fail (cmp_first_fail)
   );
 
   ppr_resp_buffer #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .pay_t(colword_t)
   ) u_resp_buffer (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),

@@ -80,6 +80,16 @@ package scan_tb_pkg;
     logic        [NUM_GROUPS-1:0] tiles;
     int                           reference;
 
+    // Broadcast compare: the mode the SCAN runs in, and for expected and
+    // mask the shifts whose expected bit is inverted or whose mask bit is 0,
+    // keyed by shift * GROUP_CHANS + slot, besides a random share of each
+    int unsigned                  compare;
+    bit                           split;
+    bit                           flip       [int];
+    bit                           unmask     [int];
+    int unsigned                  flip_pct;
+    int unsigned                  unmask_pct;
+
     // Selection -------------------------------------------------------------
     function void select(entries_t entry, logic [GROUP_CHANS-1:0] bcast,
                          logic [NUM_GROUPS-1:0] group_set, logic [7:0] id);
@@ -119,26 +129,33 @@ package scan_tb_pkg;
 
     // Layout ------------------------------------------------------------------
     // Padding is zero when asked, random otherwise, since the device ignores it.
+    // In expected-and-mask compare a round carries three sub-rounds of R
+    // bits, and the SCANR keeps the size of the stimulus alone.
     function void build(logic [7:0] id, logic [3:0] icsu, int unsigned shifts, int unsigned ilv,
-                        int unsigned round_reg, int unsigned first_col, bit zero_pad);
+                        int unsigned round_reg, int unsigned first_col, bit zero_pad,
+                        int unsigned mode = 0);
       int unsigned used_bits;
       int unsigned frames;
+      int unsigned subs;
       if (!icsu[ICSU_S]) shifts = 0;
+      compare    = id == SCAN_ID_BCAST && (mode == 1 || mode == 2) ? mode : 0;
+      split      = compare == 2;
+      subs       = split ? 3 : 1;
       interleave = 1 << ilv;
       round_bits = round_reg != 0 ? round_reg : slots.size() * interleave;
       rounds     = (shifts + interleave - 1) / interleave;
-      used_bits  = rounds * round_bits;
+      used_bits  = rounds * round_bits * subs;
       frames     = (used_bits + COL_BITS - 1) / COL_BITS;
       start_col  = first_col;
       cols.delete();
       for (int unsigned col = 0; col < frames; col++) cols.push_back($urandom());
       if (zero_pad) begin
-        for (int unsigned round = 0; round < rounds; round++) begin
+        for (int unsigned round = 0; round < rounds * subs; round++) begin
           for (int unsigned bit_index = 0; bit_index < round_bits; bit_index++) begin
             int unsigned slot;
             int unsigned shift;
             slot  = bit_index / interleave;
-            shift = round * interleave + bit_index % interleave;
+            shift = (round / subs) * interleave + bit_index % interleave;
             if (slot >= slots.size() || shift >= shifts)
               set_payload_bit(round * round_bits + bit_index, 1'b0);
           end
@@ -152,7 +169,16 @@ package scan_tb_pkg;
       desc.frames = FRAMES_BITS'(frames);
       desc.cycles = shifts;
       resp_cols.delete();
+      frames = (rounds * round_bits + COL_BITS - 1) / COL_BITS;
       for (int unsigned col = 0; col < frames; col++) resp_cols.push_back('0);
+    endfunction
+
+    // Payload bit of a slot and shift in sub-round sub (0 stimulus,
+    // 1 expected, 2 mask)
+    function int unsigned payload_index(int unsigned slot, int unsigned shift, int unsigned sub);
+      int unsigned subs;
+      subs = split ? 3 : 1;
+      return ((shift / interleave) * subs + sub) * round_bits + slot * interleave + shift % interleave;
     endfunction
 
     function void set_payload_bit(int unsigned bit_index, bit value);
@@ -169,7 +195,7 @@ package scan_tb_pkg;
     endfunction
 
     function bit shift_bit(int unsigned slot, int unsigned shift);
-      return payload_bit(layout_index(slot, shift));
+      return payload_bit(payload_index(slot, shift, 0));
     endfunction
 
     function void set_response_bit(int unsigned slot, int unsigned shift, bit value);
@@ -227,10 +253,11 @@ package scan_tb_pkg;
 
     function string describe();
       return $sformatf(
-          "SCAN %0d (id %02h icsu %04b, N %0d, I %0d, R %0d, cycles %0d, frames %0d)",
+          "SCAN %0d (id %02h icsu %04b, compare %0d, N %0d, I %0d, R %0d, cycles %0d, frames %0d)",
           index,
           desc.id,
           desc.icsu,
+          compare,
           slots.size(),
           interleave,
           round_bits,

@@ -33,6 +33,8 @@ module tb;
   scan_job_t                   job;
   logic                        job_ready;
   logic                        sample;
+  logic       [GROUP_CHANS-1:0] sample_expected;
+  logic       [GROUP_CHANS-1:0] sample_mask;
   logic                        collect_idle;
   logic       [ NUM_CHANS-1:0] chan_clk;
   logic       [ NUM_CHANS-1:0] chan_scan_in;
@@ -48,6 +50,9 @@ module tb;
   logic                        pay_ready;
   logic       [           1:0] pay_complete;
   logic                        pay_released;
+  logic                        compare_clear;
+  logic       [ NUM_CHANS-1:0] cmp_fail;
+  logic       [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail;
 
   ppr_scan_dist #(
       .CFG(CFG)
@@ -69,6 +74,8 @@ module tb;
       .job             (job),
       .job_ready       (job_ready),
       .sample          (sample),
+      .sample_expected (sample_expected),
+      .sample_mask     (sample_mask),
       .collect_idle    (collect_idle),
       .chan_clk        (chan_clk),
       .chan_scan_in    (chan_scan_in),
@@ -80,18 +87,24 @@ module tb;
   ppr_scan_collect #(
       .CFG(CFG)
   ) u_scan_collect (
-      .core_clk     (core_clk),
-      .core_rst_n   (core_rst_n),
-      .job_valid    (job_valid),
-      .job          (job),
-      .job_ready    (job_ready),
-      .sample       (sample),
-      .chan_scan_out(chan_scan_out),
-      .wr_valid     (collect_wr_valid),
-      .wr           (collect_wr),
-      .wr_ready     (collect_wr_ready),
-      .collect_idle (collect_idle),
-      .released     (pay_released)
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .regs           (regs),
+      .job_valid      (job_valid),
+      .job            (job),
+      .job_ready      (job_ready),
+      .sample         (sample),
+      .chan_scan_out  (chan_scan_out),
+      .sample_expected(sample_expected),
+      .sample_mask    (sample_mask),
+      .wr_valid       (collect_wr_valid),
+      .wr             (collect_wr),
+      .wr_ready       (collect_wr_ready),
+      .collect_idle   (collect_idle),
+      .released       (pay_released),
+      .compare_clear  (compare_clear),
+      .cmp_fail       (cmp_fail),
+      .cmp_first_fail (cmp_first_fail)
   );
 
   ppr_resp_buffer #(
@@ -166,6 +179,15 @@ module tb;
   logic                          in_reset;
   longint                        grid_ps;
 
+  // Compare results as the reference chains give them
+  bit                            m_fail          [NUM_CHANS];
+  bit                            m_found         [NUM_GROUPS];
+  int unsigned                   m_first         [NUM_GROUPS];
+  int unsigned                   stat_compared   [3];
+  longint                        stat_misses;
+  int unsigned                   cmp_flip_pct;
+  int unsigned                   cmp_unmask_pct;
+
   // Coverage
   int unsigned                   stat_group;
   int unsigned                   stat_all;
@@ -198,6 +220,83 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Compare model
+  // ---------------------------------------------------------------------------
+  // Tile against tile compares each channel with the same channel of the
+  // reference tile. Expected and mask takes the reference tile's scan-out as
+  // the expected data, inverted where the SCAN asks for a fault, and writes
+  // it with the mask into the payload before the payload is sent.
+  function automatic void compare_miss(int unsigned chan, int unsigned shift);
+    int unsigned group;
+    group = chan / GROUP_CHANS;
+    stat_misses++;
+    m_fail[chan] = 1'b1;
+    if (!m_found[group]) begin
+      m_found[group] = 1'b1;
+      m_first[group] = shift;
+    end
+  endfunction
+
+  function automatic void compare_shift(scan_txn txn, int unsigned shift, bit outs[int]);
+    bit expected[int];
+    bit mask[int];
+    foreach (txn.slots[slot]) begin
+      int key;
+      key = int'(shift * GROUP_CHANS + slot);
+      expected[slot] = outs[txn.slots[slot]];
+      mask[slot] = 1'b1;
+      if (txn.compare == 2) begin
+        if (txn.flip.exists(key) || $urandom_range(99) < txn.flip_pct) expected[slot] = !expected[slot];
+        if (txn.unmask.exists(key) || $urandom_range(99) < txn.unmask_pct) mask[slot] = 1'b0;
+        txn.set_payload_bit(txn.payload_index(slot, shift, 1), expected[slot]);
+        txn.set_payload_bit(txn.payload_index(slot, shift, 2), mask[slot]);
+      end
+    end
+    foreach (txn.chans[index]) begin
+      int unsigned chan;
+      int unsigned slot;
+      chan = txn.chans[index];
+      slot = txn.chan_slot[index];
+      if (mask[slot] && outs[chan] != expected[slot]) compare_miss(chan, shift);
+    end
+  endfunction
+
+  function automatic void compare_clear_model();
+    foreach (m_fail[chan]) m_fail[chan] = 1'b0;
+    foreach (m_found[group]) begin
+      m_found[group] = 1'b0;
+      m_first[group] = 0;
+    end
+  endfunction
+
+  // Every flag and first failing shift against the model, with the engine idle
+  function automatic void check_compare(string name);
+    int unsigned differ;
+    differ = 0;
+    for (int chan = 0; chan < NUM_CHANS; chan++) begin
+      if (cmp_fail[chan] !== m_fail[chan]) begin
+        differ++;
+        if (differ <= 4) begin
+          fail($sformatf("%s: fail flag of chan %0d is %b, want %b", name, chan, cmp_fail[chan],
+                         m_fail[chan]));
+        end
+      end
+    end
+    checks++;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      logic [CMP_SHIFT_BITS-1:0] want;
+      want = m_found[group] ? CMP_SHIFT_BITS'(m_first[group]) : '1;
+      check(cmp_first_fail[group] === want, $sformatf(
+            "%s: first failing shift of tile %0d is %0h, want %0h",
+            name,
+            group + 1,
+            cmp_first_fail[group],
+            want
+            ));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Expected events of one SCAN
   // ---------------------------------------------------------------------------
   // The reference chains run the SCAN: capture inverts every selected chain,
@@ -214,6 +313,7 @@ module tb;
       end
     end
     for (int unsigned shift = 0; shift < txn.desc.cycles; shift++) begin
+      bit outs[int];
       foreach (txn.chans[index]) begin
         int unsigned chan;
         int unsigned slot;
@@ -223,10 +323,13 @@ module tb;
         slot     = txn.chan_slot[index];
         data_in  = txn.shift_bit(slot, shift);
         data_out = model_chain[chan].shift(data_in);
+        outs[chan] = data_out;
         exp_q[chan].push_back(token(txn.index, data_in ? EVENT_ONE : EVENT_ZERO));
         if (chan == txn.slots[slot]) txn.set_response_bit(slot, shift, data_out);
       end
+      if (txn.compare != 0) compare_shift(txn, shift, outs);
     end
+    if (txn.compare != 0) stat_compared[txn.compare]++;
     if (txn.desc.icsu[ICSU_U]) begin
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
         if (txn.tiles[chan/GROUP_CHANS]) begin
@@ -247,7 +350,10 @@ module tb;
     scan_txn txn;
     txn = new();
     txn.select(m_entry, m_bcast, regs.group_set, id);
-    txn.build(id, icsu, shifts, regs.ilv, regs.round_bits, start_col, zero_pad);
+    txn.build(id, icsu, shifts, regs.ilv, regs.round_bits, start_col, zero_pad,
+              CFG.has_compare ? regs.compare_mode : 0);
+    txn.flip_pct   = cmp_flip_pct;
+    txn.unmask_pct = cmp_unmask_pct;
     return txn;
   endfunction
 
@@ -592,8 +698,20 @@ module tb;
     value.round_bits = ROUND_BITS_W'(round_bits);
     value.group_set  = group_set;
     value.se_settle  = 4'(se_settle);
+    value.compare_mode = regs.compare_mode;
     return value;
   endfunction
+
+  // A MODE write clears the results, as the register file does
+  task automatic write_mode(int unsigned mode);
+    wait_idle();
+    regs.compare_mode <= 2'(mode);
+    compare_clear     <= 1'b1;
+    @(posedge core_clk);
+    compare_clear <= 1'b0;
+    compare_clear_model();
+    @(posedge core_clk);
+  endtask
 
   // A new chain of the given length with random content, only while idle
   task automatic set_chain(int chan, int unsigned length);
@@ -650,6 +768,7 @@ module tb;
     check(tile_scan_en == '1 && tile_scan_update == '0, $sformatf("%s: tiles not released", name));
     check(!pay_valid && pay_complete == '0 && collect_idle, $sformatf(
           "%s: response buffer or collector not empty", name));
+    check_compare(name);
     for (int group = 0; group < NUM_GROUPS; group++) begin
       check(sel_count.group[group] == $countones(m_entry[group]), $sformatf(
             "%s: count of group %0d", name, group + 1));
@@ -801,7 +920,8 @@ module tb;
   // last. SCANs with C and U are only reported.
   task automatic back_to_back(string name, int unsigned scans, int unsigned min_shifts,
                               int unsigned max_shifts, logic [3:0] icsu, bit gapless,
-                              int unsigned divider, int unsigned ilv, logic [15:0] entry);
+                              int unsigned divider, int unsigned ilv, logic [15:0] entry,
+                              int unsigned round_bits = 0);
     logic        [15:0] entries[$];
     int unsigned        group;
     int unsigned        total;
@@ -810,7 +930,7 @@ module tb;
     longint             widest;
     group   = $urandom_range(NUM_GROUPS, 1);
     entries = '{entry};
-    write_regs(scan_regs(divider, ilv, 0, regs.group_set, 2));
+    write_regs(scan_regs(divider, ilv, round_bits, regs.group_set, 2));
     write_tables(8'(group), entries);
     wait_idle();
     for (int chan = 0; chan < GROUP_CHANS; chan++) begin
@@ -853,8 +973,9 @@ module tb;
             widest / CORE_PS
             ));
     end
-    $display("%s: %0d SCANs, D %0d, I %0d, N %0d, %0d shifts, %0d gaps, widest %0d core cycles",
-             name, scans, divider, 1 << ilv, $countones(entry), total, gaps, widest / CORE_PS);
+    $display("%s: %0d SCANs, D %0d, I %0d, N %0d, R %0d, %0d shifts, %0d gaps, widest %0d core cycles",
+             name, scans, divider, 1 << ilv, $countones(entry), round_bits, total, gaps,
+             widest / CORE_PS);
     watch_chan = -1;
   endtask
 
@@ -1009,7 +1130,10 @@ module tb;
         19
     ))
       0, 1: random_tables();
-      2: random_regs();
+      2: begin
+        random_regs();
+        if (CFG.has_compare && $urandom_range(2) == 0) write_mode($urandom_range(3));
+      end
       3: random_chains();
       default: random_scan(max_bits, max_shifts_cap);
     endcase
@@ -1019,6 +1143,219 @@ module tb;
                               int unsigned max_shifts_cap);
     for (int unsigned step = 0; step < steps; step++) random_step(max_bits, max_shifts_cap);
     finish_phase(name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Broadcast compare
+  // ---------------------------------------------------------------------------
+  // Every broadcast channel starts with the same content in every tile, so
+  // only the faults placed in one tile's chain can make a tile differ.
+  task automatic mirror_chains(int unsigned length);
+    scan_chain base;
+    wait_idle();
+    for (int chan = 0; chan < GROUP_CHANS; chan++) begin
+      base = new(length);
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        chain[group*GROUP_CHANS+chan]         = base.clone();
+        model_chain[group*GROUP_CHANS+chan]   = base.clone();
+        chan_scan_out[group*GROUP_CHANS+chan] = base.head();
+      end
+    end
+  endtask
+
+  // A fault at index k of a chain leaves it at shift k of the next SCAN
+  task automatic place_fault(int unsigned group, int unsigned chan, int unsigned index);
+    wait_idle();
+    chain[group*GROUP_CHANS+chan].bits[index] ^= 1'b1;
+    model_chain[group*GROUP_CHANS+chan].bits[index] ^= 1'b1;
+    chan_scan_out[group*GROUP_CHANS+chan] = chain[group*GROUP_CHANS+chan].head();
+  endtask
+
+  function automatic void expect_first(string name, int unsigned group, int shift);
+    logic [CMP_SHIFT_BITS-1:0] want;
+    want = shift < 0 ? '1 : CMP_SHIFT_BITS'(shift);
+    check(m_found[group] == (shift >= 0) && (shift < 0 || m_first[group] == shift), $sformatf(
+          "%s: model gives tile %0d first fail %0d, the fault says %0d",
+          name,
+          group + 1,
+          m_found[group] ? int'(m_first[group]) : -1,
+          shift
+          ));
+    check(cmp_first_fail[group] === want, $sformatf(
+          "%s: tile %0d first failing shift %0h, want %0h", name, group + 1, cmp_first_fail[group],
+          want));
+  endfunction
+
+  task automatic compare_directed();
+    logic        [NUM_GROUPS-1:0] tiles;
+    logic        [          15:0] entries    [$];
+    int unsigned                  ref_tile;
+    int unsigned                  tile_a;
+    int unsigned                  tile_b;
+    int unsigned                  chan_a;
+    int unsigned                  chan_b;
+    scan_txn                      txn;
+    int unsigned                  masked_shift;
+
+    // Five tiles, every channel
+    tiles = '0;
+    while ($countones(tiles) < 5) tiles[$urandom_range(NUM_GROUPS-1)] = 1'b1;
+    ref_tile = 0;
+    for (int group = NUM_GROUPS - 1; group >= 0; group--) if (tiles[group]) ref_tile = group;
+    tile_a = ref_tile;
+    while (tile_a == ref_tile || !tiles[tile_a]) tile_a = $urandom_range(NUM_GROUPS - 1);
+    tile_b = tile_a;
+    while (tile_b == ref_tile || tile_b == tile_a || !tiles[tile_b])
+      tile_b = $urandom_range(NUM_GROUPS - 1);
+    chan_a  = $urandom_range(GROUP_CHANS - 1);
+    chan_b  = $urandom_range(GROUP_CHANS - 1);
+    entries = '{16'hFFFF};
+    write_tables(GROUP_BCAST, entries);
+    write_regs(scan_regs(2, 0, 0, tiles, 2));
+
+    // Tile against tile: faults in two tiles, the earlier one of tile b first
+    write_mode(1);
+    check_compare("compare cleared");
+    mirror_chains(40);
+    place_fault(tile_a, chan_a, 11);
+    place_fault(tile_b, chan_b, 23);
+    place_fault(tile_b, (chan_b + 5) % GROUP_CHANS, 7);
+    send_scan(make_scan(SCAN_ID_BCAST, 4'b0010, 48, $urandom_range(WORD_COLS - 1), 1'b0));
+    finish_phase("tile against tile, faults in two tiles");
+    expect_first("tile against tile", tile_a, 11);
+    expect_first("tile against tile", tile_b, 7);
+    expect_first("tile against tile", ref_tile, -1);
+    check(cmp_fail[tile_a*GROUP_CHANS+chan_a] === 1'b1 && $countones(cmp_fail) == 3,
+          "tile against tile: fail flags of the three faults");
+
+    // A later SCAN with an earlier failing shift leaves the first one
+    mirror_chains(40);
+    place_fault(tile_a, chan_a, 3);
+    send_scan(make_scan(SCAN_ID_BCAST, 4'b0111, 20, 0, 1'b0));
+    finish_phase("first failing shift kept across SCANs");
+    expect_first("first failing shift kept", tile_a, 11);
+
+    // Fault in the reference tile: every other tile fails on that channel
+    write_mode(1);
+    check_compare("MODE rewritten");
+    mirror_chains(32);
+    place_fault(ref_tile, chan_a, 17);
+    send_scan(make_scan(SCAN_ID_BCAST, 4'b0010, 32, 3, 1'b0));
+    finish_phase("fault in the reference tile");
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      expect_first("fault in the reference tile", group,
+                   tiles[group] && group != ref_tile ? 17 : -1);
+    end
+    check($countones(cmp_fail) == 4, "fault in the reference tile: four channels flagged");
+
+    // No fault, no flag; compare off leaves the results alone
+    write_mode(1);
+    mirror_chains(24);
+    send_scan(make_scan(SCAN_ID_BCAST, 4'b0010, 30, 1, 1'b0));
+    finish_phase("tile against tile, no fault");
+    check(cmp_fail == '0 && cmp_first_fail == '1, "tile against tile without a fault flags");
+    write_mode(0);
+    mirror_chains(24);
+    place_fault(tile_a, chan_a, 2);
+    send_scan(make_scan(SCAN_ID_BCAST, 4'b0010, 30, 1, 1'b0));
+    finish_phase("compare off");
+    check(cmp_fail == '0 && cmp_first_fail == '1, "compare off flags");
+
+    // Expected and mask: a masked fault and an unmasked one
+    write_mode(2);
+    mirror_chains(40);
+    masked_shift = 9;
+    place_fault(tile_a, chan_a, masked_shift);
+    place_fault(tile_b, chan_b, 21);
+    txn = make_scan(SCAN_ID_BCAST, 4'b0010, 40, 2, 1'b1);
+    txn.flip_pct   = 0;
+    txn.unmask_pct = 0;
+    txn.unmask[masked_shift*GROUP_CHANS+chan_a] = 1'b1;
+    send_scan(txn);
+    finish_phase("expected and mask, masked fault");
+    expect_first("masked fault", tile_a, -1);
+    expect_first("unmasked fault", tile_b, 21);
+    expect_first("expected and mask, reference", ref_tile, -1);
+
+    // An expected bit inverted fails the channel in every tile
+    write_mode(2);
+    mirror_chains(40);
+    txn = make_scan(SCAN_ID_BCAST, 4'b0010, 40, 5, 1'b0);
+    txn.flip_pct   = 0;
+    txn.unmask_pct = 0;
+    txn.flip[13*GROUP_CHANS+chan_b] = 1'b1;
+    send_scan(txn);
+    finish_phase("expected and mask, expected bit inverted");
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      expect_first("expected bit inverted", group, tiles[group] ? 13 : -1);
+    end
+
+    // Every interleave, unpadded and padded, with random faults and masks
+    for (int unsigned ilv = 0; ilv < 4; ilv++) begin
+      for (int unsigned padded = 0; padded < 2; padded++) begin
+        int unsigned round_bits;
+        entries = '{random_entry() | 16'h0001};
+        write_tables(GROUP_BCAST, entries);
+        round_bits = padded ? $countones(entries[0]) * (1 << ilv) + $urandom_range(300, 1) : 0;
+        write_regs(scan_regs(2, ilv, round_bits, tiles, 2));
+        write_mode(2);
+        mirror_chains($urandom_range(60, 8));
+        repeat (3) begin
+          place_fault(tile_a, $urandom_range(GROUP_CHANS - 1), $urandom_range(7));
+          place_fault(tile_b, $urandom_range(GROUP_CHANS - 1), $urandom_range(7));
+          txn = make_scan(SCAN_ID_BCAST, {1'b0, 1'($urandom()), 1'b1, 1'($urandom())},
+                          $urandom_range(70, 1), $urandom_range(WORD_COLS - 1), $urandom_range(1));
+          txn.flip_pct   = 1;
+          txn.unmask_pct = 30;
+          send_scan(txn);
+        end
+        finish_phase($sformatf("expected and mask, I %0d, R %0d", 1 << ilv, round_bits));
+      end
+    end
+    write_mode(0);
+  endtask
+
+  // Shift-only broadcast SCANs on 32 tiles x 16 channels at D = 2 keep every
+  // scan cycle a shift with compare on, as without it.
+  task automatic compare_duty(int unsigned mode, int unsigned ilv, bit gapless);
+    logic   [15:0] entries[$];
+    int unsigned   total;
+    int unsigned   gaps;
+    longint        widest;
+    entries = '{16'hFFFF};
+    write_tables(GROUP_BCAST, entries);
+    write_regs(scan_regs(2, ilv, 0, '1, 2));
+    write_mode(mode);
+    mirror_chains(30);
+    place_fault(NUM_GROUPS - 1, 4, 6);
+    watch_chan = (NUM_GROUPS - 1) * GROUP_CHANS + 9;
+    watch_ps.delete();
+    total = 0;
+    for (int index = 0; index < 8; index++) begin
+      scan_txn txn;
+      txn = make_scan(SCAN_ID_BCAST, 4'b0010, $urandom_range(200, 40), $urandom_range(WORD_COLS - 1),
+                      1'b0);
+      txn.flip_pct   = 0;
+      txn.unmask_pct = 10;
+      total += txn.desc.cycles;
+      send_scan(txn);
+    end
+    finish_phase($sformatf("compare duty, mode %0d, I %0d", mode, 1 << ilv));
+    gaps   = 0;
+    widest = scan_ps();
+    for (int index = 1; index < watch_ps.size(); index++) begin
+      if (watch_ps[index] - watch_ps[index-1] != scan_ps()) gaps++;
+      if (watch_ps[index] - watch_ps[index-1] > widest) widest = watch_ps[index] - watch_ps[index-1];
+    end
+    check(watch_ps.size() == total, "compare duty: shift count of the watched channel");
+    $display("compare duty, mode %0d, I %0d: %0d shifts, duty %0.4f, %0d gaps, widest %0d core cycles",
+             mode, 1 << ilv, total, real'(total * scan_ps()) / real'(watch_ps[$] - watch_ps[0] + scan_ps()),
+             gaps, widest / CORE_PS);
+    if (gapless) begin
+      check(gaps == 0, $sformatf("compare duty, mode %0d, I %0d: %0d gaps", mode, 1 << ilv, gaps));
+    end
+    watch_chan = -1;
+    write_mode(0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1071,6 +1408,7 @@ module tb;
         "outputs in reset");
     m_entry = '0;
     m_bcast = '0;
+    compare_clear_model();
     for (int chan = 0; chan < NUM_CHANS; chan++) begin
       exp_q[chan].delete();
       exp_latch[chan].delete();
@@ -1109,6 +1447,10 @@ module tb;
     complete_max    = 0;
     scan_en_held    = '1;
     regs            = REGS_RESET;
+    compare_clear   = 1'b0;
+    cmp_flip_pct    = 0;
+    cmp_unmask_pct  = 0;
+    stat_misses     = 0;
     chsel           = '0;
     scan_desc       = '0;
     payload         = '0;
@@ -1127,6 +1469,24 @@ module tb;
     back_to_back("back to back, two shifts each", 8, 2, 2, 4'b0010, 1'b1, 2, 0, 16'h0001);
     back_to_back("back to back, C and U", 6, 1, 40, 4'b0111, 1'b0, 2, $urandom_range(3),
                  16'($urandom()) | 16'h0002);
+
+    // Padded rounds and short last rounds that the extraction keeps up with
+    back_to_back("back to back, I 8, padded to 1024", 10, 9, 90, 4'b0010, 1'b1, 2, 3, 16'hFFFF, 1024);
+    back_to_back("back to back, I 4, padded to 768", 10, 5, 60, 4'b0010, 1'b1, 2, 2,
+                 16'($urandom()) | 16'h0010, 768);
+    back_to_back("back to back, I 1, padded to 768, D 4", 10, 3, 40, 4'b0010, 1'b1, 4, 0,
+                 16'($urandom()) | 16'h0001, 768);
+
+    if (CFG.has_compare) begin
+      compare_directed();
+      compare_duty(1, 0, 1'b1);
+      compare_duty(1, 3, 1'b1);
+      compare_duty(2, 1, 1'b0);
+      compare_duty(2, 2, 1'b0);
+      compare_duty(2, 0, 1'b0);
+    end
+    cmp_flip_pct   = 2;
+    cmp_unmask_pct = 20;
 
     desc_gap_pct    = 20;
     payload_gap_pct = 30;
@@ -1150,6 +1510,10 @@ module tb;
         "a layout case was never used");
     check(stat_ilv[0] != 0 && stat_ilv[1] != 0 && stat_ilv[2] != 0 && stat_ilv[3] != 0,
           "an interleave was never used");
+    check(!CFG.has_compare || (stat_compared[1] != 0 && stat_compared[2] != 0 && stat_misses != 0),
+          "a compare mode was never used");
+    $display("compared SCANs: %0d tile against tile, %0d expected and mask, %0d mismatches",
+             stat_compared[1], stat_compared[2], stat_misses);
     $display(
         "%0d SCANs: %0d one group, %0d all groups, %0d broadcast, %0d on one slot, %0d on 512 channels, %0d of one shift, %0d without shift, %0d with C, %0d with U, %0d with R set, %0d of 1,024 frames, I=1/2/4/8: %0d/%0d/%0d/%0d",
         scan_count, stat_group, stat_all, stat_bcast, stat_one_chan, stat_full_width,

@@ -53,22 +53,34 @@ module tb;
   logic                      rd_ready = 1'b0;
   logic      [          1:0] complete;
   logic                      gate_open = 1'b1;
+  regs_t                     regs = REGS_RESET;
+  logic      [GROUP_CHANS-1:0] sample_expected = '0;
+  logic      [GROUP_CHANS-1:0] sample_mask = '0;
+  logic                      compare_clear = 1'b0;
+  logic      [NUM_CHANS-1:0] cmp_fail;
+  logic      [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail;
 
   ppr_scan_collect #(
       .CFG(CFG)
   ) u_collect (
-      .core_clk     (core_clk),
-      .core_rst_n   (core_rst_n),
-      .job_valid    (job_valid),
-      .job          (job),
-      .job_ready    (job_ready),
-      .sample       (sample),
-      .chan_scan_out(chan_scan_out),
-      .wr_valid     (collect_wr_valid),
-      .wr           (collect_wr),
-      .wr_ready     (collect_wr_ready),
-      .collect_idle (collect_idle),
-      .released     (released)
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .regs           (regs),
+      .job_valid      (job_valid),
+      .job            (job),
+      .job_ready      (job_ready),
+      .sample         (sample),
+      .chan_scan_out  (chan_scan_out),
+      .sample_expected(sample_expected),
+      .sample_mask    (sample_mask),
+      .wr_valid       (collect_wr_valid),
+      .wr             (collect_wr),
+      .wr_ready       (collect_wr_ready),
+      .collect_idle   (collect_idle),
+      .released       (released),
+      .compare_clear  (compare_clear),
+      .cmp_fail       (cmp_fail),
+      .cmp_first_fail (cmp_first_fail)
   );
 
   // The gate withholds the handshake between the two at random. Once the
@@ -305,12 +317,10 @@ module tb;
 
   // Coverage of the collector's own limits, for the report
   int unsigned fifo_peak = 0;
-  int unsigned holds_seen = 0;
 
   always @(posedge core_clk) begin
     if (core_rst_n) begin
       if (u_collect.fifo_count > fifo_peak) fifo_peak = u_collect.fifo_count;
-      if (job_valid && !job_ready && u_collect.hold_q) holds_seen++;
     end
   end
 
@@ -664,6 +674,41 @@ module tb;
     run("tails", items);
   endtask
 
+  // Padded rounds and short last rounds leave slower than they fill. SCANs
+  // in such layouts follow each other with every scan cycle a shift, as
+  // long as the distribution model keeps up with its extraction, which
+  // every layout here does at one round per I scan cycles or better.
+  task automatic padded_gap();
+    scan_item                 items  [$];
+    logic     [NUM_CHANS-1:0] sel;
+    longint                   span;
+    longint                   missed;
+    int unsigned              layouts[4][3] = '{'{3, 1024, 57}, '{2, 768, 29}, '{1, 768, 33},
+                                                 '{3, 512, 9}};
+    sel = '0;
+    for (int g = 0; g < 4; g++) sel[GROUP_CHANS*$urandom_range(NUM_GROUPS-1)+:GROUP_CHANS] = '1;
+    if ($countones(sel) < 32) sel[GROUP_CHANS-1:0] = '1;
+    for (int i = 0; i < 12; i++) begin
+      int unsigned pick;
+      int unsigned cycles;
+      pick   = i % 4;
+      cycles = layouts[pick][2] + 8 * $urandom_range(3);
+      items.push_back(custom($sformatf("padded, I %0d, R %0d", 1 << layouts[pick][0],
+                                       layouts[pick][1]), sel, layouts[pick][0], layouts[pick][1],
+                             cycles));
+    end
+    items[0].pause = 40;
+    first_sample_cycle = -1;
+    samples_taken = 0;
+    run("padded back to back", items);
+    span   = last_sample_cycle - first_sample_cycle + scan_period;
+    missed = span / scan_period - samples_taken;
+    $display("padded back to back: %0d shifts over %0d scan cycles, %0d without a shift",
+             samples_taken, span / scan_period, missed);
+    tb_stats::check(missed == 0, $sformatf(
+                    "padded back to back: %0d scan cycles without a shift", missed));
+  endtask
+
   // Payloads pile up while the reader stops, until the slot limit holds the
   // collector back.
   task automatic buffer_full();
@@ -773,6 +818,7 @@ module tb;
 
     full_rate();
     tails();
+    padded_gap();
 
     sample_mode = SAMPLE_PACED;
     read_mode = READ_GREEDY;
@@ -789,8 +835,7 @@ module tb;
         tb_stats::check(seen[i] != 0, $sformatf("no SCAN of kind %s", seen_e'(i)));
       end
     end
-    tb_stats::check(holds_seen != 0, "the collector never held a job back");
-    $display("sample FIFO peak %0d, cycles held back %0d", fifo_peak, holds_seen);
+    $display("sample FIFO peak %0d", fifo_peak);
     $display("checks %0d, errors %0d, collector stalls seen %0d", tb_stats::checks,
              tb_stats::errors, wr_stalls_seen);
     if (tb_stats::errors == 0 && tb_stats::checks >= MIN_CHECKS) begin
