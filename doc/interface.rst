@@ -491,6 +491,34 @@ A broadcast SCAN compares according to the COMPARE register: tile against tile
 under mask. A mismatch sets the sticky fail flag of that channel and records the
 first failing shift of the tile. Compare is off after reset.
 
+Every selected channel of every tile in the set is compared at every shift,
+using the scan-out sample that the SCANR returns for that shift (section 7.4).
+In tile-against-tile compare (MODE 1) a channel is compared with the same
+channel of the reference tile, so the reference tile itself never fails, and a
+fault in the reference tile fails that channel in every other tile. In
+expected-and-mask compare (MODE 2) every tile, the reference tile included, is
+compared with the expected bit of the same slot and shift wherever the mask bit
+is 1. Only the stimulus sub-round is shifted into the chains. MODE 3 acts as 0,
+and a SCAN to any other ID is never compared.
+
+The results are kept as described below.
+
+=========================== ===================================================================
+Result                      Rule
+=========================== ===================================================================
+FAIL bit of a channel       set by a mismatch on that channel, never cleared by a SCAN
+FIRST_FAIL of a tile        shift of the tile's first mismatch since the last clear, counted
+                            from 0 at the first shift of the SCAN in which it occurred, and
+                            kept unchanged by later SCANs, all ones while the tile has none
+clear                       a write of MODE, even of the value it holds, and core reset
+=========================== ===================================================================
+
+The results of a SCAN are recorded before the last column of its SCANR payload
+reaches the response buffer. Tile-against-tile compare runs at the full shift
+rate. In expected-and-mask compare the scan engine takes at least one core cycle
+for each sub-round, so a round of I shifts needs at least three core cycles, and
+with I = 1 at D = 2 the scan clock pauses for one scan cycle in three.
+
 8 Errors
 ========
 
@@ -667,7 +695,7 @@ CAPTURE   7:2     SPACING          1       functional clock cycles between pulse
 CAPTURE   11:8    SE_SETTLE        2       scan cycles between a scan enable change and the next edge
 CAPTURE   23:12   TIMEOUT          1024    scan cycles to wait for a capture acknowledge
 CAPTURE   31:24   reserved         0       read as 0
-COMPARE   1:0     MODE             0       0 off, 1 tile against tile, 2 expected and mask
+COMPARE   1:0     MODE             0       0 off, 1 tile against tile, 2 expected and mask (3 acts as 0)
 ========= ======= ================ ======= ==================================================================
 
 The read-only fields are given below. Counters saturate at 255 and clear at
