@@ -57,6 +57,7 @@ module ppr_scan_dist
   localparam int unsigned PLANE_W = 4;
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned ROUND_LAST_W = $clog2(MAX_ROUND_BITS);
+  localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1);
 
   // SCAN as held between acceptance and its last scan cycle
   typedef struct packed {
@@ -69,6 +70,8 @@ module ppr_scan_dist
     logic                     all;
     logic [GROUP_CHANS-1:0]   mask;
     logic                     split;
+    logic                     joined;
+    logic [JOIN_OFFSET_W-1:0] offset;
   } scan_ctx_t;
 
   // ---------------------------------------------------------------------------
@@ -140,6 +143,9 @@ module ppr_scan_dist
   logic      [CHAN_COUNT_W-1:0] new_count;
   logic      [ROUND_BITS_W-1:0] new_round_bits;
   logic      [ROUND_LAST_W-1:0] new_round_last;
+  logic      [ROUND_BITS_W+1:0] new_joined_bits;
+  logic                         new_split;
+  logic                         new_joined;
   logic      [     PLANE_W-1:0] plane_mask;
   logic      [            32:0] padded_cycles;
 
@@ -158,7 +164,15 @@ module ppr_scan_dist
       new_count = CHAN_COUNT_W'(sel_count.group[new_group]);
     end
     new_round_bits = regs.round_bits != '0 ? regs.round_bits : ROUND_BITS_W'(new_count) << regs.ilv;
-    new_round_last = ROUND_LAST_W'(new_round_bits - 1'b1);
+
+    // Expected and mask: three sub-rounds that fit one chunk are extracted
+    // as one round, so that a round still takes a single cycle.
+    new_split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
+        && regs.compare_mode == CMP_EXPECTED;
+    new_joined_bits = (ROUND_BITS_W + 2)'({new_round_bits, 1'b0}) + (ROUND_BITS_W + 2)'(new_round_bits);
+    new_joined = new_split && new_joined_bits <= (ROUND_BITS_W + 2)'(WORD_BITS);
+    new_round_last = new_joined ? ROUND_LAST_W'(new_joined_bits - 1'b1)
+        : ROUND_LAST_W'(new_round_bits - 1'b1);
     plane_mask = PLANE_W'((1 << regs.ilv) - 1);
     padded_cycles = 33'(scan_desc.cycles) + 33'(plane_mask);
 
@@ -170,8 +184,9 @@ module ppr_scan_dist
     ctx_new.last_planes = (PLANE_W'(scan_desc.cycles - 1'b1) & plane_mask) + 1'b1;
     ctx_new.all = scan_desc.id == SCAN_ID_ALL;
     ctx_new.mask = scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group];
-    ctx_new.split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
-        && regs.compare_mode == CMP_EXPECTED;
+    ctx_new.split = new_split && !new_joined;
+    ctx_new.joined = new_joined;
+    ctx_new.offset = JOIN_OFFSET_W'(new_round_bits);
   end
 
   always_ff @(posedge core_clk) begin
@@ -251,6 +266,8 @@ module ppr_scan_dist
   logic [   GROUP_CHANS-1:0] round_mask;
   logic                      round_split;
   logic [               1:0] round_sub;
+  logic                      round_joined;
+  logic [ JOIN_OFFSET_W-1:0] round_offset;
   logic                      vec_valid;
   logic [     NUM_CHANS-1:0] vec_data;
   logic                      vec_bypass;
@@ -280,6 +297,8 @@ module ppr_scan_dist
       .scan_all        (ctx_q[ext_idx].all),
       .scan_mask       (ctx_q[ext_idx].mask),
       .scan_split      (ctx_q[ext_idx].split),
+      .scan_joined     (ctx_q[ext_idx].joined),
+      .scan_offset     (ctx_q[ext_idx].offset),
       .scan_done       (ext_done),
       .payload_valid   (payload_valid && active_q),
       .payload         (payload),
@@ -293,6 +312,8 @@ module ppr_scan_dist
       .round_mask      (round_mask),
       .round_split     (round_split),
       .round_sub       (round_sub),
+      .round_joined    (round_joined),
+      .round_offset    (round_offset),
       .idle            (extract_idle)
   );
 
@@ -311,6 +332,8 @@ module ppr_scan_dist
       .round_mask  (round_mask),
       .round_split (round_split),
       .round_sub   (round_sub),
+      .round_joined(round_joined),
+      .round_offset(round_offset),
       .vec_pop     (vec_pop),
       .pop_expected(sample_expected),
       .pop_mask    (sample_mask),

@@ -8,7 +8,8 @@ module ppr_scan_extract
     localparam int unsigned CHUNKS        = MAX_ROUND_BITS / WORD_BITS,
     localparam int unsigned CHUNK_IDX_W   = $clog2(CHUNKS),
     localparam int unsigned CHUNK_BITS_W  = $clog2(WORD_BITS) + 1,
-    localparam int unsigned PLANE_W       = 4
+    localparam int unsigned PLANE_W       = 4,
+    localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1)
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -25,6 +26,8 @@ module ppr_scan_extract
     input  logic                     scan_all,
     input  logic [  GROUP_CHANS-1:0] scan_mask,
     input  logic                     scan_split,
+    input  logic                     scan_joined,
+    input  logic [JOIN_OFFSET_W-1:0] scan_offset,
     output logic                     scan_done,
 
     // Payload columns
@@ -42,6 +45,8 @@ module ppr_scan_extract
     output logic [   GROUP_CHANS-1:0] round_mask,
     output logic                      round_split,
     output logic [               1:0] round_sub,
+    output logic                      round_joined,
+    output logic [ JOIN_OFFSET_W-1:0] round_offset,
 
     output logic idle
 );
@@ -210,6 +215,8 @@ module ppr_scan_extract
   logic [GROUP_CHANS-1:0]                mask_q;
   logic                                  split_q;
   logic [            1:0]                round_sub_q;
+  logic                                  joined_q;
+  logic [  JOIN_OFFSET_W-1:0]            offset_q;
 
   always_ff @(posedge core_clk) begin
     if (extract) begin
@@ -220,8 +227,10 @@ module ppr_scan_extract
       last_q      <= last_round;
       all_q       <= scan_all;
       mask_q      <= scan_mask;
-      split_q     <= scan_split;
+      split_q     <= scan_split || scan_joined;
       round_sub_q <= scan_split ? sub_q : SUB_STIMULUS;
+      joined_q    <= scan_joined;
+      offset_q    <= scan_offset;
     end
   end
 
@@ -257,6 +266,8 @@ module ppr_scan_extract
   assign round_mask   = mask_q;
   assign round_split  = split_q;
   assign round_sub    = round_sub_q;
+  assign round_joined = joined_q;
+  assign round_offset = offset_q;
 
   assign idle = !head_q.valid && !full_q && chunk_q == '0 && round_q == '0 && sub_q == SUB_STIMULUS;
 

@@ -4,8 +4,9 @@
 module ppr_scan_plane
   import ppr_pkg::*;
 #(
-    parameter  int unsigned FIFO_DEPTH = 8,
-    localparam int unsigned PLANE_W    = 4
+    parameter  int unsigned FIFO_DEPTH    = 8,
+    localparam int unsigned PLANE_W       = 4,
+    localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1)
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -22,6 +23,8 @@ module ppr_scan_plane
     input  logic [   GROUP_CHANS-1:0] round_mask,
     input  logic                      round_split,
     input  logic [               1:0] round_sub,
+    input  logic                      round_joined,
+    input  logic [ JOIN_OFFSET_W-1:0] round_offset,
 
     // Shift FIFO slots freed
     input logic vec_pop,
@@ -71,6 +74,13 @@ module ppr_scan_plane
   logic [         SUB_BITS-1:0]           expected_q;
   logic [         SUB_BITS-1:0]           mask_q;
 
+  // A joined round carries its expected and mask sub-rounds at R and 2R.
+  logic [SUB_BITS-1:0] joined_expected;
+  logic [SUB_BITS-1:0] joined_mask;
+
+  assign joined_expected = SUB_BITS'(round_data[WORD_BITS-1:0] >> round_offset);
+  assign joined_mask     = SUB_BITS'(round_data[WORD_BITS-1:0] >> {round_offset, 1'b0});
+
   // A split round issues only once its expected and mask sub-rounds, which
   // follow the stimulus, are held.
   assign issue       = full_q && owed_q == '0 && credit_q != '0;
@@ -105,11 +115,11 @@ module ppr_scan_plane
       mask_sel_q <= round_mask;
       slot_q     <= slot_d;
     end
-    if (load_sub && round_sub == SUB_EXPECTED) begin
-      expected_q <= round_data[SUB_BITS-1:0];
+    if ((load && round_joined) || (load_sub && round_sub == SUB_EXPECTED)) begin
+      expected_q <= round_joined ? joined_expected : round_data[SUB_BITS-1:0];
     end
-    if (load_sub && round_sub == SUB_MASK) begin
-      mask_q <= round_data[SUB_BITS-1:0];
+    if ((load && round_joined) || (load_sub && round_sub == SUB_MASK)) begin
+      mask_q <= round_joined ? joined_mask : round_data[SUB_BITS-1:0];
     end
   end
 
@@ -121,7 +131,7 @@ module ppr_scan_plane
       owed_q   <= '0;
     end else begin
       if (load) begin
-        owed_q <= round_split ? 2'd2 : 2'd0;
+        owed_q <= round_split && !round_joined ? 2'd2 : 2'd0;
       end else if (load_sub) begin
         owed_q <= owed_q - 1'b1;
       end

@@ -1481,9 +1481,10 @@ module tb;
       compare_directed();
       compare_duty(1, 0, 1'b1);
       compare_duty(1, 3, 1'b1);
-      compare_duty(2, 1, 1'b0);
-      compare_duty(2, 2, 1'b0);
-      compare_duty(2, 0, 1'b0);
+      compare_duty(2, 0, 1'b1);
+      compare_duty(2, 1, 1'b1);
+      compare_duty(2, 2, 1'b1);
+      compare_duty(2, 3, 1'b1);
     end
     cmp_flip_pct   = 2;
     cmp_unmask_pct = 20;
