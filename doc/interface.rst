@@ -514,10 +514,11 @@ clear                       a write of MODE, even of the value it holds, and cor
 =========================== ===================================================================
 
 The results of a SCAN are recorded before the last column of its SCANR payload
-reaches the response buffer. Tile-against-tile compare runs at the full shift
-rate. In expected-and-mask compare the scan engine takes at least one core cycle
-for each sub-round, so a round of I shifts needs at least three core cycles, and
-with I = 1 at D = 2 the scan clock pauses for one scan cycle in three.
+reaches the response buffer. Compare itself never pauses the scan clock. The
+scan engine takes a round of expected-and-mask compare in one core cycle when 3R
+is at most 256 bits, and otherwise in at least three, one for each sub-round.
+With I = 1 and 3R above 256 bits the scan clock therefore pauses at D = 2, as it
+does for any layout whose payload runs short.
 
 8 Errors
 ========
