@@ -183,20 +183,20 @@ module ppr_resp_buffer
   // ---------------------------------------------------------------------------
   // A row is read only when the output queue has room for both of its beats
   // on top of what is already there.
-  pay_t                     out_q          [OUT_DEPTH];
-  logic     [     OUT_AW:0] out_wr_q;
-  logic     [     OUT_AW:0] out_rd_q;
-  logic     [     OUT_AW:0] out_count;
-  logic                     row_read;
-  logic                     read_pending_q;
-  logic                     read_end_q;
-  logic                     read_two_q;
-  logic     [WORD_COLS-1:0] read_cols_q;
-  logic                     read_first_q;
-  logic                     head_ends_row;
-  logic     [ ROW_BITS-1:0] ram_rdata;
-  logic                     ram_en;
-  logic     [   ROW_AW-1:0] ram_addr;
+  pay_t                 out_q          [OUT_DEPTH];
+  logic [     OUT_AW:0] out_wr_q;
+  logic [     OUT_AW:0] out_rd_q;
+  logic [     OUT_AW:0] out_count;
+  logic                 row_read;
+  logic                 read_pending_q;
+  logic                 read_end_q;
+  logic                 read_two_q;
+  logic [WORD_COLS-1:0] read_cols_q;
+  logic                 read_first_q;
+  logic                 head_ends_row;
+  logic [ ROW_BITS-1:0] ram_rdata;
+  logic                 ram_en;
+  logic [   ROW_AW-1:0] ram_addr;
 
   assign out_count = out_wr_q - out_rd_q;
   assign head_ends_row = desc_wr_q != desc_issue_q && desc_head.row == issued_q[ROW_AW-1:0];

@@ -40,12 +40,12 @@ module ppr_scan_collect
     // Payloads read out of the response buffer
     input logic released,
 
-    // Compare results
+    // Compare results; the clear is read only when compare is built
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                           compare_clear,
+    input  logic                                      compare_clear,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [  NUM_CHANS-1:0]                         cmp_fail,
-    output logic [ NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0]     cmp_first_fail
+    output logic [ NUM_CHANS-1:0]                     cmp_fail,
+    output logic [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail
 );
 
   localparam int unsigned SAMPLE_DEPTH = 128;
@@ -126,9 +126,9 @@ module ppr_scan_collect
   // A job is taken while the response buffer can hold its payload, so a TX
   // that holds back its responses stalls the scan engine rather than the
   // collector, whose sample FIFO would otherwise overflow. Jobs past the
-  // buffer are taken only while all their samples fit in half the sample
-  // FIFO, which lets short SCANs follow each other faster than a payload
-  // makes the trip to the TX.
+  // buffer are taken only while all their samples fit in a quarter of the
+  // sample FIFO, which lets short SCANs follow each other faster than a
+  // payload makes the trip to the TX.
   localparam int unsigned PAYLOAD_SLOTS = 3;
   localparam int unsigned EXTRA_JOBS = 16;
   localparam int unsigned EXTRA_SAMPLES = 32;
@@ -508,12 +508,12 @@ module ppr_scan_collect
   // Broadcast compare
   // ---------------------------------------------------------------------------
   // Every sample of a compared SCAN is checked on its way into the sample
-  // FIFO, so the compare never waits for the payload path. Stage one holds
-  // the sample with its job, stage two forms the mismatches of every
-  // channel, stage three sets the fail flags and first failing shifts.
+  // FIFO, so the compare never waits for the payload path. The sample stage
+  // holds the sample with its job, the mismatch stage compares every channel,
+  // and the result stage sets the fail flags and first failing shifts.
   localparam int unsigned SHIFT_IDX_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS);
 
-  logic                                     cmp_busy;
+  logic cmp_busy;
 
   if (CFG.has_compare) begin : g_compare
     typedef struct packed {
@@ -523,12 +523,12 @@ module ppr_scan_collect
       logic [NUM_GROUPS-1:0]  ref_tile;
     } cmp_job_t;
 
-    cmp_job_t                                          cmp_job_q    [JOB_DEPTH];
-    cmp_job_t                                          push_job;
-    cmp_job_t                                          tag_job;
-    logic     [ SHIFT_IDX_W-1:0]                       shift_q;
-    logic     [GROUP_CHANS-1:0]                        entry_any;
-    logic     [  NUM_GROUPS-1:0]                       tiles_any;
+    cmp_job_t                   cmp_job_q [JOB_DEPTH];
+    cmp_job_t                   push_job;
+    cmp_job_t                   tag_job;
+    logic     [SHIFT_IDX_W-1:0] shift_q;
+    logic     [GROUP_CHANS-1:0] entry_any;
+    logic     [ NUM_GROUPS-1:0] tiles_any;
 
     // Job side
     always_comb begin
@@ -539,8 +539,8 @@ module ppr_scan_collect
       end
       push_job.mode = job_bcast && (regs.compare_mode == CMP_TILE
                                     || regs.compare_mode == CMP_EXPECTED) ? regs.compare_mode : CMP_OFF;
-      push_job.entry     = entry_any;
-      push_job.tiles     = tiles_any;
+      push_job.entry = entry_any;
+      push_job.tiles = tiles_any;
       push_job.ref_tile = tiles_any & ~(tiles_any - 1'b1);
     end
 
@@ -561,13 +561,13 @@ module ppr_scan_collect
       end
     end
 
-    // Stage one: sample
-    logic                                    one_valid_q;
-    logic     [   NUM_CHANS-1:0]             one_data_q;
-    logic     [ GROUP_CHANS-1:0]             one_expected_q;
-    logic     [ GROUP_CHANS-1:0]             one_mask_q;
-    cmp_job_t                                one_job_q;
-    logic     [ SHIFT_IDX_W-1:0]             one_shift_q;
+    // Sample stage
+    logic                       one_valid_q;
+    logic     [  NUM_CHANS-1:0] one_data_q;
+    logic     [GROUP_CHANS-1:0] one_expected_q;
+    logic     [GROUP_CHANS-1:0] one_mask_q;
+    cmp_job_t                   one_job_q;
+    logic     [SHIFT_IDX_W-1:0] one_shift_q;
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -587,14 +587,14 @@ module ppr_scan_collect
       end
     end
 
-    // Stage two: mismatches
-    logic [GROUP_CHANS-1:0]                  reference_bits;
-    logic [GROUP_CHANS-1:0]                  golden;
-    logic [GROUP_CHANS-1:0]                  care;
-    logic [ NUM_CHANS-1:0]                   miss;
-    logic                                    two_valid_q;
-    logic [ NUM_CHANS-1:0]                   two_miss_q;
-    logic [SHIFT_IDX_W-1:0]                  two_shift_q;
+    // Mismatch stage
+    logic [GROUP_CHANS-1:0] reference_bits;
+    logic [GROUP_CHANS-1:0] golden;
+    logic [GROUP_CHANS-1:0] care;
+    logic [  NUM_CHANS-1:0] miss;
+    logic                   two_valid_q;
+    logic [  NUM_CHANS-1:0] two_miss_q;
+    logic [SHIFT_IDX_W-1:0] two_shift_q;
 
     always_comb begin
       reference_bits = '0;
@@ -630,13 +630,13 @@ module ppr_scan_collect
       end
     end
 
-    // Stage three: results
+    // Result stage
     // A clear in the same cycle as a mismatch wins, since MODE is written
     // only with the engine empty.
-    logic [ NUM_CHANS-1:0]                   fail_q;
-    logic [NUM_GROUPS-1:0]                   found_q;
-    logic [NUM_GROUPS-1:0][SHIFT_IDX_W-1:0]  first_q;
-    logic [NUM_GROUPS-1:0]                   tile_miss;
+    logic [ NUM_CHANS-1:0]                  fail_q;
+    logic [NUM_GROUPS-1:0]                  found_q;
+    logic [NUM_GROUPS-1:0][SHIFT_IDX_W-1:0] first_q;
+    logic [NUM_GROUPS-1:0]                  tile_miss;
 
     always_comb begin
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
@@ -678,16 +678,21 @@ module ppr_scan_collect
     // The checks read the reset as data, which lint reports as mixed use
     // verilator lint_off SYNCASYNCNET
     a_compare_known :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        !$isunknown({one_valid_q, two_valid_q, fail_q, found_q, compare_clear}));
+    assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+        {one_valid_q, two_valid_q, fail_q, found_q, compare_clear}
+    ));
 
     a_compare_job_known :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        sample && tag_job.mode != CMP_OFF |-> !$isunknown(tag_job));
+        sample && tag_job.mode != CMP_OFF |-> !$isunknown(
+        tag_job
+    ));
 
     a_expected_known :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        sample && tag_job.mode == CMP_EXPECTED |-> !$isunknown({sample_expected & tag_job.entry, sample_mask}));
+        sample && tag_job.mode == CMP_EXPECTED |-> !$isunknown(
+        {sample_expected & tag_job.entry, sample_mask}
+    ));
 
     a_compare_tiles :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -786,16 +791,16 @@ module ppr_scan_collect
   ));
 
   // Samples and columns of every job
-  logic        [   CYCLES_W-1:0] check_cycles_q  [$];
-  logic        [FRAMES_BITS-1:0] check_frames_q  [$];
-  int unsigned                   check_samples_q;
-  int unsigned                   check_columns_q;
-  int unsigned                   check_samples;
-  int unsigned                   check_columns;
+  logic            [   CYCLES_W-1:0] check_cycles_q  [$];
+  logic            [FRAMES_BITS-1:0] check_frames_q  [$];
+  int unsigned                       check_samples_q;
+  int unsigned                       check_columns_q;
+  int unsigned                       check_samples;
+  int unsigned                       check_columns;
 
   // An expected-and-mask SCAN returns the stimulus sub-rounds' size
-  logic        [FRAMES_BITS-1:0] check_frames;
-  longint unsigned               check_rounds;
+  logic            [FRAMES_BITS-1:0] check_frames;
+  longint unsigned                   check_rounds;
 
   always_comb begin
     check_rounds = (longint'(job.desc.cycles) + (longint'(1) << job.ilv) - 1) >> job.ilv;

@@ -29,13 +29,13 @@ module ppr_scan_dist
     output logic       payload_ready,
 
     // Collector
-    output logic      job_valid,
-    output scan_job_t job,
-    input  logic      job_ready,
-    output logic                   sample,
-    output logic [GROUP_CHANS-1:0] sample_expected,
-    output logic [GROUP_CHANS-1:0] sample_mask,
-    input  logic                   collect_idle,
+    output logic                        job_valid,
+    output scan_job_t                   job,
+    input  logic                        job_ready,
+    output logic                        sample,
+    output logic      [GROUP_CHANS-1:0] sample_expected,
+    output logic      [GROUP_CHANS-1:0] sample_mask,
+    input  logic                        collect_idle,
 
     // Chains and tiles
     output logic [ NUM_CHANS-1:0] chan_clk,
@@ -126,7 +126,7 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // One entry per SCAN, read in order by the extractor, the job output and
   // the sequencer, and freed when the sequencer has planned its last cycle.
-  scan_ctx_t                    ctx_q          [CTX_DEPTH];
+  scan_ctx_t                    ctx_q           [CTX_DEPTH];
   scan_ctx_t                    ctx_new;
   logic      [     CTX_PTR_W:0] wr_ptr_q;
   logic      [     CTX_PTR_W:0] ext_ptr_q;
@@ -165,8 +165,8 @@ module ppr_scan_dist
     end
     new_round_bits = regs.round_bits != '0 ? regs.round_bits : ROUND_BITS_W'(new_count) << regs.ilv;
 
-    // Expected and mask: three sub-rounds that fit one chunk are extracted
-    // as one round, so that a round still takes a single cycle.
+    // Three expected-and-mask sub-rounds that fit one chunk are extracted
+    // together, so that such a round still takes a single cycle.
     new_split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
         && regs.compare_mode == CMP_EXPECTED;
     new_joined_bits = (ROUND_BITS_W + 2)'({new_round_bits, 1'b0}) + (ROUND_BITS_W + 2)'(new_round_bits);

@@ -208,15 +208,15 @@ module ppr_scan_extract
   // ---------------------------------------------------------------------------
   // Fill buffer
   // ---------------------------------------------------------------------------
-  logic [     CHUNKS-1:0][WORD_BITS-1:0] fill_q;
-  logic [    PLANE_W-1:0]                planes_q;
-  logic                                  last_q;
-  logic                                  all_q;
-  logic [GROUP_CHANS-1:0]                mask_q;
-  logic                                  split_q;
-  logic [            1:0]                round_sub_q;
-  logic                                  joined_q;
-  logic [  JOIN_OFFSET_W-1:0]            offset_q;
+  logic [       CHUNKS-1:0][WORD_BITS-1:0] fill_q;
+  logic [      PLANE_W-1:0]                planes_q;
+  logic                                    last_q;
+  logic                                    all_q;
+  logic [  GROUP_CHANS-1:0]                mask_q;
+  logic                                    split_q;
+  logic [              1:0]                round_sub_q;
+  logic                                    joined_q;
+  logic [JOIN_OFFSET_W-1:0]                offset_q;
 
   always_ff @(posedge core_clk) begin
     if (extract) begin
@@ -258,14 +258,14 @@ module ppr_scan_extract
     end
   end
 
-  assign round_valid  = full_q;
-  assign round_data   = fill_q;
+  assign round_valid = full_q;
+  assign round_data = fill_q;
   assign round_planes = planes_q;
-  assign round_last   = last_q;
-  assign round_all    = all_q;
-  assign round_mask   = mask_q;
-  assign round_split  = split_q;
-  assign round_sub    = round_sub_q;
+  assign round_last = last_q;
+  assign round_all = all_q;
+  assign round_mask = mask_q;
+  assign round_split = split_q;
+  assign round_sub = round_sub_q;
   assign round_joined = joined_q;
   assign round_offset = offset_q;
 

@@ -70,21 +70,22 @@ module ppr_scan_plane
   logic                                  final_plane;
   logic                                  load;
   logic                                  load_sub;
-  logic [                 1:0]           owed_q;
-  logic [         SUB_BITS-1:0]           expected_q;
-  logic [         SUB_BITS-1:0]           mask_q;
+  logic [               1:0]             owed_q;
+  logic [      SUB_BITS-1:0]             expected_q;
+  logic [      SUB_BITS-1:0]             mask_q;
 
   // A joined round carries its expected and mask sub-rounds at R and 2R.
-  logic [SUB_BITS-1:0] joined_expected;
-  logic [SUB_BITS-1:0] joined_mask;
+  logic [      SUB_BITS-1:0]             joined_expected;
+  logic [      SUB_BITS-1:0]             joined_mask;
 
   assign joined_expected = SUB_BITS'(round_data[WORD_BITS-1:0] >> round_offset);
   assign joined_mask     = SUB_BITS'(round_data[WORD_BITS-1:0] >> {round_offset, 1'b0});
 
   // A split round issues only once its expected and mask sub-rounds, which
   // follow the stimulus, are held.
-  assign issue       = full_q && owed_q == '0 && credit_q != '0;
-  assign final_plane = plane_q == planes_q - 1'b1;
+  assign issue           = full_q && owed_q == '0 && credit_q != '0;
+  assign final_plane     = plane_q == planes_q - 1'b1;
+
   always_comb begin
     unique case (round_sub)
       SUB_EXPECTED: round_ready = full_q && owed_q == 2'd2;
@@ -107,9 +108,9 @@ module ppr_scan_plane
 
   always_ff @(posedge core_clk) begin
     if (load) begin
-      round_q  <= round_data;
-      planes_q <= round_planes;
-      last_q   <= round_last;
+      round_q    <= round_data;
+      planes_q   <= round_planes;
+      last_q     <= round_last;
       all_q      <= round_all;
       split_q    <= round_split;
       mask_sel_q <= round_mask;
@@ -265,7 +266,7 @@ module ppr_scan_plane
   end
 
   assign pop_expected = cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
-  assign pop_mask     = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+  assign pop_mask = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
 
   assign vec_valid = vec_valid_q;
   assign vec_data = vec_data_q;

@@ -43,6 +43,8 @@ exercised by the tests that `make test` runs.
   clocks, capture as one scan-clock pulse with scan enable low, update.
 * Response collection into SCANR in the layout of its SCAN, and a response
   buffer of three payloads that holds the scan engine back when it is full.
+* Broadcast compare, tile against tile and against expected data under mask,
+  with a sticky fail flag per channel and the first failing shift of each tile.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
@@ -85,8 +87,8 @@ interleave 1, round size N x I, compare off).
 * RAW mode: a RAW packet is a format error in both builds.
 * Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
   buffers that keep bonded lanes aligned.
-* Broadcast compare: a broadcast SCAN distributes its stimulus and returns the
-  reference tile's scan-out, with no compare and no fail flags.
+* The COMPARE register: broadcast compare is built in the collector, but with
+  no register file MODE stays 0 and the results reach no register.
 * STATUS counters and the register header's fields have no hardware behind them.
 * Coverage, formal proofs and place and route (`make pnr`) targets.
 
@@ -105,9 +107,6 @@ a test fail.
 * A layout error found by the executor in a CLEAR interval older than the one at
   ingress sends its ERROR word only when the executor reaches that interval's
   CLEAR marker.
-* The collector holds the next job after a SCAN whose rounds leave slower than
-  they fill (padded rounds or a short last round), which costs scan-clock duty
-  at those SCAN boundaries. Unpadded layouts with whole rounds are not affected.
 * The forward FIFO's room check for an own response never binds, because own
   responses start only with the forward path empty, so no test shows its
   removal.
