@@ -481,8 +481,11 @@ module tb;
   end
 
   // Collector writes and back-pressure
+  int unsigned sample_fifo_peak;
+
   always @(posedge core_clk) begin
     if (core_rst_n && !in_reset) begin
+      if (u_scan_collect.fifo_count > sample_fifo_peak) sample_fifo_peak = u_scan_collect.fifo_count;
       if (collect_wr_valid && collect_wr_ready && collect_wr.last) resp_written++;
       if (collect_wr_valid && !collect_wr_ready) write_holds++;
       if (job_valid && !job_ready) job_holds++;
@@ -1451,6 +1454,7 @@ module tb;
     cmp_flip_pct    = 0;
     cmp_unmask_pct  = 0;
     stat_misses     = 0;
+    sample_fifo_peak = 0;
     chsel           = '0;
     scan_desc       = '0;
     payload         = '0;
@@ -1515,6 +1519,7 @@ module tb;
           "a compare mode was never used");
     $display("compared SCANs: %0d tile against tile, %0d expected and mask, %0d mismatches",
              stat_compared[1], stat_compared[2], stat_misses);
+    $display("collector sample FIFO peak %0d", sample_fifo_peak);
     $display(
         "%0d SCANs: %0d one group, %0d all groups, %0d broadcast, %0d on one slot, %0d on 512 channels, %0d of one shift, %0d without shift, %0d with C, %0d with U, %0d with R set, %0d of 1,024 frames, I=1/2/4/8: %0d/%0d/%0d/%0d",
         scan_count, stat_group, stat_all, stat_bcast, stat_one_chan, stat_full_width,
