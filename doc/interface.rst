@@ -418,7 +418,7 @@ A tile takes part in a SCAN when at least one of its channels is selected.
 ------------------
 
 Let N be the number of selected channels (for 0xFE the popcount of the broadcast
-entry), I the interleave (1, 2, 4 or 8 from the SCAN register) and R the round
+entry, for 0 one channel when the bridge entry is 0x0001 and none when it is 0x0000), I the interleave (1, 2, 4 or 8 from the SCAN register) and R the round
 size (SCAN register, 0 meaning R = N x I). The payload is a stream of bits, read
 least significant bit first from bytes in transmission order, starting with the
 first byte after CYCLES.
@@ -470,6 +470,15 @@ Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
 overlap the capture of the next.
 
+In a build with capture controllers a capture can still be abandoned after the
+SCAN has been handed to the engine. The SCANR of a SCAN with C is therefore
+issued only when the SCAN has left the engine and the collector, and the records
+behind it wait until then.
+
+A SCAN to the bridge starts when every earlier SCAN has left the engine and the
+collector, and the records behind it wait until the bridge has written its SCANR
+payload.
+
 ``tile_scan_en`` is high after reset and outside captures. ``tile_scan_update`` is
 low after reset.
 
@@ -506,11 +515,11 @@ The results are kept as described below.
 =========================== ===================================================================
 Result                      Rule
 =========================== ===================================================================
-FAIL bit of a channel       set by a mismatch on that channel, never cleared by a SCAN
+FAIL bit of a channel       set by a mismatch on that channel and kept until the fields are
+                            cleared (section 11.3) or the core is reset
 FIRST_FAIL of a tile        shift of the tile's first mismatch since the last clear, counted
                             from 0 at the first shift of the SCAN in which it occurred, and
                             kept unchanged by later SCANs, all ones while the tile has none
-clear                       a write of MODE, even of the value it holds, and core reset
 =========================== ===================================================================
 
 The results of a SCAN are recorded before the last column of its SCANR payload
@@ -565,6 +574,17 @@ A selected device enters error hold when it discards an acted-on packet. On entr
 it sends one ERROR word (E in every column of one word) at the next packet
 boundary of its TX stream. Further errors in error hold send no further ERROR
 word. Records are discarded between the FAIL marker and the next CLEAR marker.
+
+Error hold is counted per CLEAR interval of the received stream, so at most one
+ERROR word is sent for the records between two CLEAR sets. A failed packet, a
+format error and an RX buffer overflow are found at ingress and send their word
+at once. A layout error and a capture timeout are found by the executor, which
+can lag ingress by several CLEAR intervals. When the executor is still in the
+interval that ingress is in, the word is sent at once. Otherwise it is sent when
+the executor reaches the CLEAR marker that ends the interval, and not at all when
+a failed packet later in the same interval has already sent one. A failed packet
+that a deselected device acts on (a TARGET naming its own ID) is dropped without
+error hold.
 
 A CLEAR set drops the packet in progress at ingress, ends error hold, and is
 regenerated on TX in stream order, after any forwarded packet in progress has
@@ -674,7 +694,10 @@ Code   Register   Bits   Access
 ====== ========== ====== ================================================================
 
 A data register shifts least significant bit first. Capture-DR loads the current
-value, and Update-DR writes the writable fields.
+value, and Update-DR writes the writable fields. Every Update-DR writes, so a read
+must shift in the value that the register is to keep. Test-Logic-Reset reached
+through TMS resets the controller and sets the IR to IDCODE, and leaves every
+register unchanged.
 
 11.3 Register fields
 --------------------
@@ -726,8 +749,11 @@ COMPARE   1567:544    FIRST_FAIL        first failing shift of each tile, 32 bit
 
 STATUS and COMPARE are read from a snapshot that the core refreshes every 16 core
 cycles. The snapshot seen at Capture-DR is at most 16 core cycles plus the
-synchronizer delay (three TCK cycles) old. Writing MODE clears the FAIL and
-FIRST_FAIL fields.
+synchronizer delay (three TCK cycles) old. The core skips the refresh while the
+pin TAP is in Select-DR-Scan or Capture-DR, so that Capture-DR sees a stable
+snapshot, and makes a skipped refresh up when the hold ends. Every write of
+COMPARE clears the FAIL and FIRST_FAIL fields, even one that leaves MODE
+unchanged. LANES reads back as written, 3 included.
 
 11.4 Register access and the bridge
 -----------------------------------
@@ -746,6 +772,38 @@ payload. A RESET of type TMS returns the bridge controller to Test-Logic-Reset,
 and a RESET of type TRST resets the pin TAP as ``trst_n`` does. A TAP reset returns
 the test registers other than LINK to their reset values at a record boundary,
 never during a SCAN.
+
+A pin write and a TAP reset wait for the next record boundary with the scan engine
+and the collector empty. Applied in one cycle, a TAP reset acts first, then the
+pin write, then the bridge write. The reset of a RESET of type TRST is driven
+from a core flop and, like ``trst_n``, is released with no synchronizer, so it acts
+without TCK and costs no TCK edge. The test registers are reset once for each
+assertion of either reset.
+
+11.5 Bridge moves
+-----------------
+
+The bridge steps its controller once per core cycle and shifts one bit per core
+cycle. The moves for the ICSU bits of a SCAN to ID 0 are given below, where xR is
+the IR when I = 1 and the DR when I = 0.
+
+============================================= ==========================================================
+Case                                          Moves
+============================================= ==========================================================
+C = 1, or the controller is not parked in     through Update of any open scan, to Capture-xR
+Pause-xR
+S = 1                                         to Shift-xR (from Pause-xR through Exit2-xR), then exactly
+                                              CYCLES shifts, TMS high with the last
+U = 1                                         through Update-xR to Run-Test/Idle
+U = 0                                         to Pause-xR, where the scan stays parked
+C = S = U = 0                                 none, and no SCANR payload
+============================================= ==========================================================
+
+A SCAN with S or U but without C passes Capture-xR unless it continues a scan
+parked in Pause-xR, because the controller has no other way in. A SCAN on the
+other register than the parked one first passes Update of the parked one. The
+SCANR payload uses the layout of section 7.2 with N = 1, the interleave and round
+size of the SCAN register, and the bit of shift k is the TDO before that shift.
 
 12 Resets
 =========
@@ -850,27 +908,3 @@ The readings fixed here are listed below.
     switch. COUNT 0 loops until a CLEAR block or a TAP reset. Alignment is dropped
     on entry and a BOND set is needed after exit.
 17. The proposed outbound "IDLE <n>" packet is not used.
-
-15 Departures from the architecture plan
-=========================================
-
-The block departs from its architecture plan in the points below, each to close a
-fault found in a review of the plan.
-
-* Records are packed at column granularity, instead of starting on a word
-  boundary, because short SCANs otherwise gained up to 1.45
-  buffer words per link word and overflowed the buffer although the ATE obeyed
-  XOFF.
-* A prefetch FIFO of 16 KiB sits behind the RX buffer (section 9.2), because the
-  data left at XON did not cover the ATE's reaction and the loop at 256 channels.
-* A failed record and a CLEAR leave markers in the record queue, and the executor
-  holds between them, because a CLEAR that ended error hold at ingress let queued
-  records after the failure execute.
-* The elastic buffers mark their IDLE insertions and deletions so that IDLE is
-  removed as whole sets (section 3.4), because one damaged IDLE block otherwise
-  shifted a lane permanently.
-* ``trst_n`` resets the pin TAP directly, because a release synchronizer made the
-  controller miss its first TCK edges.
-* A deselected device releases its XOFF hold while a forwarded packet is open and
-  the forward FIFO is empty (section 5.3), because the hold could otherwise stop
-  the chain for good.

@@ -45,7 +45,7 @@ module ppr_scan_collect
     input  logic                                      compare_clear,
     // verilator lint_on UNUSEDSIGNAL
     output logic [ NUM_CHANS-1:0]                     cmp_fail,
-    output logic [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail
+    output logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail
 );
 
   localparam int unsigned SAMPLE_DEPTH = 128;
@@ -667,7 +667,7 @@ module ppr_scan_collect
 
     always_comb begin
       for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        cmp_first_fail[group] = found_q[group] ? CMP_SHIFT_BITS'(first_q[group]) : '1;
+        cmp_first_fail[group] = found_q[group] ? FIRST_FAIL_BITS'(first_q[group]) : '1;
       end
     end
 

@@ -52,7 +52,7 @@ module tb;
   logic                        pay_released;
   logic                        compare_clear;
   logic       [ NUM_CHANS-1:0] cmp_fail;
-  logic       [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail;
+  logic       [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
 
   ppr_scan_dist #(
       .CFG(CFG)
@@ -284,8 +284,8 @@ module tb;
     end
     checks++;
     for (int group = 0; group < NUM_GROUPS; group++) begin
-      logic [CMP_SHIFT_BITS-1:0] want;
-      want = m_found[group] ? CMP_SHIFT_BITS'(m_first[group]) : '1;
+      logic [FIRST_FAIL_BITS-1:0] want;
+      want = m_found[group] ? FIRST_FAIL_BITS'(m_first[group]) : '1;
       check(cmp_first_fail[group] === want, $sformatf(
             "%s: first failing shift of tile %0d is %0h, want %0h",
             name,
@@ -1175,8 +1175,8 @@ module tb;
   endtask
 
   function automatic void expect_first(string name, int unsigned group, int shift);
-    logic [CMP_SHIFT_BITS-1:0] want;
-    want = shift < 0 ? '1 : CMP_SHIFT_BITS'(shift);
+    logic [FIRST_FAIL_BITS-1:0] want;
+    want = shift < 0 ? '1 : FIRST_FAIL_BITS'(shift);
     check(m_found[group] == (shift >= 0) && (shift < 0 || m_first[group] == shift), $sformatf(
           "%s: model gives tile %0d first fail %0d, the fault says %0d",
           name,

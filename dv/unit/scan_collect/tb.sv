@@ -58,7 +58,7 @@ module tb;
   logic      [GROUP_CHANS-1:0] sample_mask = '0;
   logic                      compare_clear = 1'b0;
   logic      [NUM_CHANS-1:0] cmp_fail;
-  logic      [NUM_GROUPS-1:0][CMP_SHIFT_BITS-1:0] cmp_first_fail;
+  logic      [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
 
   ppr_scan_collect #(
       .CFG(CFG)

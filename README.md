@@ -87,8 +87,6 @@ interleave 1, round size N x I, compare off).
 * RAW mode: a RAW packet is a format error in both builds.
 * Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
   buffers that keep bonded lanes aligned.
-* The COMPARE register: broadcast compare is built in the collector, but with
-  no register file MODE stays 0 and the results reach no register.
 * STATUS counters and the register header's fields have no hardware behind them.
 * Coverage, formal proofs and place and route (`make pnr`) targets.
 
