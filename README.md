@@ -65,6 +65,8 @@ The figures below come from the make targets named with them.
 | Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
 | Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
 | Scan-clock duty with C, S and U in every SCAN, 512 channels | reported against 97% | 97.34% | `make test` (scan_dist unit test) |
+| Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (scan unit test) |
+| Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none, with the sample FIFO at most 30 of 128 entries full | `make test` (scan_collect and scan unit tests) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
 | Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
