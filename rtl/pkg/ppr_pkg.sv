@@ -403,6 +403,13 @@ package ppr_pkg;
   localparam reg_words_t REG_WORDS_RESET = reg_words_of(REGS_RESET);
 
   // ---------------------------------------------------------------------------
+  // Broadcast compare
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] CMP_OFF      = 2'd0;
+  localparam logic [1:0] CMP_TILE     = 2'd1;
+  localparam logic [1:0] CMP_EXPECTED = 2'd2;
+
+  // ---------------------------------------------------------------------------
   // Build configuration
   // ---------------------------------------------------------------------------
   typedef struct packed {
