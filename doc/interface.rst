@@ -172,7 +172,8 @@ the device runs on lane 0 alone. A word is four blocks, and block k of a word
 (columns 2k and 2k + 1) travels on logical lane k mod n as that lane's block
 k / n of the word, where n is the number of active lanes. In x1 a word is
 therefore four consecutive column blocks of lane 0, in x2 two blocks of each
-lane and in x4 one block of each lane.
+lane and in x4 one block of each lane. x2 uses lanes 0 and 1 in both
+directions, and the transmitter sends IDLE on the lanes it does not use.
 
 Bonding uses BOND packets. The ATE sends a BOND set on every enabled lane at
 once, each a complete three-column packet (S, CRC, T, sent as two blocks, the
@@ -181,26 +182,47 @@ lane of the deskew unit recognises its own BOND packet and checks its CRC. A BON
 packet never reaches the framer. Alignment is reached when every enabled lane
 holds a good BOND packet at the head of its deskew FIFO, and the LANE fields,
 which must be a permutation of 0 to n-1, set the lane map. Up to 64 blocks of
-skew between lanes are absorbed.
+skew between lanes are absorbed. A larger skew can overflow a deskew FIFO, and
+the link then does not align. Before alignment, a BOND set with a bad CRC or
+with LANE fields that are not a permutation (a repeated or out-of-range number)
+is discarded, and the link waits for the next set. A BOND packet whose set
+missed a lane waits at the head of its FIFO until the FIFO overflows and is
+emptied, so the ATE sends BOND sets at least 256 blocks apart. An IDLE block
+between the two blocks of a BOND packet is removed.
 
 Once aligned, the following are a loss of alignment: a BOND set that is not
 simultaneous on all active lanes, a split link-word set, a lost block lock on an
-active lane, and a deskew FIFO overflow. Loss of alignment is reported (sticky
-status bit, counter, one ERROR word on TX), the packet in progress is dropped,
-and the condition is held until the next good BOND set. In x1 the link counts
-as aligned as soon as lane 0 has block lock, so the first packet after a reset
-needs no BOND set, and a BOND packet on lane 0 realigns the lane at once.
+active lane, and a deskew FIFO overflow. A BOND set that arrives together on all
+lanes but fails its CRC or LANE check counts as not simultaneous, and a link-word
+set is split when the active lanes do not all carry the same link word in the same
+position. XOFF, XON and CLEAR act only as whole sets. Loss of alignment is
+reported (sticky status bit, counter, one ERROR word on TX), the packet in
+progress is dropped, and the condition is held until the next good BOND set. Each
+loss of alignment sends its own ERROR word, also when an entry into error hold
+asks for one in the same cycle. A change of LINK empties the deskew FIFOs, and x2
+or x4 then waits for a BOND set. A link-word set or BOND set that arrives after
+only half of an x2 word drops that half word and breaks the stream, as a link word
+inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
+block lock, so the first packet after a reset needs no BOND set, and a BOND packet
+on lane 0 realigns the lane at once.
 
-A good BOND set is passed downstream as a BOND token in the word stream, and the
-transmitter sends a BOND set of its own on its active lanes at the same stream
-position, so that every device of a chain bonds.
+A good BOND set, whether it aligns the link or realigns an aligned one, is passed
+downstream as a BOND token in the word stream, and the transmitter sends a BOND
+set of its own on its active lanes at the same stream position, so that every
+device of a chain bonds.
 
 IDLE deletion and insertion by the elastic buffers can differ between lanes. In
 bonded operation the deskew unit removes IDLE as whole sets. Each elastic buffer
 marks the IDLE blocks it inserts and the positions where it deleted one, so that
 the deskew unit keeps the lanes aligned by position, and a damaged block inside
-an IDLE set is removed with its set. A damaged IDLE block therefore costs at most
-the packet in progress.
+an IDLE set is removed with its set. A set in which any active lane holds an IDLE
+block or a deletion mark is an IDLE set, and the blocks of the other lanes in that
+position are dropped with it. A damaged IDLE block therefore costs at most the
+packet in progress. In x1 every IDLE block is removed on its own and the marks
+are not used.
+
+In x2 and x4 the deskew unit passes a word on two core cycles after its last
+block has arrived on the latest lane. Removing an IDLE set costs no cycle.
 
 3.5 Packets
 -----------
@@ -500,6 +522,35 @@ A broadcast SCAN compares according to the COMPARE register: tile against tile
 under mask. A mismatch sets the sticky fail flag of that channel and records the
 first failing shift of the tile. Compare is off after reset.
 
+Every selected channel of every tile in the set is compared at every shift,
+using the scan-out sample that the SCANR returns for that shift (section 7.4).
+In tile-against-tile compare (MODE 1) a channel is compared with the same
+channel of the reference tile, so the reference tile itself never fails, and a
+fault in the reference tile fails that channel in every other tile. In
+expected-and-mask compare (MODE 2) every tile, the reference tile included, is
+compared with the expected bit of the same slot and shift wherever the mask bit
+is 1. Only the stimulus sub-round is shifted into the chains. MODE 3 acts as 0,
+and a SCAN to any other ID is never compared.
+
+The results are kept as described below.
+
+=========================== ===================================================================
+Result                      Rule
+=========================== ===================================================================
+FAIL bit of a channel       set by a mismatch on that channel and kept until the fields are
+                            cleared (section 11.3) or the core is reset
+FIRST_FAIL of a tile        shift of the tile's first mismatch since the last clear, counted
+                            from 0 at the first shift of the SCAN in which it occurred, and
+                            kept unchanged by later SCANs, all ones while the tile has none
+=========================== ===================================================================
+
+The results of a SCAN are recorded before the last column of its SCANR payload
+reaches the response buffer. Compare itself never pauses the scan clock. The
+scan engine takes a round of expected-and-mask compare in one core cycle when 3R
+is at most 256 bits, and otherwise in at least three, one for each sub-round.
+With I = 1 and 3R above 256 bits the scan clock therefore pauses at D = 2, as it
+does for any layout whose payload runs short.
+
 8 Errors
 ========
 
@@ -690,7 +741,7 @@ CAPTURE   7:2     SPACING          1       functional clock cycles between pulse
 CAPTURE   11:8    SE_SETTLE        2       scan cycles between a scan enable change and the next edge
 CAPTURE   23:12   TIMEOUT          1024    scan cycles to wait for a capture acknowledge
 CAPTURE   31:24   reserved         0       read as 0
-COMPARE   1:0     MODE             0       0 off, 1 tile against tile, 2 expected and mask
+COMPARE   1:0     MODE             0       0 off, 1 tile against tile, 2 expected and mask (3 acts as 0)
 ========= ======= ================ ======= ==================================================================
 
 The read-only fields are given below. Counters saturate at 255 and clear at
@@ -734,6 +785,13 @@ The registers are stored in the core domain, which holds the master copy. The
 mirror at Update-DR and crosses to the core with a handshake on stable data, and
 every write applied in the core, from either master, is copied back to the
 mirror, so a pin read after a pin write returns the new value.
+
+A pin write starts its crossing on the Update-DR edge itself, so it reaches the
+core even when the host stops TCK in Run-Test/Idle right after it. The
+handshake of a pin write stays open until the fifth rising edge of TCK after the
+core has applied it, and a pin write made while it is open waits for further TCK
+cycles. The copy back needs three rising edges of TCK after the core has applied
+the write.
 
 The bridge is a second TAP controller in the core domain with its own instruction
 register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map

@@ -8,7 +8,8 @@ module ppr_scan_extract
     localparam int unsigned CHUNKS        = MAX_ROUND_BITS / WORD_BITS,
     localparam int unsigned CHUNK_IDX_W   = $clog2(CHUNKS),
     localparam int unsigned CHUNK_BITS_W  = $clog2(WORD_BITS) + 1,
-    localparam int unsigned PLANE_W       = 4
+    localparam int unsigned PLANE_W       = 4,
+    localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1)
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -24,6 +25,9 @@ module ppr_scan_extract
     input  logic [      PLANE_W-1:0] scan_last_planes,
     input  logic                     scan_all,
     input  logic [  GROUP_CHANS-1:0] scan_mask,
+    input  logic                     scan_split,
+    input  logic                     scan_joined,
+    input  logic [JOIN_OFFSET_W-1:0] scan_offset,
     output logic                     scan_done,
 
     // Payload columns
@@ -39,12 +43,20 @@ module ppr_scan_extract
     output logic                      round_last,
     output logic                      round_all,
     output logic [   GROUP_CHANS-1:0] round_mask,
+    output logic                      round_split,
+    output logic [               1:0] round_sub,
+    output logic                      round_joined,
+    output logic [ JOIN_OFFSET_W-1:0] round_offset,
 
     output logic idle
 );
 
   localparam int unsigned PTR_W = $clog2(WORD_BITS);
   localparam int unsigned SPAN_W = PTR_W + 1;
+
+  // Sub-rounds of a round in expected-and-mask compare
+  localparam logic [1:0] SUB_STIMULUS = 2'd0;
+  localparam logic [1:0] SUB_MASK = 2'd2;
 
   function automatic logic [PTR_W-1:0] col_start(logic [COL_IDX_BITS-1:0] col);
     return PTR_W'(col) << $clog2(COL_BITS);
@@ -93,9 +105,11 @@ module ppr_scan_extract
   // ---------------------------------------------------------------------------
   logic [  CHUNK_IDX_W-1:0] chunk_q;
   logic [ROUND_COUNT_W-1:0] round_q;
+  logic [              1:0] sub_q;
   logic                     full_q;
   logic                     last_chunk;
   logic                     last_round;
+  logic                     last_sub;
   logic                     final_chunk;
   logic [ CHUNK_BITS_W-1:0] need;
   logic [       SPAN_W-1:0] span;
@@ -107,7 +121,8 @@ module ppr_scan_extract
 
   assign last_chunk  = chunk_q == scan_last_chunk;
   assign last_round  = round_q == scan_rounds - 1'b1;
-  assign final_chunk = last_chunk && last_round;
+  assign last_sub    = !scan_split || sub_q == SUB_MASK;
+  assign final_chunk = last_chunk && last_round && last_sub;
   assign need        = last_chunk ? scan_last_bits : CHUNK_BITS_W'(WORD_BITS);
   assign span        = SPAN_W'(ptr_q) + SPAN_W'(need);
   assign bits_ready  = head_q.valid && (head_q.last || span <= SPAN_W'(WORD_BITS) || next_q.valid);
@@ -193,21 +208,29 @@ module ppr_scan_extract
   // ---------------------------------------------------------------------------
   // Fill buffer
   // ---------------------------------------------------------------------------
-  logic [     CHUNKS-1:0][WORD_BITS-1:0] fill_q;
-  logic [    PLANE_W-1:0]                planes_q;
-  logic                                  last_q;
-  logic                                  all_q;
-  logic [GROUP_CHANS-1:0]                mask_q;
+  logic [       CHUNKS-1:0][WORD_BITS-1:0] fill_q;
+  logic [      PLANE_W-1:0]                planes_q;
+  logic                                    last_q;
+  logic                                    all_q;
+  logic [  GROUP_CHANS-1:0]                mask_q;
+  logic                                    split_q;
+  logic [              1:0]                round_sub_q;
+  logic                                    joined_q;
+  logic [JOIN_OFFSET_W-1:0]                offset_q;
 
   always_ff @(posedge core_clk) begin
     if (extract) begin
       fill_q[chunk_q] <= chunk;
     end
     if (extract && last_chunk) begin
-      planes_q <= last_round ? scan_last_planes : PLANE_W'(1 << ilv);
-      last_q   <= last_round;
-      all_q    <= scan_all;
-      mask_q   <= scan_mask;
+      planes_q    <= last_round ? scan_last_planes : PLANE_W'(1 << ilv);
+      last_q      <= last_round;
+      all_q       <= scan_all;
+      mask_q      <= scan_mask;
+      split_q     <= scan_split || scan_joined;
+      round_sub_q <= scan_split ? sub_q : SUB_STIMULUS;
+      joined_q    <= scan_joined;
+      offset_q    <= scan_offset;
     end
   end
 
@@ -216,6 +239,7 @@ module ppr_scan_extract
       full_q  <= 1'b0;
       chunk_q <= '0;
       round_q <= '0;
+      sub_q   <= SUB_STIMULUS;
     end else begin
       if (extract && last_chunk) begin
         full_q <= 1'b1;
@@ -225,20 +249,27 @@ module ppr_scan_extract
       if (extract) begin
         chunk_q <= last_chunk ? '0 : chunk_q + 1'b1;
       end
-      if (extract && last_chunk) begin
+      if (extract && last_chunk && last_sub) begin
         round_q <= last_round ? '0 : round_q + 1'b1;
+      end
+      if (extract && last_chunk) begin
+        sub_q <= last_sub ? SUB_STIMULUS : sub_q + 1'b1;
       end
     end
   end
 
-  assign round_valid  = full_q;
-  assign round_data   = fill_q;
+  assign round_valid = full_q;
+  assign round_data = fill_q;
   assign round_planes = planes_q;
-  assign round_last   = last_q;
-  assign round_all    = all_q;
-  assign round_mask   = mask_q;
+  assign round_last = last_q;
+  assign round_all = all_q;
+  assign round_mask = mask_q;
+  assign round_split = split_q;
+  assign round_sub = round_sub_q;
+  assign round_joined = joined_q;
+  assign round_offset = offset_q;
 
-  assign idle = !head_q.valid && !full_q && chunk_q == '0 && round_q == '0;
+  assign idle = !head_q.valid && !full_q && chunk_q == '0 && round_q == '0 && sub_q == SUB_STIMULUS;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -94,7 +94,8 @@ module ppr_hstap
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     ppr_lane_rx #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .blk_t(block_t)
     ) u_lane_rx (
       .rx_clk    (rx_clk[lane]),
       .rx_rst_n  (rx_rst_sync_n[lane]),
@@ -121,7 +122,9 @@ module ppr_hstap
   logic     frame_error;
 
   ppr_deskew #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .blk_t(block_t),
+    .ws_t (wstream_t)
   ) u_deskew (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
@@ -279,6 +282,8 @@ module ppr_hstap
   scan_job_t   job;
   logic        job_ready;
   logic        sample;
+  logic [GROUP_CHANS-1:0] sample_expected;
+  logic [GROUP_CHANS-1:0] sample_mask;
   logic        collect_idle;
   logic        shift_active;
   logic        collect_wr_valid;
@@ -310,6 +315,8 @@ module ppr_hstap
     .job             (job),
     .job_ready       (job_ready),
     .sample          (sample),
+    .sample_expected (sample_expected),
+    .sample_mask     (sample_mask),
     .collect_idle    (collect_idle),
     .chan_clk        (chan_clk),
     .chan_scan_in    (chan_scan_in),
@@ -319,20 +326,28 @@ module ppr_hstap
   );
 
   ppr_scan_collect #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .job_t(scan_job_t),
+    .pay_t(colword_t)
   ) u_scan_collect (
-    .core_clk     (core_clk),
-    .core_rst_n   (core_rst_sync_n),
-    .job_valid    (job_valid),
-    .job          (job),
-    .job_ready    (job_ready),
-    .sample       (sample),
-    .chan_scan_out(chan_scan_out),
-    .wr_valid     (collect_wr_valid),
-    .wr           (collect_wr),
-    .wr_ready     (collect_wr_ready),
-    .collect_idle (collect_idle),
-    .released     (pay_released)
+    .core_clk       (core_clk),
+    .core_rst_n     (core_rst_sync_n),
+    .regs           (regs),
+    .job_valid      (job_valid),
+    .job            (job),
+    .job_ready      (job_ready),
+    .sample         (sample),
+    .chan_scan_out  (chan_scan_out),
+    .sample_expected(sample_expected),
+    .sample_mask    (sample_mask),
+    .wr_valid       (collect_wr_valid),
+    .wr             (collect_wr),
+    .wr_ready       (collect_wr_ready),
+    .collect_idle   (collect_idle),
+    .released       (pay_released),
+    .compare_clear  (compare_clear),
+    .cmp_fail       (cmp_fail),
+    .cmp_first_fail (cmp_first_fail)
   );
 
   // ---------------------------------------------------------------------------
@@ -390,7 +405,8 @@ module ppr_hstap
   );
 
   ppr_resp_buffer #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .pay_t(colword_t)
   ) u_resp_buffer (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
@@ -430,7 +446,10 @@ module ppr_hstap
   );
 
   ppr_tx #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .fwd_t (fwd_out_t),
+    .resp_t(resp_col_t),
+    .pay_t (colword_t)
   ) u_tx (
     .core_clk     (core_clk),
     .core_rst_n   (core_rst_sync_n),
@@ -449,6 +468,7 @@ module ppr_hstap
     .own_xoff     (own_xoff),
     .desel_pending(desel_pending),
     .error_word   (error_word),
+    .align_lost   (align_lost),
     .tx_data      (tx_data),
     .flow_xoff    (flow_xoff)
   );
@@ -456,11 +476,6 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Pin TAP, registers and status
   // ---------------------------------------------------------------------------
-
-  // Until the compare collector drives them, no channel has failed
-  assign cmp_fail       = '0;
-  assign cmp_first_fail = '1;
-
 
   // Framing and format errors share one counter and may fall in one cycle
   ppr_pulse_queue #(

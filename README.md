@@ -24,9 +24,14 @@ exercised by the tests that `make test` runs.
 
 * Lane receive on four lanes: block lock with bit slip, the x^58 + x^39 + 1
   descrambler, block decode with code errors, and an elastic buffer into the core
-  clock that deletes and inserts IDLE blocks only.
-* Deskew in x1: IDLE removal, XOFF, XON and CLEAR as events, BOND packets
-  checked by their own CRC and passed on as BOND tokens, word assembly.
+  clock that deletes and inserts IDLE blocks only and marks each deletion and
+  insertion.
+* Deskew in x1, x2 and x4: alignment on BOND sets with up to 64 blocks of skew
+  and a lane map from their LANE fields, IDLE removed as whole sets by the
+  elastic buffers' marks, XOFF, XON and CLEAR as events, loss of alignment with
+  an ERROR word on TX, BOND packets checked by their own CRC and passed on as
+  BOND tokens, word assembly. x2 and x4 are reached only through the LINK
+  register, so they are tested at unit level so far.
 * Framer with two parallel CRC-32 engines (a word can close two packets) and
   every framing error of the specification.
 * Command control: CONFIG enumeration, TARGET selection honoured for a packet
@@ -43,6 +48,8 @@ exercised by the tests that `make test` runs.
   clocks, capture as one scan-clock pulse with scan enable low, update.
 * Response collection into SCANR in the layout of its SCAN, and a response
   buffer of three payloads that holds the scan engine back when it is full.
+* Broadcast compare, tile against tile and against expected data under mask,
+  with a sticky fail flag per channel and the first failing shift of each tile.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
@@ -63,6 +70,8 @@ The figures below come from the make targets named with them.
 | Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
 | Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
 | Scan-clock duty with C, S and U in every SCAN, 512 channels | reported against 97% | 97.34% | `make test` (scan_dist unit test) |
+| Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (scan unit test) |
+| Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none, with the sample FIFO at most 30 of 128 entries full | `make test` (scan_collect and scan unit tests) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
 | Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
@@ -83,10 +92,6 @@ interleave 1, round size N x I, compare off).
 * Capture controllers: every capture is one scan-clock pulse with scan enable
   low, also in the default build, and `func_clk` and `func_rst_n` are unused.
 * RAW mode: a RAW packet is a format error in both builds.
-* Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
-  buffers that keep bonded lanes aligned.
-* Broadcast compare: a broadcast SCAN distributes its stimulus and returns the
-  reference tile's scan-out, with no compare and no fail flags.
 * STATUS counters and the register header's fields have no hardware behind them.
 * Coverage, formal proofs and place and route (`make pnr`) targets.
 
@@ -105,9 +110,6 @@ a test fail.
 * A layout error found by the executor in a CLEAR interval older than the one at
   ingress sends its ERROR word only when the executor reaches that interval's
   CLEAR marker.
-* The collector holds the next job after a SCAN whose rounds leave slower than
-  they fill (padded rounds or a short last round), which costs scan-clock duty
-  at those SCAN boundaries. Unpadded layouts with whole rounds are not affected.
 * The forward FIFO's room check for an own response never binds, because own
   responses start only with the forward path empty, so no test shows its
   removal.
