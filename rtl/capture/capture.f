@@ -1,0 +1,1 @@
+rtl/capture/ppr_capture.sv
