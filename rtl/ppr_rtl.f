@@ -5,6 +5,7 @@ rtl/pkg/ppr_pkg.sv
 -f rtl/framer/framer.f
 -f rtl/cmd/cmd.f
 -f rtl/rx_buffer/rx_buffer.f
+-f rtl/capture/capture.f
 -f rtl/scan/scan_dist.f
 -f rtl/scan/scan_collect.f
 -f rtl/forward/forward.f

@@ -10,7 +10,8 @@ lint_off -rule SYMRSVDWORD -file "*/rtl/pkg/ppr_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "rtl/pkg/ppr_pkg.sv"
 
 // Status pulses and the TAP pins wait for the register file and pin TAP,
-// which are not built, and the functional clocks for the capture controllers
+// which are not built, and the capture timeout report until the executor and
+// status register take it
 lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv"
 

@@ -4,15 +4,20 @@
 module ppr_scan_dist
   import ppr_pkg::*;
 #(
-    // The build options do not change the distribution path
-    // verilator lint_off UNUSEDPARAM
-    parameter ppr_cfg_t CFG = CFG_BUILD
-    // verilator lint_on UNUSEDPARAM
+    parameter ppr_cfg_t CFG    = CFG_BUILD,
+    parameter type      desc_t = scan_desc_t,
+    parameter type      pay_t  = colword_t,
+    parameter type      job_t  = scan_job_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
-    // Settings, static while scan_idle is low; only the scan fields apply
+    // Tile functional clocks
+    input logic [NUM_GROUPS-1:0] func_clk,
+    input logic [NUM_GROUPS-1:0] func_rst_n,
+
+    // Settings, static while scan_idle is low; only the scan and capture
+    // fields apply
     // verilator lint_off UNUSEDSIGNAL
     input regs_t regs,
     // verilator lint_on UNUSEDSIGNAL
@@ -24,19 +29,24 @@ module ppr_scan_dist
     output logic       scan_idle,
 
     // SCANs from the executor
-    input  logic       scan_desc_valid,
-    input  scan_desc_t scan_desc,
-    output logic       scan_desc_ready,
-    input  logic       payload_valid,
-    input  colword_t   payload,
-    output logic       payload_ready,
+    input  logic  scan_desc_valid,
+    input  desc_t scan_desc,
+    output logic  scan_desc_ready,
+    input  logic  payload_valid,
+    input  pay_t  payload,
+    output logic  payload_ready,
 
     // Collector
-    output logic      job_valid,
-    output scan_job_t job,
-    input  logic      job_ready,
-    output logic      sample,
-    input  logic      collect_idle,
+    output logic job_valid,
+    output job_t job,
+    input  logic job_ready,
+    output logic sample,
+    input  logic collect_idle,
+
+    // Capture timeouts
+    output logic                          scan_abandon,
+    output logic                          capture_timeout,
+    output logic [$clog2(NUM_GROUPS)-1:0] timeout_tile,
 
     // Chains and tiles
     output logic [ NUM_CHANS-1:0] chan_clk,
@@ -61,7 +71,7 @@ module ppr_scan_dist
 
   // SCAN as held between acceptance and its last scan cycle
   typedef struct packed {
-    scan_desc_t               desc;
+    desc_t                    desc;
     logic [ROUND_BITS_W-1:0]  round_bits;
     logic [ROUND_COUNT_W-1:0] rounds;
     logic [CHUNK_IDX_W-1:0]   last_chunk;
@@ -134,6 +144,7 @@ module ppr_scan_dist
   logic                         ext_done;
   logic                         seq_done;
   logic                         job_load;
+  logic                         job_skip;
   logic                         job_valid_q;
 
   logic      [ GROUP_IDX_W-1:0] new_group;
@@ -188,8 +199,8 @@ module ppr_scan_dist
     end else begin
       wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(accept);
       ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
-      job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load);
-      job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'(job_valid_q && job_ready);
+      job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
+      job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
       seq_ptr_q      <= seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
     end
   end
@@ -200,10 +211,21 @@ module ppr_scan_dist
   logic      [ CTX_PTR_W-1:0] job_idx;
   logic      [ NUM_CHANS-1:0] job_sel;
   logic      [NUM_GROUPS-1:0] job_tiles;
-  scan_job_t                  job_q;
+  job_t                       job_q;
+  logic                       job_gated;
+  logic                       capture_ok;
+  logic                       capture_abandoned;
 
-  assign job_idx  = job_ptr_q[CTX_PTR_W-1:0];
-  assign job_load = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready);
+  // With capture controllers the job of a SCAN with capture goes to the
+  // collector only once its capture is acknowledged, and never when the
+  // capture times out, so the collector writes no payload for an abandoned
+  // SCAN.
+  assign job_idx   = job_ptr_q[CTX_PTR_W-1:0];
+  assign job_gated = CFG.has_capture && ctx_q[job_idx].desc.icsu[ICSU_C]
+      && !(job_ptr_q == seq_ptr_q && capture_ok);
+  assign job_skip  = CFG.has_capture && job_ptr_q != wr_ptr_q && job_ptr_q == seq_ptr_q
+      && capture_abandoned && !job_valid_q;
+  assign job_load  = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready) && !job_gated;
 
   ppr_scan_select u_job_select (
       .id       (ctx_q[job_idx].desc.id),
@@ -329,20 +351,31 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   logic [CTX_PTR_W-1:0] seq_idx;
   logic                 seq_valid;
+  logic                 seq_job_done;
   logic                 shift_idle;
 
   // A SCAN without shifts waits until the extractor has passed it, so the
-  // sequencer never frees an entry that the extractor still reads.
+  // sequencer never frees an entry that the extractor still reads. A SCAN
+  // with a capture controller run may start before its job has left.
   assign seq_idx = seq_ptr_q[CTX_PTR_W-1:0];
-  assign seq_valid = seq_ptr_q != job_done_ptr_q && (ctx_q[seq_idx].desc.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
+  assign seq_job_done = seq_ptr_q != job_done_ptr_q;
+  assign seq_valid = seq_ptr_q != wr_ptr_q
+      && (seq_job_done || (CFG.has_capture && ctx_q[seq_idx].desc.icsu[ICSU_C]))
+      && (ctx_q[seq_idx].desc.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
 
   ppr_scan_shift #(
+      .CFG       (CFG),
       .FIFO_DEPTH(FIFO_DEPTH)
   ) u_shift (
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
+      .func_clk        (func_clk),
+      .func_rst_n      (func_rst_n),
       .divider         (regs.divider),
       .se_settle       (regs.se_settle),
+      .pulses          (regs.pulses),
+      .spacing         (regs.spacing),
+      .timeout         (regs.capture_timeout),
       .entry           (entry),
       .bcast           (bcast),
       .group_set       (regs.group_set),
@@ -356,7 +389,13 @@ module ppr_scan_dist
       .scan_shift      (ctx_q[seq_idx].desc.icsu[ICSU_S]),
       .scan_update     (ctx_q[seq_idx].desc.icsu[ICSU_U]),
       .scan_cycles     (ctx_q[seq_idx].desc.cycles),
+      .scan_job_done   (seq_job_done),
       .scan_done       (seq_done),
+      .capture_ok       (capture_ok),
+      .capture_abandoned(capture_abandoned),
+      .scan_abandon     (scan_abandon),
+      .capture_timeout  (capture_timeout),
+      .timeout_tile     (timeout_tile),
       .sample          (sample),
       .shift_active    (shift_active),
       .chan_clk        (chan_clk),
@@ -394,9 +433,9 @@ module ppr_scan_dist
   logic       [CTX_PTR_W:0] done_ahead;
 
   logic                     desc_waits_q;
-  scan_desc_t               desc_before_q;
+  desc_t                    desc_before_q;
   logic                     job_waits_q;
-  scan_job_t                job_before_q;
+  job_t                     job_before_q;
   regs_t                    regs_before_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -453,6 +492,10 @@ module ppr_scan_dist
   a_no_change_in_flight :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       ctx_count != '0 |-> !chsel_valid && regs === regs_before_q);
+
+  a_job_skip_alone :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && ctx_q[job_idx].desc.icsu[ICSU_C]);
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -4,14 +4,25 @@
 module ppr_scan_shift
   import ppr_pkg::*;
 #(
+    parameter ppr_cfg_t    CFG        = CFG_BUILD,
     parameter int unsigned FIFO_DEPTH = 8
 ) (
     input logic core_clk,
     input logic core_rst_n,
 
+    // Tile functional clocks and train settings, read by the capture
+    // controllers only, which a build may leave out
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [NUM_GROUPS-1:0] func_clk,
+    input logic [NUM_GROUPS-1:0] func_rst_n,
+    input logic [           1:0] pulses,
+    input logic [           5:0] spacing,
+    // verilator lint_on UNUSEDSIGNAL
+
     // Settings, static while a SCAN is in flight
     input logic [            3:0]                  divider,
     input logic [            3:0]                  se_settle,
+    input logic [           11:0]                  timeout,
     input logic [ NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry,
     input logic [GROUP_CHANS-1:0]                  bcast,
     input logic [ NUM_GROUPS-1:0]                  group_set,
@@ -29,7 +40,15 @@ module ppr_scan_shift
     input  logic        scan_shift,
     input  logic        scan_update,
     input  logic [31:0] scan_cycles,
+    input  logic        scan_job_done,
     output logic        scan_done,
+
+    // Capture outcome of the SCAN at the head
+    output logic                          capture_ok,
+    output logic                          capture_abandoned,
+    output logic                          scan_abandon,
+    output logic                          capture_timeout,
+    output logic [$clog2(NUM_GROUPS)-1:0] timeout_tile,
 
     // Chains and tiles
     output logic                  sample,
@@ -45,12 +64,16 @@ module ppr_scan_shift
   localparam int unsigned SHIFT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned DIV_W = 4;
+  localparam int unsigned TIMER_W = 12;
+  localparam int unsigned TILE_W = $clog2(NUM_GROUPS);
 
-  typedef enum logic [1:0] {
-    SEQ_IDLE  = 2'd0,
-    SEQ_LOW   = 2'd1,
-    SEQ_HIGH  = 2'd2,
-    SEQ_SHIFT = 2'd3
+  typedef enum logic [2:0] {
+    SEQ_IDLE   = 3'd0,
+    SEQ_LOW    = 3'd1,
+    SEQ_HIGH   = 3'd2,
+    SEQ_SHIFT  = 3'd3,
+    SEQ_WAIT   = 3'd4,
+    SEQ_RETURN = 3'd5
   } seq_state_e;
 
   // ---------------------------------------------------------------------------
@@ -86,6 +109,8 @@ module ppr_scan_shift
   logic [       PTR_W:0] rd_ptr_q;
   logic [       PTR_W:0] fifo_count;
   logic                  pop;
+  logic                  drop;
+  logic                  drain_q;
 
   assign fifo_count = wr_ptr_q - rd_ptr_q;
 
@@ -102,11 +127,15 @@ module ppr_scan_shift
       rd_ptr_q <= '0;
     end else begin
       wr_ptr_q <= wr_ptr_q + (PTR_W + 1)'(vec_valid);
-      rd_ptr_q <= rd_ptr_q + (PTR_W + 1)'(pop);
+      rd_ptr_q <= rd_ptr_q + (PTR_W + 1)'(pop || drop);
     end
   end
 
-  assign vec_pop = pop;
+  assign vec_pop = pop || drop;
+
+  // Vectors of an abandoned SCAN are dropped at the core rate, up to the one
+  // tagged last.
+  assign drop = drain_q && fifo_count != '0;
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -133,6 +162,24 @@ module ppr_scan_shift
   logic       [ NUM_CHANS-1:0] cur_sel;
   logic       [NUM_GROUPS-1:0] cur_tiles;
 
+  // Capture handshakes
+  logic       [NUM_GROUPS-1:0] cap_acked;
+  logic       [NUM_GROUPS-1:0] cap_idle;
+  logic       [NUM_GROUPS-1:0] cap_missing;
+  logic       [   TIMER_W-1:0] timer_q;
+  logic       [   TIMER_W-1:0] timer_d;
+  logic       [   TIMER_W-1:0] timeout_eff;
+  logic                        ok_q;
+  logic                        ok_d;
+  logic                        abandoned_q;
+  logic                        abandoned_d;
+  logic                        abandon_d;
+  logic                        drain_d;
+  logic       [    TILE_W-1:0] missing_tile;
+  logic                        window_d;
+  logic       [NUM_GROUPS-1:0] start_d;
+  logic       [NUM_GROUPS-1:0] cancel_d;
+
   // Plan of the next scan cycle
   logic                        plan_shift_q;
   logic                        plan_capture_q;
@@ -140,6 +187,9 @@ module ppr_scan_shift
   logic       [           7:0] plan_id_q;
   logic       [NUM_GROUPS-1:0] plan_se_low_q;
   logic       [NUM_GROUPS-1:0] plan_upd_q;
+  logic                        plan_window_q;
+  logic       [NUM_GROUPS-1:0] plan_start_q;
+  logic       [NUM_GROUPS-1:0] plan_cancel_q;
   logic                        shift_d;
   logic                        capture_d;
   logic                        last_d;
@@ -154,6 +204,18 @@ module ppr_scan_shift
       .sel      (cur_sel),
       .tiles    (cur_tiles)
   );
+
+  assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
+  assign cap_missing = cur_tiles & ~cap_acked;
+
+  always_comb begin
+    missing_tile = '0;
+    for (int tile = NUM_GROUPS - 1; tile >= 0; tile--) begin
+      if (cap_missing[tile]) begin
+        missing_tile = TILE_W'(tile);
+      end
+    end
+  end
 
   always_comb begin
     // An update alone waits out an update already owed, to keep the two apart
@@ -171,7 +233,7 @@ module ppr_scan_shift
         state_now = SEQ_SHIFT;
       end
     end
-    if (state_now == SEQ_HIGH && settle_now >= se_settle && scan_shift) begin
+    if (state_now == SEQ_HIGH && settle_now >= se_settle && scan_shift && scan_job_done) begin
       state_now = SEQ_SHIFT;
     end
 
@@ -186,6 +248,14 @@ module ppr_scan_shift
     done        = 1'b0;
     se_low_d    = plan_se_low_q;
     upd_d       = upd_owed_q ? upd_tiles_q : '0;
+    timer_d     = timer_q;
+    ok_d        = ok_q;
+    abandoned_d = abandoned_q;
+    abandon_d   = 1'b0;
+    drain_d     = 1'b0;
+    window_d    = 1'b0;
+    start_d     = '0;
+    cancel_d    = '0;
 
     // No capture and no shift: only an update, if any
     if (start && !scan_capture && !scan_shift) begin
@@ -201,6 +271,13 @@ module ppr_scan_shift
         se_low_d = plan_se_low_q | cur_tiles;
         if (settle_now < se_settle) begin
           settle_d = settle_now + 1'b1;
+        end else if (CFG.has_capture) begin
+          // The request may go out under an owed update, because its
+          // pulses follow the update strobe by several functional cycles.
+          start_d  = cur_tiles;
+          window_d = 1'b1;
+          timer_d  = TIMER_W'(1);
+          state_d  = SEQ_WAIT;
         end else if (!upd_owed_q) begin
           capture_d = 1'b1;
           state_d   = SEQ_HIGH;
@@ -211,19 +288,57 @@ module ppr_scan_shift
           end
         end
       end
+      SEQ_WAIT: begin
+        se_low_d = plan_se_low_q | cur_tiles;
+        window_d = 1'b1;
+        if (cap_missing == '0) begin
+          // SE rises in the next scan cycle, which counts as the first one
+          // of its settle.
+          se_low_d = plan_se_low_q & ~cur_tiles;
+          window_d = 1'b0;
+          ok_d     = 1'b1;
+          settle_d = DIV_W'(1);
+          state_d  = SEQ_HIGH;
+          if (!scan_shift && scan_update) begin
+            upd_owed_d  = 1'b1;
+            upd_tiles_d = cur_tiles;
+          end
+        end else if (timer_q >= timeout_eff) begin
+          se_low_d    = plan_se_low_q & ~cur_tiles;
+          cancel_d    = cap_missing;
+          abandoned_d = 1'b1;
+          abandon_d   = 1'b1;
+          drain_d     = scan_shift;
+          settle_d    = DIV_W'(1);
+          state_d     = SEQ_RETURN;
+        end else begin
+          timer_d = timer_q + 1'b1;
+        end
+      end
+      SEQ_RETURN: begin
+        se_low_d = plan_se_low_q & ~cur_tiles;
+        window_d = 1'b1;
+        if (settle_now < se_settle) begin
+          settle_d = settle_now + 1'b1;
+        end else if (cap_idle == '1 && !drain_q && scan_job_done) begin
+          window_d = 1'b0;
+          done     = 1'b1;
+          state_d  = SEQ_IDLE;
+        end
+      end
       SEQ_HIGH: begin
         // Reached with the settle pending, or settled in a SCAN without shifts
         se_low_d = plan_se_low_q & ~cur_tiles;
         if (settle_now < se_settle) begin
           settle_d = settle_now + 1'b1;
-        end else begin
+        end else if (scan_job_done) begin
           done    = 1'b1;
           state_d = SEQ_IDLE;
         end
       end
       SEQ_SHIFT: begin
         se_low_d = plan_se_low_q & ~cur_tiles;
-        if (!upd_owed_q && fifo_count != '0) begin
+        if (!upd_owed_q && fifo_count != '0 && scan_job_done) begin
           shift_d  = 1'b1;
           shifts_d = shifts_now - 1'b1;
           if (shifts_now == SHIFT_W'(1)) begin
@@ -246,6 +361,51 @@ module ppr_scan_shift
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      timer_q     <= '0;
+      ok_q        <= 1'b0;
+      abandoned_q <= 1'b0;
+    end else if (plan_tick) begin
+      timer_q     <= timer_d;
+      ok_q        <= ok_d && !done;
+      abandoned_q <= abandoned_d && !done;
+    end
+  end
+
+  // Drain of an abandoned SCAN's vectors
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      drain_q <= 1'b0;
+    end else if (plan_tick && drain_d) begin
+      drain_q <= 1'b1;
+    end else if (drop && fifo_last_q[rd_ptr_q[PTR_W-1:0]]) begin
+      drain_q <= 1'b0;
+    end
+  end
+
+  // Timeout report
+  logic              abandon_q;
+  logic [TILE_W-1:0] timeout_tile_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      abandon_q      <= 1'b0;
+      timeout_tile_q <= '0;
+    end else begin
+      abandon_q <= plan_tick && abandon_d;
+      if (plan_tick && abandon_d) begin
+        timeout_tile_q <= missing_tile;
+      end
+    end
+  end
+
+  assign capture_ok        = ok_q;
+  assign capture_abandoned = abandoned_q;
+  assign scan_abandon      = abandon_q;
+  assign capture_timeout   = abandon_q;
+  assign timeout_tile      = timeout_tile_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       state_q        <= SEQ_IDLE;
       settle_q       <= '0;
       shifts_q       <= '0;
@@ -257,6 +417,9 @@ module ppr_scan_shift
       plan_id_q      <= '0;
       plan_se_low_q  <= '0;
       plan_upd_q     <= '0;
+      plan_window_q  <= 1'b0;
+      plan_start_q   <= '0;
+      plan_cancel_q  <= '0;
     end else if (plan_tick) begin
       state_q        <= state_d;
       settle_q       <= settle_d;
@@ -269,6 +432,9 @@ module ppr_scan_shift
       plan_id_q      <= scan_id;
       plan_se_low_q  <= se_low_d;
       plan_upd_q     <= upd_d;
+      plan_window_q  <= window_d;
+      plan_start_q   <= start_d;
+      plan_cancel_q  <= cancel_d;
     end
   end
 
@@ -307,7 +473,7 @@ module ppr_scan_shift
       sample_q       <= 1'b0;
     end else begin
       if (apply_tick) begin
-        chan_en_q      <= plan_shift_q || plan_capture_q ? plan_sel : '0;
+        chan_en_q      <= plan_shift_q || plan_capture_q || plan_window_q ? plan_sel : '0;
         chan_any_q     <= plan_shift_q || plan_capture_q;
         se_low_q       <= plan_se_low_q;
         upd_q          <= plan_upd_q;
@@ -331,28 +497,68 @@ module ppr_scan_shift
   // ---------------------------------------------------------------------------
   // The scan clock pulses at the edge opening phase 1 of a scan cycle with an
   // edge. The channel enables change at the edge opening phase 0, while the
-  // scan clock is low, so a channel gets whole pulses or none.
-  logic scan_clk;
+  // scan clock is low, so a channel gets whole pulses or none. With capture
+  // controllers every tile has its own scan clock gate behind its clock
+  // switch, and the channel enables hold still over the whole capture.
+  logic scan_pulse_en;
 
-  ppr_clock_gate u_scan_gate (
-      .clk    (core_clk),
-      .en     (chan_any_q && phase_q == '0),
-      .test_en(1'b0),
-      .gclk   (scan_clk)
-  );
+  assign scan_pulse_en = chan_any_q && phase_q == '0;
 
-  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
-    ppr_clock_gate u_gate (
-        .clk    (scan_clk),
-        .en     (chan_en_q[chan]),
+  if (CFG.has_capture) begin : g_capture
+    logic [NUM_GROUPS-1:0] tile_clk;
+
+    for (genvar tile = 0; tile < NUM_GROUPS; tile++) begin : g_tile
+      ppr_capture u_capture (
+          .core_clk     (core_clk),
+          .core_rst_n   (core_rst_n),
+          .pulses       (pulses),
+          .spacing      (spacing),
+          .start        (apply_tick && plan_start_q[tile]),
+          .cancel       (apply_tick && plan_cancel_q[tile]),
+          .scan_pulse_en(scan_pulse_en),
+          .acked        (cap_acked[tile]),
+          .idle         (cap_idle[tile]),
+          .func_clk     (func_clk[tile]),
+          .func_rst_n   (func_rst_n[tile]),
+          .tile_clk     (tile_clk[tile])
+      );
+    end
+
+    for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
+      ppr_clock_gate u_gate (
+          .clk    (tile_clk[chan/GROUP_CHANS]),
+          .en     (chan_en_q[chan]),
+          .test_en(1'b0),
+          .gclk   (chan_clk[chan])
+      );
+    end
+  end else begin : g_scan_clock
+    logic scan_clk;
+
+    assign cap_acked = '0;
+    assign cap_idle  = '1;
+
+    ppr_clock_gate u_scan_gate (
+        .clk    (core_clk),
+        .en     (scan_pulse_en),
         .test_en(1'b0),
-        .gclk   (chan_clk[chan])
+        .gclk   (scan_clk)
     );
+
+    for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
+      ppr_clock_gate u_gate (
+          .clk    (scan_clk),
+          .en     (chan_en_q[chan]),
+          .test_en(1'b0),
+          .gclk   (chan_clk[chan])
+      );
+    end
   end
 
   assign idle = state_q == SEQ_IDLE && !upd_owed_q && !plan_shift_q && !plan_capture_q
       && plan_se_low_q == '0 && plan_upd_q == '0 && !chan_any_q && se_low_q == '0
-      && upd_q == '0 && fifo_count == '0 && !sample_q;
+      && upd_q == '0 && fifo_count == '0 && !sample_q && !plan_window_q && chan_en_q == '0
+      && plan_start_q == '0 && plan_cancel_q == '0 && cap_idle == '1 && !drain_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -436,6 +642,17 @@ module ppr_scan_shift
   a_scan_selects :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       start && (scan_capture || scan_shift) |-> cur_sel != '0);
+
+  a_capture_build :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      CFG.has_capture ? !plan_capture_q : state_q != SEQ_WAIT && state_q != SEQ_RETURN);
+
+  a_no_scan_edge_in_capture :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      chan_any_q |-> cap_idle == '1);
+
+  a_drain_alone :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) drain_q |-> !pop);
 
   a_select_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

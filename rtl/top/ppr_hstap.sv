@@ -237,12 +237,20 @@ module ppr_hstap
   logic        pay_ready;
   logic [1:0]  pay_complete;
   logic        pay_released;
+  logic        scan_abandon;
+  logic        capture_timeout;
+  logic [4:0]  timeout_tile;
 
   ppr_scan_dist #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .desc_t(scan_desc_t),
+    .pay_t (colword_t),
+    .job_t (scan_job_t)
   ) u_scan_dist (
     .core_clk        (core_clk),
     .core_rst_n      (core_rst_sync_n),
+    .func_clk        (func_clk),
+    .func_rst_n      (func_rst_n),
     .regs            (regs),
     .chsel_valid     (chsel_valid),
     .chsel           (chsel),
@@ -259,6 +267,9 @@ module ppr_hstap
     .job_ready       (job_ready),
     .sample          (sample),
     .collect_idle    (collect_idle),
+    .scan_abandon    (scan_abandon),
+    .capture_timeout (capture_timeout),
+    .timeout_tile    (timeout_tile),
     .chan_clk        (chan_clk),
     .chan_scan_in    (chan_scan_in),
     .tile_scan_en    (tile_scan_en),
@@ -348,7 +359,7 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Blocks not built
   // ---------------------------------------------------------------------------
-  // The pin TAP, the register file and the capture controllers are not built.
+  // The pin TAP and the register file are not built.
   // Their outputs hold the inactive value.
   assign tdo    = 1'b0;
   assign tdo_en = 1'b0;

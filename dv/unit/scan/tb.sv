@@ -49,11 +49,37 @@ module tb;
   logic       [           1:0] pay_complete;
   logic                        pay_released;
 
+  // ---------------------------------------------------------------------------
+  // Functional clocks
+  // ---------------------------------------------------------------------------
+  // Unrelated periods from 600 MHz down and unrelated phases, one per tile
+  logic [NUM_GROUPS-1:0] func_clk;
+  logic [NUM_GROUPS-1:0] func_rst_n;
+  logic                  scan_abandon;
+  logic                  capture_timeout;
+  logic [           4:0] timeout_tile;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_func_clock
+    localparam realtime HALF_PERIOD = 0.8335ns + group * 0.0173ns;
+    initial begin
+      func_clk[group] = 1'b0;
+      #(group * 0.113ns);
+      forever #(HALF_PERIOD) func_clk[group] = !func_clk[group];
+    end
+  end
+
+  initial begin
+    func_rst_n = '0;
+    #20ns func_rst_n = '1;
+  end
+
   ppr_scan_dist #(
       .CFG(CFG)
   ) u_scan_dist (
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
+      .func_clk        (func_clk),
+      .func_rst_n      (func_rst_n),
       .regs            (regs),
       .chsel_valid     (chsel_valid),
       .chsel           (chsel),
@@ -70,6 +96,9 @@ module tb;
       .job_ready       (job_ready),
       .sample          (sample),
       .collect_idle    (collect_idle),
+      .scan_abandon    (scan_abandon),
+      .capture_timeout (capture_timeout),
+      .timeout_tile    (timeout_tile),
       .chan_clk        (chan_clk),
       .chan_scan_in    (chan_scan_in),
       .tile_scan_en    (tile_scan_en),
@@ -412,9 +441,12 @@ module tb;
     group = chan / GROUP_CHANS;
     check(now - data_change_ps[chan] >= CORE_PS, $sformatf(
           "chan %0d: scan_in changed %0d ps before the edge", chan, now - data_change_ps[chan]));
-    if (grid_ps < 0) grid_ps = now;
-    check((now - grid_ps) % scan_ps() == 0, $sformatf(
-          "chan %0d: edge %0d ps off the scan clock grid", chan, (now - grid_ps) % scan_ps()));
+    // Capture pulses come from the functional clock when the controllers are built
+    if (shift_en || !CFG.has_capture) begin
+      if (grid_ps < 0) grid_ps = now;
+      check((now - grid_ps) % scan_ps() == 0, $sformatf(
+            "chan %0d: edge %0d ps off the scan clock grid", chan, (now - grid_ps) % scan_ps()));
+    end
     if (shift_en) begin
       got = data_in ? EVENT_ONE : EVENT_ZERO;
       shift_edges++;

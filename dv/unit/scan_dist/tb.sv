@@ -40,9 +40,35 @@ module tb;
   logic       [NUM_GROUPS-1:0] tile_scan_update;
   logic                        shift_active;
 
+  // ---------------------------------------------------------------------------
+  // Functional clocks
+  // ---------------------------------------------------------------------------
+  // Unrelated periods from 600 MHz down and unrelated phases, one per tile
+  logic [NUM_GROUPS-1:0] func_clk;
+  logic [NUM_GROUPS-1:0] func_rst_n;
+  logic                  scan_abandon;
+  logic                  capture_timeout;
+  logic [           4:0] timeout_tile;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_func_clock
+    localparam realtime HALF_PERIOD = 0.8335ns + group * 0.0173ns;
+    initial begin
+      func_clk[group] = 1'b0;
+      #(group * 0.113ns);
+      forever #(HALF_PERIOD) func_clk[group] = !func_clk[group];
+    end
+  end
+
+  initial begin
+    func_rst_n = '0;
+    #20ns func_rst_n = '1;
+  end
+
   ppr_scan_dist u_dut (
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
+      .func_clk        (func_clk),
+      .func_rst_n      (func_rst_n),
       .regs            (regs),
       .chsel_valid     (chsel_valid),
       .chsel           (chsel),
@@ -59,6 +85,9 @@ module tb;
       .job_ready       (job_ready),
       .sample          (sample),
       .collect_idle    (collect_idle),
+      .scan_abandon    (scan_abandon),
+      .capture_timeout (capture_timeout),
+      .timeout_tile    (timeout_tile),
       .chan_clk        (chan_clk),
       .chan_scan_in    (chan_scan_in),
       .tile_scan_en    (tile_scan_en),
@@ -369,6 +398,7 @@ module tb;
   longint se_rise_ps    [NUM_GROUPS];
   longint se_settle_ps  [NUM_GROUPS];
   longint update_rise_ps[NUM_GROUPS];
+  longint capture_edges;
 
   function automatic void chain_edge(int chan);
     int     group;
@@ -381,9 +411,13 @@ module tb;
     settle = se_settle_ps[group];
     check(now - data_change_ps[chan] >= CORE_PS, $sformatf(
           "chan %0d: scan_in changed %0d ps before the edge", chan, now - data_change_ps[chan]));
-    if (grid_ps < 0) grid_ps = now;
-    check((now - grid_ps) % scan_ps() == 0, $sformatf("chan %0d: edge off the scan clock grid", chan
-          ));
+    // Capture pulses come from the functional clock when the controllers are built
+    if (tile_scan_en[group] || !CFG_BUILD.has_capture) begin
+      if (grid_ps < 0) grid_ps = now;
+      check((now - grid_ps) % scan_ps() == 0, $sformatf("chan %0d: edge off the scan clock grid",
+                                                        chan));
+    end
+    if (!tile_scan_en[group] && CFG_BUILD.has_capture) capture_edges++;
     if (tile_scan_en[group]) begin
       token = chan_scan_in[chan] ? TOKEN_ONE : TOKEN_ZERO;
       if (se_rise_ps[group] >= 0) begin
@@ -459,7 +493,6 @@ module tb;
   // ---------------------------------------------------------------------------
   // Every shift edge comes exactly one core cycle after a sampling edge.
   longint shift_edges;
-  longint capture_edges;
   bit     measuring;
   longint duty_first;
   longint duty_last;
@@ -491,7 +524,7 @@ module tb;
         end
         check(!(any_high && any_low), "shift and capture edges in one scan cycle");
         if (any_high) shift_edges++;
-        if (any_low) capture_edges++;
+        if (any_low && !CFG_BUILD.has_capture) capture_edges++;
         check(any_high == sampled_before, $sformatf(
               "shift edge %0b one cycle after sample %0b", any_high, sampled_before));
         if (latency_armed && any_high) begin
