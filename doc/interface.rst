@@ -466,6 +466,17 @@ programmed spacing and acknowledges. ``tile_scan_en`` then returns high at least
 settle scan cycles before the first shift edge. The change of ``tile_scan_en`` is
 started under the last shift of the previous SCAN where possible.
 
+A capture train is PULSES + 1 whole high phases of the tile's functional clock on
+every selected channel of the tile, with rising edges SPACING functional periods
+apart. The channel clocks of the tile switch from the scan clock to the
+functional clock before the first pulse and back after the last one, and neither
+switch shortens a high or low phase. A controller acknowledges only after its
+tile has switched back. A request not acknowledged within TIMEOUT scan cycles of
+its issue times out (section 8.1), and TIMEOUT 0 acts as 1. When several tiles of
+one SCAN time out, TIMEOUT_TILE names the lowest of them. The return to the scan
+clock after a timeout needs no functional clock edge, and it can cut short a pulse
+of a functional clock that still runs but is too slow for the timeout.
+
 Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
 overlap the capture of the next.
@@ -737,7 +748,9 @@ core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected matc
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.
-func_rst_n[g]   The capture controller of tile g+1. A capture waiting on it times out (section 8).
+func_rst_n[g]   The capture controller of tile g+1. A train in progress stops at once. A request
+                still pending at the release is served with a whole train, and a capture
+                waiting on a controller held in reset times out (section 8).
 trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at the next record
                 boundary, the test registers other than LINK. The link stays up.
 =============== ==================================================================================
