@@ -107,12 +107,16 @@ module ppr_capture
 
   // Forced return. The mux is held in reset for a few cycles after a grace
   // period, so it comes back to the core clock even when the functional clock
-  // has stopped. The reset flop is clocked on the falling edge and reset
-  // synchronously, so neither a forced return nor a core reset cuts a core
-  // clock pulse short, and its release is timed against clk0 of the mux.
-  always_ff @(negedge core_clk) begin
-    mux_run_q <= core_rst_n && !(return_q > RETURN_W'(GRACE_CYCLES)
-        && return_q <= RETURN_W'(GRACE_CYCLES + FORCE_CYCLES));
+  // has stopped. The reset flop changes on the falling edge, so a forced
+  // return never cuts a core clock pulse short, and its release is timed
+  // against clk0 of the mux.
+  always_ff @(negedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mux_run_q <= 1'b0;
+    end else begin
+      mux_run_q <= !(return_q > RETURN_W'(GRACE_CYCLES)
+          && return_q <= RETURN_W'(GRACE_CYCLES + FORCE_CYCLES));
+    end
   end
 
   assign acked = acked_q;
