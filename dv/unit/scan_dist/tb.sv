@@ -49,13 +49,14 @@ module tb;
   logic                  scan_abandon;
   logic                  capture_timeout;
   logic [           4:0] timeout_tile;
+  bit   [NUM_GROUPS-1:0] func_stop;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_func_clock
     localparam realtime HALF_PERIOD = 0.8335ns + group * 0.0173ns;
     initial begin
       func_clk[group] = 1'b0;
       #(group * 0.113ns);
-      forever #(HALF_PERIOD) func_clk[group] = !func_clk[group];
+      forever #(HALF_PERIOD) if (!func_stop[group]) func_clk[group] = !func_clk[group];
     end
   end
 
@@ -174,9 +175,12 @@ module tb;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       tiles[group] = |txn.sel[group*GROUP_CHANS+:GROUP_CHANS];
     end
+    // A capture controller gives its whole train
     if (txn.desc.icsu[ICSU_C]) begin
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
-        if (txn.sel[chan]) exp_q[chan].push_back(TOKEN_CAPTURE);
+        for (int unsigned pulse = 0; pulse <= (CFG_BUILD.has_capture ? regs.pulses : 0); pulse++) begin
+          if (txn.sel[chan]) exp_q[chan].push_back(TOKEN_CAPTURE);
+        end
       end
     end
     if (txn.desc.icsu[ICSU_S]) begin
@@ -889,6 +893,50 @@ module tb;
   endtask
 
   // Capture, shift and update in every SCAN, reported only
+  // A tile whose functional clock has stopped times out. Its SCAN is
+  // abandoned with no edge, no update and no job, its payload is drained,
+  // and the SCANs around it run as usual. The trains have three pulses.
+  int unsigned abandons;
+  logic [4:0]  last_timeout_tile;
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && !in_reset && scan_abandon) begin
+      abandons++;
+      last_timeout_tile = timeout_tile;
+      check(capture_timeout, "scan_abandon without capture_timeout");
+    end
+  end
+
+  task automatic capture_timeout_phase();
+    regs_t         value;
+    logic   [15:0] entries[$];
+    int unsigned   earlier;
+    scan_txn       lost;
+    value                 = scan_regs(3, 1, 0, '0, 1);
+    value.capture_timeout = 12'd40;
+    value.pulses          = 2'd2;
+    value.spacing         = 6'd3;
+    write_regs(value);
+    for (int group = 0; group < NUM_GROUPS; group++) entries.push_back(random_entry() | 16'h0001);
+    write_tables(8'd1, entries);
+    wait_idle();
+    earlier          = abandons;
+    send_scan(make_scan(8'd6, 4'b0111, 40, 3, 1'b0));
+    wait_idle();
+    func_stop[5] = 1'b1;
+    lost         = make_scan(8'd6, 4'b0111, 300, 2, 1'b0);
+    desc_q.push_back(lost);
+    send_scan(make_scan(8'd7, 4'b0111, 25, 1, 1'b0));
+    send_scan(make_scan(8'd6, 4'b0011, 20, 5, 1'b0));
+    wait_idle();
+    check(abandons == earlier + 1 && last_timeout_tile == 5'd5, $sformatf(
+          "capture timeout: %0d abandons, tile %0d", abandons - earlier, last_timeout_tile));
+    func_stop[5] = 1'b0;
+    send_scan(make_scan(8'd6, 4'b1111, 33, 0, 1'b0));
+    finish_phase("capture timeout");
+    check(abandons == earlier + 1, "abandon with running functional clocks");
+  endtask
+
   task automatic capture_stream(int unsigned scans);
     logic   [15:0] entries[$];
     longint        span;
@@ -967,6 +1015,7 @@ module tb;
     throughput("duty 512 channels", NUM_GROUPS, 16, 1'b1);
     throughput("no stall 256 channels", NUM_GROUPS / 2, 12, 1'b0);
     capture_stream(8);
+    if (CFG_BUILD.has_capture) capture_timeout_phase();
 
     $display("%0d shift edges, %0d capture edges", shift_edges, capture_edges);
     if (errors == 0 && checks >= MIN_CHECKS) begin
