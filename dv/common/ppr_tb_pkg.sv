@@ -6,6 +6,7 @@ package ppr_tb_pkg;
 
   `include "ppr_tb_util.svh"
   `include "ppr_tb_codec.svh"
+  `include "ppr_tb_jtag.svh"
   `include "ppr_tb_packet.svh"
   `include "ppr_tb_lane.svh"
   `include "ppr_tb_link_rx.svh"

@@ -56,7 +56,18 @@ module tb;
   logic              format_error;
   logic              xoff;
   logic              overflow;
+  logic              record_overflow;
   logic       [10:0] free_words;
+  logic              scan_abandon;
+  logic              bridge_job_valid;
+  scan_job_t         bridge_job;
+  logic              bridge_job_ready;
+  logic              bridge_pay_valid;
+  colword_t          bridge_pay;
+  logic              bridge_pay_ready;
+  logic              bridge_idle;
+  logic              reg_apply_req;
+  logic              reg_apply_grant;
 
   initial begin
     core_clk = 1'b0;
@@ -73,6 +84,7 @@ module tb;
       .rec_wr_valid   (rec_wr_valid),
       .rec_wr         (rec_wr),
       .verdict        (verdict),
+      .buffer_overflow(record_overflow),
       .rec_valid      (rec_valid),
       .rec            (rec),
       .rec_ready      (rec_ready),
@@ -86,7 +98,17 @@ module tb;
       .chsel          (chsel),
       .sel_count      (sel_count),
       .scan_idle      (scan_idle),
+      .scan_abandon   (scan_abandon),
+      .bridge_job_valid(bridge_job_valid),
+      .bridge_job     (bridge_job),
+      .bridge_job_ready(bridge_job_ready),
+      .bridge_pay_valid(bridge_pay_valid),
+      .bridge_pay     (bridge_pay),
+      .bridge_pay_ready(bridge_pay_ready),
+      .bridge_idle    (bridge_idle),
       .regs           (regs),
+      .reg_apply_req  (reg_apply_req),
+      .reg_apply_grant(reg_apply_grant),
       .resp_valid     (resp_valid),
       .resp           (resp),
       .resp_ready     (resp_ready),
@@ -113,6 +135,7 @@ module tb;
       .rec_ready   (rec_ready),
       .xoff        (xoff),
       .overflow    (overflow),
+      .record_overflow(record_overflow),
       .free_words  (free_words)
   );
 
@@ -143,6 +166,23 @@ module tb;
   exp_scan                         open_scan;
   logic        [             31:0] payload_cols       [         $];
   int unsigned                     scans_seen;
+  int unsigned                     abandon_delay;
+  int unsigned                     abandons_seen;
+  bit                              abandon_owed;
+
+  // Bridge responder
+  bit                              bridge_active;
+  int unsigned                     bridge_drain;
+  exp_scan                         bridge_scan;
+  logic        [             31:0] bridge_cols        [         $];
+  int unsigned                     bridge_jobs_seen;
+
+  // Register apply
+  bit                              apply_enable;
+  int unsigned                     grants_seen;
+  int unsigned                     apply_quiet;
+  longint                          request_cycle;
+  longint                          longest_wait;
 
   // Responses and counters
   logic        [             31:0] resp_cols          [         $];
@@ -153,6 +193,9 @@ module tb;
   int unsigned                     taps_seen;
   int unsigned                     chsel_seen;
   int unsigned                     overflow_seen;
+  bit                              overflow_allowed;
+  bit                              overflow_phase;
+  int unsigned                     lost_records;
 
   // Timing probes
   longint                          mark_cycle         [int];
@@ -224,24 +267,35 @@ module tb;
           end
         end
         payload_cols.delete();
-        inflight--;
+        if (open_scan.abandon) begin
+          abandon_owed  = 1;
+          abandon_delay = $urandom_range(0, 30);
+        end else begin
+          inflight--;
+        end
         drain = $urandom_range(0, 12);
       end
     end
+    check(!(scan_desc_valid && scan_desc_ready && bridge_active), "SCAN handed to the engine while the bridge runs");
     if (count_payload_gaps && !payload_valid) payload_gap_count++;
 
     // Zero-frame SCANs have no payload beat
     if (inflight != 0 && model.scans.size() != 0 && scans_seen != 0 && model.scans[0].payload.size() == 0 &&
-        !payload_valid) begin
-      void'(model.scans.pop_front());
+        !payload_valid && !abandon_owed) begin
+      open_scan = model.scans.pop_front();
       scans_seen--;
-      inflight--;
+      if (open_scan.abandon) begin
+        abandon_owed  = 1;
+        abandon_delay = $urandom_range(0, 30);
+      end else begin
+        inflight--;
+      end
     end
 
     // Table writes, only with the engine empty
     if (chsel_valid) begin
       chsel_seen++;
-      check(inflight == 0, "CH-SELECT applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active, "CH-SELECT applied while a SCAN is in the engine");
       if (model.chsels.size() == 0) begin
         check(1'b0, "table write with nothing expected");
       end else begin
@@ -256,13 +310,68 @@ module tb;
     // RESET requests
     if (tap_reset_valid) begin
       taps_seen++;
-      check(inflight == 0, "RESET applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active, "RESET applied while a SCAN is in the engine");
       if (model.taps.size() == 0) begin
         check(1'b0, "TAP reset with nothing expected");
       end else begin
         exp_tap_t exp = model.taps.pop_front();
         check(tap_reset_trst == exp.trst, "TAP reset type");
       end
+    end
+  endtask
+
+  // Bridge jobs and payload, only with the engine empty
+  task automatic monitor_bridge();
+    if (bridge_job_valid && bridge_job_ready) begin
+      bridge_jobs_seen++;
+      check(inflight == 0 && !bridge_active, "bridge job while the engine or bridge is busy");
+      if (model.bridge_scans.size() == 0) begin
+        check(1'b0, "bridge job with nothing expected");
+      end else begin
+        bridge_scan = model.bridge_scans.pop_front();
+        check(bridge_job.desc == bridge_scan.desc, $sformatf(
+              "bridge job %p, expected %p", bridge_job.desc, bridge_scan.desc));
+        check(bridge_job.ilv == bridge_scan.ilv && bridge_job.round_bits == bridge_scan.round_bits,
+              "bridge job round settings");
+      end
+      bridge_active = 1;
+      bridge_drain  = $urandom_range(2, 20);
+    end
+    if (bridge_pay_valid && bridge_pay_ready) begin
+      check(bridge_active, "bridge payload before its job");
+      for (int c = 0; c < WORD_COLS; c++) begin
+        if (bridge_pay.col_valid[c]) bridge_cols.push_back(bridge_pay.data[c*COL_BITS+:COL_BITS]);
+      end
+    end
+    if (bridge_active && bridge_scan != null && bridge_cols.size() == bridge_scan.payload.size()) begin
+      foreach (bridge_scan.payload[i]) begin
+        check(bridge_cols[i] == bridge_scan.payload[i], $sformatf("bridge payload column %0d", i));
+      end
+      if (bridge_drain != 0) begin
+        bridge_drain--;
+      end else begin
+        bridge_active = 0;
+        bridge_scan   = null;
+        bridge_cols.delete();
+      end
+    end
+  endtask
+
+  // Grants only at a record boundary with the engine empty, and no record
+  // starts while the settings change
+  task automatic monitor_apply();
+    if (reg_apply_grant) begin
+      grants_seen++;
+      check(reg_apply_req, "grant without a request");
+      check(inflight == 0 && !bridge_active && !abandon_owed, "grant while a SCAN is in the engine");
+      check(!payload_valid && !scan_desc_valid && !bridge_job_valid && !chsel_valid,
+            "grant during a hand-over");
+      if (cycle - request_cycle > longest_wait) longest_wait = cycle - request_cycle;
+      apply_quiet = 3;
+    end else if (apply_quiet != 0) begin
+      apply_quiet--;
+      check(!(scan_desc_valid && scan_desc_ready) && !chsel_valid && !tap_reset_valid &&
+                !(bridge_job_valid && bridge_job_ready), "record started next to a grant");
     end
   endtask
 
@@ -277,6 +386,21 @@ module tb;
     end
     if (!rec.beat.last) return;
     recs_seen++;
+
+    // After an overflow the lost records give way to one FAIL marker, and the
+    // responses of the identical records behind them are not sent
+    if (overflow_phase && rec.kind == REC_FAIL && model.recs.size() != 0 &&
+        model.recs[0].kind == REC_PACKET) begin
+      while (model.recs.size() != 0 && model.recs[0].kind == REC_PACKET) begin
+        void'(model.recs.pop_front());
+        if (model.resps.size() != 0) void'(model.resps.pop_back());
+        if (model.taps.size() != 0) void'(model.taps.pop_back());
+        lost_records++;
+      end
+      model.error_words++;
+      rec_cols.delete();
+      return;
+    end
     if (model.recs.size() == 0) begin
       check(1'b0, $sformatf("record %s with nothing expected", rec.kind.name()));
     end else begin
@@ -337,6 +461,11 @@ module tb;
       resp_ready      <= 1'b0;
       scan_idle       <= 1'b1;
       sel_count       <= '0;
+      scan_abandon    <= 1'b0;
+      bridge_job_ready <= 1'b0;
+      bridge_pay_ready <= 1'b0;
+      bridge_idle     <= 1'b1;
+      reg_apply_req   <= 1'b0;
     end else begin
       int unsigned slot;
       logic [CHAN_COUNT_W-1:0] sum;
@@ -345,6 +474,8 @@ module tb;
       monitor_engine();
       monitor_resp();
       monitor_records();
+      monitor_bridge();
+      monitor_apply();
       if (format_error) format_seen++;
       if (error_word) error_words_seen++;
       if (overflow) overflow_seen++;
@@ -377,7 +508,34 @@ module tb;
 
       if (drain != 0) drain--;
       if (settle != 0) settle--;
-      scan_idle       <= inflight == 0 && drain == 0 && settle == 0;
+
+      // Abandon pulse of a capturing SCAN, ahead of the engine going idle
+      scan_abandon <= 1'b0;
+      if (abandon_owed) begin
+        if (abandon_delay != 0) begin
+          abandon_delay--;
+        end else begin
+          scan_abandon  <= 1'b1;
+          abandon_owed  = 0;
+          abandons_seen++;
+          inflight--;
+        end
+      end
+
+      // Bridge handshakes
+      bridge_job_ready <= $urandom_range(0, 99) < 50;
+      bridge_pay_ready <= $urandom_range(0, 99) < 60;
+      bridge_idle      <= !bridge_active && !(bridge_job_valid && bridge_job_ready);
+
+      // Register write requests, held until granted
+      if (reg_apply_grant) begin
+        reg_apply_req <= 1'b0;
+      end else if (apply_enable && !reg_apply_req && $urandom_range(0, 99) < 2) begin
+        reg_apply_req <= 1'b1;
+        request_cycle = cycle;
+      end
+
+      scan_idle       <= inflight == 0 && drain == 0 && settle == 0 && !abandon_owed;
       scan_desc_ready <= ready_value(desc_mode);
       payload_ready   <= ready_value(payload_mode);
       resp_ready      <= ready_value(resp_mode);
@@ -395,6 +553,7 @@ module tb;
     while (quiet < 60) begin
       @(posedge core_clk);
       quiet = (rec_valid || resp_valid || scan_desc_valid || payload_valid || chsel_valid ||
+               bridge_active || bridge_job_valid || abandon_owed || model.bridge_scans.size() != 0 ||
                model.resps.size() != 0 || model.scans.size() != 0 || model.chsels.size() != 0) ? 0 : quiet + 1;
       if (cycle - start > 150000) begin
         $display("stuck: resps %0d scans %0d chsels %0d taps %0d", model.resps.size(),
@@ -418,7 +577,13 @@ module tb;
     check(error_hold == model.hold, $sformatf(
           "%s: error hold %b, expected %b", name, error_hold, model.hold));
     check(!desel_pending, $sformatf("%s: desel_pending with nothing queued", name));
-    check(overflow_seen == 0, $sformatf("%s: RX buffer overflow", name));
+    check(overflow_allowed || overflow_seen == 0, $sformatf("%s: RX buffer overflow", name));
+    check(model.bridge_scans.size() == 0, $sformatf(
+          "%s: %0d bridge SCANs missing", name, model.bridge_scans.size()));
+    check(abandons_seen == model.abandons, $sformatf(
+          "%s: %0d SCANs abandoned, expected %0d", name, abandons_seen, model.abandons));
+    check(error_words_seen == model.error_words, $sformatf(
+          "%s: %0d ERROR words, expected %0d", name, error_words_seen, model.error_words));
     $display(
         "phase %s done at cycle %0d: checks %0d errors %0d responses %0d records %0d forwarded %0d",
         name, cycle, checks, errors, resp_seen, model.records, model.forwarded);
@@ -478,6 +643,7 @@ module tb;
     cmd_pkt p;
     int unsigned words_before;
     int unsigned model_words_before;
+    int unsigned layout_before_apply;
     errors             = 0;
     checks             = 0;
     cycle              = 0;
@@ -492,6 +658,20 @@ module tb;
     taps_seen          = 0;
     chsel_seen         = 0;
     overflow_seen      = 0;
+    overflow_allowed   = 0;
+    overflow_phase     = 0;
+    lost_records       = 0;
+    abandons_seen      = 0;
+    abandon_owed       = 0;
+    abandon_delay      = 0;
+    bridge_active      = 0;
+    bridge_drain       = 0;
+    bridge_jobs_seen   = 0;
+    apply_enable       = 0;
+    grants_seen        = 0;
+    apply_quiet        = 0;
+    request_cycle      = 0;
+    longest_wait       = 0;
     payload_gap_count  = 0;
     count_payload_gaps = 0;
     clear_while_busy   = 0;
@@ -712,6 +892,144 @@ module tb;
     run_phase("stream");
     check(payload_gap_count == 0, $sformatf(
           "%0d payload gaps between back-to-back SCANs", payload_gap_count));
+
+    // A failed TARGET of the own ID reaching a deselected device is dropped
+    // without error hold
+    for (int i = 0; i < 6; i++) begin
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+      p = pkt_short(CMD_TARGET, OWN_ID);
+      if (i % 2 == 0) p.bad_crc = 1;
+      else p.cols.push_back('0);
+      model.add_packet(p);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    end
+    run_phase("deselected_fail");
+    check(!model.hold, "model in error hold after the deselected failures");
+
+    // Bridge SCANs between engine SCANs, RESETs and responses, with the
+    // bridge entry cleared in between
+    gap_percent = 10;
+    regs.ilv    = 2'd1;
+    model.regs  = regs;
+    model.add_packet(pkt_chselect(16'd5, '{16'h0F0F}));
+    model.add_packet(pkt_scan(8'd0, 4'b0010, 1, 12));
+    model.add_clear(null, 1'b0);
+    for (int i = 0; i < 60; i++) begin
+      automatic int unsigned pick = $urandom_range(0, 9);
+      if (i % 20 == 0) model.add_packet(pkt_chselect(16'd0, '{16'(i % 40 == 0)}));
+      if (pick < 4) begin
+        p = fitting_scan(8'd0, $urandom_range(1, 200), 4'($urandom_range(0, 15)) | 4'b0010);
+        if (!model.bridge_entry) p = pkt_scan(8'd0, 4'b0010, 1, 5);
+      end else if (pick < 7) begin
+        p = fitting_scan(8'd5, $urandom_range(1, 100));
+      end else if (pick == 7) begin
+        p = pkt_short(CMD_RESET, 16'($urandom_range(0, 1)));
+      end else begin
+        p = pkt_short(CMD_TARGET, OWN_ID);
+      end
+      model.add_packet(p);
+      if ($urandom_range(0, 9) == 0 || model.hold) model.add_clear(null, 1'b0);
+    end
+    model.add_clear(null, 1'b0);
+    run_phase("bridge");
+    check(bridge_jobs_seen >= 4, $sformatf("only %0d bridge jobs", bridge_jobs_seen));
+    regs       = REGS_RESET;
+    model.regs = regs;
+
+    // Register writes granted at record boundaries under random traffic
+    apply_enable = 1;
+    model.add_packet(pkt_chselect(16'd0, '{16'h0001}));
+    for (int i = 0; i < 200; i++) begin
+      automatic int unsigned pick = $urandom_range(0, 9);
+      if (pick < 3) p = fitting_scan(busy_group(), $urandom_range(1, 200));
+      else if (pick < 5) p = fitting_scan(8'd0, $urandom_range(1, 60));
+      else if (pick < 7) p = random_chselect();
+      else if (pick < 8) p = pkt_short(CMD_RESET, 16'($urandom_range(0, 1)));
+      else p = pkt_short(CMD_TARGET, OWN_ID);
+      model.add_packet(p, $urandom_range(0, 3));
+    end
+    run_phase("apply");
+    apply_enable = 0;
+    check(grants_seen >= 5, $sformatf("only %0d grants", grants_seen));
+    check(longest_wait < 3000, $sformatf("a request waited %0d cycles", longest_wait));
+
+    layout_before_apply = model.layout_errors;
+    // A write that changes the interleave waits for the SCAN in flight, and
+    // the SCAN behind it is checked with the new setting
+    begin
+      automatic int unsigned grants_before = grants_seen;
+      payload_mode = READY_STALL;
+      model.add_packet(pkt_chselect(16'd3, '{16'h00FF}));
+      model.add_packet(fitting_scan(8'd3, 200));
+      regs.ilv   = 2'd1;
+      model.regs = regs;
+      model.add_packet(fitting_scan(8'd3, 40));
+      model.add_packet(fitting_scan(8'd0, 9));
+      regs.ilv = 2'd0;
+      model.finish();
+      while (model.words.size() != 0) @(posedge core_clk);
+      repeat (40) @(posedge core_clk);
+      reg_apply_req <= 1'b1;
+      request_cycle = cycle;
+      repeat (200) @(posedge core_clk);
+      check(grants_seen == grants_before, "grant while a SCAN waits for its payload");
+      payload_mode = READY_RANDOM;
+      while (!reg_apply_grant) @(posedge core_clk);
+      regs.ilv = 2'd1;
+      run_phase("apply_layout");
+      check(model.layout_errors == layout_before_apply, "layout error in the model");
+      regs       = REGS_RESET;
+      model.regs = regs;
+    end
+
+    // Capture timeouts: the abandoned SCAN returns no SCANR and holds until
+    // CLEAR, also when ingress has moved past that CLEAR already
+    begin
+      automatic int unsigned layout_count = model.layout_errors;
+      model.add_packet(pkt_chselect(16'd9, '{16'h0033}));
+      for (int i = 0; i < 24; i++) begin
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0110));
+        model.abandon_next = (i % 3 == 1);
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0111));
+        model.abandon_next = 0;
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 80), 4'b0010));
+        model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+        if (i % 2 == 0) model.add_clear(null, 1'b0);
+        if (i % 4 == 0) begin
+          p = fitting_scan(8'd9, 20);
+          p.bad_crc = 1;
+          model.add_packet(p);
+          model.add_clear(null, 1'b1);
+        end
+      end
+      model.add_clear(null, 1'b0);
+      run_phase("abandon");
+      check(model.abandons == (CFG.has_capture ? 8 : 0), $sformatf(
+            "%0d SCANs abandoned, expected 8", model.abandons));
+      check(model.layout_errors == layout_count, "layout errors in the abandon phase");
+    end
+
+    // RX buffer overflow with the executor stalled by its responses
+    overflow_allowed = 1;
+    overflow_phase   = 1;
+    lost_records     = 0;
+    resp_mode        = READY_STALL;
+    gap_percent      = 0;
+    for (int i = 0; i < 9400; i++) model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    model.add_clear(null, 1'b0);
+    model.finish();
+    while (model.words.size() != 0) @(posedge core_clk);
+    repeat (20) @(posedge core_clk);
+    resp_mode = READY_RANDOM;
+    run_phase("overflow");
+    check(overflow_seen > 0 && lost_records > 0, $sformatf(
+          "%0d overflows, %0d records lost", overflow_seen, lost_records));
+    overflow_phase   = 0;
+    overflow_allowed = 0;
+    overflow_seen    = 0;
+    model.add_packet(pkt_short(CMD_RESET, 16'h0001));
+    run_phase("after_overflow");
 
     // Deselect: acted-on commands are forwarded from here on
     begin
