@@ -802,7 +802,9 @@ Reset           Effect
 core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected match flag), link state
                 (LINK x1, not aligned), buffers empty, scan engine idle, registers to reset values,
                 counters cleared. tx_data is all zero while it is low. After release the TX sends
-                IDLE blocks until there is something to send.
+                IDLE blocks until there is something to send. The channel clocks stay on the
+                scan clock through the reset and take no partial pulse, except that a capture
+                train in progress is cut and its tile returns to the scan clock at once.
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.

@@ -107,9 +107,10 @@ module ppr_capture
 
   // Forced return. The mux is held in reset for a few cycles after a grace
   // period, so it comes back to the core clock even when the functional clock
-  // has stopped. The reset flop changes on the falling edge, so a forced
-  // return never cuts a core clock pulse short, and its release is timed
-  // against clk0 of the mux.
+  // has stopped. Its reset state passes the core clock, so the reset asserted
+  // by a core reset outside a capture leaves the tile clock untouched. The
+  // flop changes on the falling edge, so a forced return never starts a core
+  // clock pulse part way, and its release is timed against clk0 of the mux.
   always_ff @(negedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       mux_run_q <= 1'b0;
@@ -289,14 +290,19 @@ module ppr_capture
   // The mux resolves its select in both clock domains, so the select may be
   // formed from flops of either. The gate after it passes the scan pulse only
   // while no request is up, and the functional pulses only inside a train.
+  // The train enable is cut by a cancel, because a functional clock that
+  // stops between the enable and its pulse would otherwise let core clock
+  // pulses through after the forced return.
   logic mux_sel;
   logic mux_clk;
   logic gate_en;
 
   assign mux_sel = func_sel_q && allow_q;
-  assign gate_en = (scan_pulse_en && !req_q && return_q == '0) || func_en_q;
+  assign gate_en = (scan_pulse_en && !req_q && return_q == '0) || (func_en_q && allow_q);
 
-  ppr_clock_mux u_mux (
+  ppr_clock_mux #(
+      .RESET_CLK0(1'b1)
+  ) u_mux (
       .clk0   (core_clk),
       .clk1   (func_clk),
       .rst_n  (mux_run_q),

@@ -1,7 +1,9 @@
 // =============================================================================
 // ppr_clock_mux.sv : glitch-free switch between two clocks
 // =============================================================================
-module ppr_clock_mux (
+module ppr_clock_mux #(
+    parameter bit RESET_CLK0 = 1'b0
+) (
     input  logic clk0,
     input  logic clk1,
     input  logic rst_n,
@@ -18,10 +20,12 @@ module ppr_clock_mux (
   // The first flop resolves the asynchronous select, the falling-edge flop
   // changes the enable only while clk0 is low. A side asks only while the
   // other neither asks nor runs, so a select that flips back during a switch
-  // cannot turn both sides on.
+  // cannot turn both sides on. With RESET_CLK0 the reset state passes clk0,
+  // so a reset asserted while clk0 already runs changes no flop and cannot
+  // cut its pulse.
   always_ff @(posedge clk0 or negedge rst_n) begin
     if (!rst_n) begin
-      request0 <= 1'b0;
+      request0 <= RESET_CLK0;
     end else begin
       request0 <= !sel && !request1 && !enable1;
     end
@@ -29,7 +33,7 @@ module ppr_clock_mux (
 
   always_ff @(negedge clk0 or negedge rst_n) begin
     if (!rst_n) begin
-      enable0 <= 1'b0;
+      enable0 <= RESET_CLK0;
     end else begin
       enable0 <= request0;
     end
