@@ -332,6 +332,9 @@ class ppr_test_capture_timeout extends ppr_test;
     else vif.func_stop[0] = 1'b1;
     env.models[0].capture_timeouts++;
     send(scan(0, 1, 4'b0111, 20));
+    // The model is quiet at once, so the clock must stay stopped through the
+    // 1,024 scan cycles (D = 2) of the timeout
+    repeat (3 * 1024) @(posedge vif.ate_clk);
     quiet();
     ppr_log::check(responses(0) == base_count + (CFG_BUILD.has_capture ? 0 : 1),
                    "a SCAN whose capture timed out returned a response");
