@@ -25,12 +25,6 @@ module ppr_capture
     output logic tile_clk
 );
 
-  // Functional cycles from the select to the first pulse enable. The mux
-  // needs up to 6.4 ns of core clock and two functional edges to turn over.
-  localparam int unsigned SWITCH_IN_CYCLES = 8;
-  localparam int unsigned SWITCH_OUT_CYCLES = 3;
-  localparam int unsigned COUNT_W = $clog2(SWITCH_IN_CYCLES);
-
   // Core cycles of the forced return after a cancel
   localparam int unsigned GRACE_CYCLES = 8;
   localparam int unsigned FORCE_CYCLES = 2;
@@ -152,7 +146,7 @@ module ppr_capture
   func_state_e         state_q;
   logic                func_sel_q;
   logic                func_en_q;
-  logic [ COUNT_W-1:0] count_q;
+  logic                clk1_taken;
   logic [         1:0] left_q;
   logic [         5:0] gap_q;
   logic [         5:0] spacing_q;
@@ -204,7 +198,6 @@ module ppr_capture
       ack_q        <= 1'b0;
       func_sel_q   <= 1'b0;
       func_en_q    <= 1'b0;
-      count_q      <= '0;
       left_q       <= '0;
       gap_q        <= '0;
       spacing_q    <= 6'd1;
@@ -218,23 +211,21 @@ module ppr_capture
             left_q       <= pulses;
             spacing_q    <= spacing == '0 ? 6'd1 : spacing;
             func_sel_q   <= 1'b1;
-            count_q      <= COUNT_W'(SWITCH_IN_CYCLES - 1);
             train_done_q <= 1'b0;
             state_q      <= FUNC_SWITCH_IN;
           end
         end
 
+        // The mux has let go of the core clock once it takes the select, so
+        // the enable set here opens the gate for the next rising edge.
         FUNC_SWITCH_IN: begin
           if (withdrawn) begin
             func_sel_q <= 1'b0;
-            count_q    <= COUNT_W'(SWITCH_OUT_CYCLES - 1);
             state_q    <= FUNC_SWITCH_OUT;
-          end else if (count_q == '0) begin
+          end else if (clk1_taken) begin
             func_en_q <= 1'b1;
             gap_q     <= spacing_q - 1'b1;
             state_q   <= FUNC_TRAIN;
-          end else begin
-            count_q <= count_q - 1'b1;
           end
         end
 
@@ -245,7 +236,6 @@ module ppr_capture
             func_en_q    <= 1'b0;
             func_sel_q   <= 1'b0;
             train_done_q <= !withdrawn;
-            count_q      <= COUNT_W'(SWITCH_OUT_CYCLES - 1);
             state_q      <= FUNC_SWITCH_OUT;
           end else if (gap_q == '0) begin
             func_en_q <= 1'b1;
@@ -260,13 +250,13 @@ module ppr_capture
         // The acknowledge leaves only after the mux has let go of the
         // functional clock, so the core side finds its own clock back.
         FUNC_SWITCH_OUT: begin
-          if (count_q != '0) begin
-            count_q <= count_q - 1'b1;
-          end else if (train_done_q && !withdrawn) begin
-            ack_q   <= 1'b1;
-            state_q <= FUNC_ACK;
-          end else begin
-            state_q <= FUNC_IDLE;
+          if (!clk1_taken) begin
+            if (train_done_q && !withdrawn) begin
+              ack_q   <= 1'b1;
+              state_q <= FUNC_ACK;
+            end else begin
+              state_q <= FUNC_IDLE;
+            end
           end
         end
 
@@ -303,11 +293,12 @@ module ppr_capture
   ppr_clock_mux #(
       .RESET_CLK0(1'b1)
   ) u_mux (
-      .clk0   (core_clk),
-      .clk1   (func_clk),
-      .rst_n  (mux_run_q),
-      .sel    (mux_sel),
-      .clk_out(mux_clk)
+      .clk0      (core_clk),
+      .clk1      (func_clk),
+      .rst_n     (mux_run_q),
+      .sel       (mux_sel),
+      .clk_out   (mux_clk),
+      .clk1_taken(clk1_taken)
   );
 
   ppr_clock_gate u_gate (

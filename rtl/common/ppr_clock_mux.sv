@@ -8,7 +8,8 @@ module ppr_clock_mux #(
     input  logic clk1,
     input  logic rst_n,
     input  logic sel,
-    output logic clk_out
+    output logic clk_out,
+    output logic clk1_taken
 );
 
   logic request0;
@@ -57,6 +58,10 @@ module ppr_clock_mux #(
   end
 
   assign clk_out = (clk0 && enable0) || (clk1 && enable1);
+
+  // In the clk1 domain. High from the edge after which the next clk1 pulse
+  // passes whole, low from the edge after which no clk1 pulse passes.
+  assign clk1_taken = request1;
 
   // ---------------------------------------------------------------------------
   // Assertions

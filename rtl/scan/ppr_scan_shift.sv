@@ -398,7 +398,24 @@ module ppr_scan_shift
     end
   end
 
-  assign capture_ok        = ok_q;
+  // The acknowledges are watched in every core cycle, so the job can go to
+  // the collector before the plan that raises SE, and the first shift is
+  // not held back by it. Until the requests are out the acknowledges still
+  // show the previous capture.
+  logic issued_q;
+  logic acked_all_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      issued_q    <= 1'b0;
+      acked_all_q <= 1'b0;
+    end else begin
+      issued_q    <= state_q == SEQ_WAIT && (issued_q || (apply_tick && plan_start_q != '0));
+      acked_all_q <= state_q == SEQ_WAIT && issued_q && cap_missing == '0;
+    end
+  end
+
+  assign capture_ok        = ok_q || acked_all_q;
   assign capture_abandoned = abandoned_q;
   assign scan_abandon      = abandon_q;
   assign capture_timeout   = abandon_q;

@@ -40,7 +40,9 @@ exercised by the tests that `make test` runs.
 * Scan distribution for groups 1 to 32, all groups (0xFF) and broadcast (0xFE):
   round extraction, interleave 1, 2, 4 and 8, round size padding, a butterfly
   expand network, shift FIFOs, exact Cycle-Count shifts with gated channel
-  clocks, capture as one scan-clock pulse with scan enable low, update.
+  clocks, capture as one scan-clock pulse with scan enable low in the lean build
+  and as a functional-clock train from a capture controller per tile in the
+  default build (request and acknowledge, timeout and abandon), update.
 * Response collection into SCANR in the layout of its SCAN, and a response
   buffer of three payloads that holds the scan engine back when it is full.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
@@ -62,7 +64,7 @@ The figures below come from the make targets named with them.
 | RX buffer peak, three-device ring, x1 | no overflow | 358 and 393 words by the same two estimates | `make test` (xoff_level_ring) |
 | Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
 | Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
-| Scan-clock duty with C, S and U in every SCAN, 512 channels | reported against 97% | 97.34% | `make test` (scan_dist unit test) |
+| Scan-clock duty with C, S and U in every SCAN, 512 channels, D = 2, 64 shifts, capture controllers | reported against 97% | 89.04% to 89.35% over the three seeds | `make test` (scan_dist unit test) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
 | Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
@@ -80,8 +82,6 @@ interleave 1, round size N x I, compare off).
 
 * Pin TAP, register file and the packet bridge: `tdo` and `tdo_en` are held low,
   and a SCAN to ID 0 is treated as a layout error (error hold, no SCANR).
-* Capture controllers: every capture is one scan-clock pulse with scan enable
-  low, also in the default build, and `func_clk` and `func_rst_n` are unused.
 * RAW mode: a RAW packet is a format error in both builds.
 * Bonding and deskew alignment in x2 and x4, and the IDLE tags of the elastic
   buffers that keep bonded lanes aligned.
