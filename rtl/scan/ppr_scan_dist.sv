@@ -4,10 +4,12 @@
 module ppr_scan_dist
   import ppr_pkg::*;
 #(
-    parameter ppr_cfg_t CFG    = CFG_BUILD,
-    parameter type      desc_t = scan_desc_t,
-    parameter type      pay_t  = colword_t,
-    parameter type      job_t  = scan_job_t
+    parameter ppr_cfg_t CFG        = CFG_BUILD,
+    parameter type      desc_t     = scan_desc_t,
+    parameter type      pay_t      = colword_t,
+    parameter type      job_t      = scan_job_t,
+    parameter type      table_wr_t = chsel_wr_t,
+    parameter type      count_t    = sel_count_t
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -23,10 +25,10 @@ module ppr_scan_dist
     // verilator lint_on UNUSEDSIGNAL
 
     // Tables
-    input  logic       chsel_valid,
-    input  chsel_wr_t  chsel,
-    output sel_count_t sel_count,
-    output logic       scan_idle,
+    input  logic      chsel_valid,
+    input  table_wr_t chsel,
+    output count_t    sel_count,
+    output logic      scan_idle,
 
     // SCANs from the executor
     input  logic  scan_desc_valid,
@@ -108,7 +110,10 @@ module ppr_scan_dist
   logic                                      bridge;
   // verilator lint_on UNUSEDSIGNAL
 
-  ppr_scan_tables u_tables (
+  ppr_scan_tables #(
+      .table_wr_t(table_wr_t),
+      .count_t   (count_t)
+  ) u_tables (
       .core_clk   (core_clk),
       .core_rst_n (core_rst_n),
       .chsel_valid(chsel_valid),
@@ -496,6 +501,11 @@ module ppr_scan_dist
   a_job_skip_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && ctx_q[job_idx].desc.icsu[ICSU_C]);
+
+  // The executor takes the abandon before the engine can report idle
+  a_abandon_before_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      scan_abandon |-> ctx_count != '0 && !scan_idle);
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -3,13 +3,16 @@
 // =============================================================================
 module ppr_scan_tables
   import ppr_pkg::*;
-(
+#(
+    parameter type table_wr_t = chsel_wr_t,
+    parameter type count_t    = sel_count_t
+) (
     input logic core_clk,
     input logic core_rst_n,
 
     // Table writes
     input logic      chsel_valid,
-    input chsel_wr_t chsel,
+    input table_wr_t chsel,
 
     // Tables
     output logic [ NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry,
@@ -17,7 +20,7 @@ module ppr_scan_tables
     output logic                                    bridge,
 
     // Popcounts, one cycle behind the tables (the total two)
-    output sel_count_t sel_count
+    output count_t sel_count
 );
 
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);

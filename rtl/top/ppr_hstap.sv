@@ -290,10 +290,12 @@ module ppr_hstap
   logic [4:0]  timeout_tile;
 
   ppr_scan_dist #(
-    .CFG   (CFG),
-    .desc_t(scan_desc_t),
-    .pay_t (colword_t),
-    .job_t (scan_job_t)
+    .CFG       (CFG),
+    .desc_t    (scan_desc_t),
+    .pay_t     (colword_t),
+    .job_t     (scan_job_t),
+    .table_wr_t(chsel_wr_t),
+    .count_t   (sel_count_t)
   ) u_scan_dist (
     .core_clk        (core_clk),
     .core_rst_n      (core_rst_sync_n),
