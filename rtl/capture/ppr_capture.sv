@@ -330,7 +330,7 @@ module ppr_capture
 
   a_ack_after_train :
   assert property (@(posedge func_clk) disable iff (!func_rst_sync_n)
-      $rose(ack_q) |-> !func_sel_q && !func_en_q);
+      $rose(ack_q) |-> !func_sel_q && !func_en_q && !clk1_taken);
 
   a_func_known :
   assert property (@(posedge func_clk) disable iff (!func_rst_sync_n)
