@@ -64,7 +64,7 @@ The figures below come from the make targets named with them.
 | RX buffer peak, three-device ring, x1 | no overflow | 358 and 393 words by the same two estimates | `make test` (xoff_level_ring) |
 | Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
 | Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
-| Scan-clock duty with C, S and U in every SCAN, 512 channels, D = 2, 64 shifts, capture controllers | reported against 97% | 89.04% to 89.35% over the three seeds | `make test` (scan_dist unit test) |
+| Scan-clock duty with C, S and U in every SCAN, 512 channels, D = 2, 64 shifts, capture controllers | reported against 97% | 89.04% on each of the three seeds | `make test` (scan_dist unit test) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
 | Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
