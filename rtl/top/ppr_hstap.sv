@@ -196,9 +196,6 @@ module ppr_hstap
   logic       bridge_pay_ready;
   logic       bridge_idle;
 
-  // Driven later by the capture side of the scan engine
-  assign scan_abandon     = 1'b0;
-
   ppr_cmd #(
     .CFG          (CFG),
     .frame_t      (frm_t),
@@ -294,12 +291,21 @@ module ppr_hstap
   logic        pay_ready;
   logic [1:0]  pay_complete;
   logic        pay_released;
+  logic        capture_timeout;
+  logic [4:0]  timeout_tile;
 
   ppr_scan_dist #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .desc_t    (scan_desc_t),
+    .pay_t     (colword_t),
+    .job_t     (scan_job_t),
+    .table_wr_t(chsel_wr_t),
+    .count_t   (sel_count_t)
   ) u_scan_dist (
     .core_clk        (core_clk),
     .core_rst_n      (core_rst_sync_n),
+    .func_clk        (func_clk),
+    .func_rst_n      (func_rst_n),
     .regs            (regs),
     .chsel_valid     (chsel_valid),
     .chsel           (chsel),
@@ -318,6 +324,9 @@ module ppr_hstap
     .sample_expected (sample_expected),
     .sample_mask     (sample_mask),
     .collect_idle    (collect_idle),
+    .scan_abandon    (scan_abandon),
+    .capture_timeout (capture_timeout),
+    .timeout_tile    (timeout_tile),
     .chan_clk        (chan_clk),
     .chan_scan_in    (chan_scan_in),
     .tile_scan_en    (tile_scan_en),
@@ -498,9 +507,8 @@ module ppr_hstap
     status_evt.error_hold      = error_hold;
     status_evt.aligned         = aligned;
     status_evt.xoff            = flow_xoff;
-    // Capture timeouts come with the capture controllers
-    status_evt.capture_timeout = 1'b0;
-    status_evt.timeout_tile    = '0;
+    status_evt.capture_timeout = capture_timeout;
+    status_evt.timeout_tile    = timeout_tile;
     status_evt.locked          = lane_locked;
   end
 
