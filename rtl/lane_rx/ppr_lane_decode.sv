@@ -11,7 +11,8 @@ module ppr_lane_decode
     input  logic                  in_valid,
     input  logic [BLOCK_BITS-1:0] in_block,
     output logic                  out_valid,
-    output blk_t                  out_block
+    output blk_t                  out_block,
+    output logic [BLOCK_BITS-1:0] out_plain
 );
 
   localparam int unsigned PAYLOAD_BITS = BLOCK_BITS - 2;
@@ -127,6 +128,7 @@ module ppr_lane_decode
   always_ff @(posedge clk) begin
     history_q <= received[PAYLOAD_BITS+:SCRAMBLER_BITS];
     out_block <= decoded;
+    out_plain <= {payload, in_block[1:0]};
   end
 
   // ---------------------------------------------------------------------------

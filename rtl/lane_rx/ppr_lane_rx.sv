@@ -4,11 +4,8 @@
 module ppr_lane_rx
   import ppr_pkg::*;
 #(
-    // The lane has no build options of its own
-    // verilator lint_off UNUSEDPARAM
-    parameter ppr_cfg_t CFG = CFG_BUILD,
-    // verilator lint_on UNUSEDPARAM
-    parameter type blk_t = block_t
+    parameter ppr_cfg_t CFG   = CFG_BUILD,
+    parameter type      blk_t = block_t
 ) (
     // Lane side
     input logic                  rx_clk,
@@ -16,13 +13,14 @@ module ppr_lane_rx
     input logic [BLOCK_BITS-1:0] rx_data,
 
     // Core side
-    input  logic core_clk,
-    input  logic core_rst_n,
-    output logic blk_valid,
-    output blk_t blk,
-    output logic locked,
-    output logic code_err,
-    output logic lock_lost
+    input  logic                  core_clk,
+    input  logic                  core_rst_n,
+    output logic                  blk_valid,
+    output blk_t                  blk,
+    output logic [BLOCK_BITS-1:0] blk_plain,
+    output logic                  locked,
+    output logic                  code_err,
+    output logic                  lock_lost
 );
 
   localparam int unsigned EB_DEPTH = 16;
@@ -41,13 +39,16 @@ module ppr_lane_rx
       eb_delete: 1'b0,
       col: '{COL_P_CHAR, COL_P_CHAR}
   };
+  localparam logic [BLOCK_BITS-1:0] IDLE_PLAIN = {{8{CHAR_IDLE}}, SYNC_CTRL};
 
   typedef logic [EB_LEVEL_BITS-1:0] level_t;
 
-  // First block written after a gap, which restarts the read side
+  // First block written after a gap, which restarts the read side. The plain
+  // block is the descrambled line content for the RAW loop.
   typedef struct packed {
-    logic first;
-    blk_t blk;
+    logic                  first;
+    blk_t                  blk;
+    logic [BLOCK_BITS-1:0] plain;
   } eb_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -67,8 +68,9 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // Descramble and decode
   // ---------------------------------------------------------------------------
-  logic decoded_valid;
-  blk_t decoded_block;
+  logic                  decoded_valid;
+  blk_t                  decoded_block;
+  logic [BLOCK_BITS-1:0] decoded_plain;
 
   ppr_lane_decode #(
       .blk_t(blk_t)
@@ -78,7 +80,8 @@ module ppr_lane_rx
       .in_valid (rx_locked),
       .in_block (aligned_block),
       .out_valid(decoded_valid),
-      .out_block(decoded_block)
+      .out_block(decoded_block),
+      .out_plain(decoded_plain)
   );
 
   // ---------------------------------------------------------------------------
@@ -102,9 +105,13 @@ module ppr_lane_rx
                   & (decoded_block.link == LINK_IDLE);
   assign wr_valid = decoded_valid & ~delete;
 
+  // A build without RAW writes no plain blocks, so their storage is removed
   always_comb begin
-    wr_entry               = '{first: first_pending_q, blk: decoded_block};
+    wr_entry               = '{first: first_pending_q, blk: decoded_block, plain: '0};
     wr_entry.blk.eb_delete = deleted_q & ~first_pending_q;
+    if (CFG.has_raw) begin
+      wr_entry.plain = decoded_plain;
+    end
   end
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
@@ -205,6 +212,7 @@ module ppr_lane_rx
       fill_high_q   <= 1'b0;
       blk_valid     <= 1'b0;
       blk           <= IDLE_BLOCK;
+      blk_plain     <= IDLE_PLAIN;
       code_err      <= 1'b0;
       lock_lost     <= 1'b0;
     end else begin
@@ -222,9 +230,11 @@ module ppr_lane_rx
       blk_valid   <= start | take | insert;
       code_err    <= (start | take) & rd_entry.blk.code_err;
       if (start || take) begin
-        blk <= rd_entry.blk;
+        blk       <= rd_entry.blk;
+        blk_plain <= rd_entry.plain;
       end else if (insert) begin
-        blk <= IDLE_BLOCK;
+        blk       <= IDLE_BLOCK;
+        blk_plain <= IDLE_PLAIN;
       end
     end
   end
