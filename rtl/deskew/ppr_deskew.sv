@@ -16,8 +16,9 @@ module ppr_deskew
     input blk_t [NUM_LANES-1:0] blk,
     input logic [NUM_LANES-1:0] locked,
 
-    // LINK register
+    // LINK register and RAW mode
     input lanes_e lanes,
+    input logic   hold,
 
     // Word stream
     output ws_t  ws,
@@ -93,7 +94,8 @@ module ppr_deskew
   // Mode
   // ---------------------------------------------------------------------------
   // The LINK value is registered before use, and value 3 acts as x1. x2 uses
-  // lanes 0 and 1.
+  // lanes 0 and 1. A change of LINK and every cycle of RAW mode restart the
+  // link, which drops alignment without a loss.
   function automatic logic [NUM_LANES-1:0] mode_lanes(lanes_e mode);
     unique case (mode)
       LANES_X4: return NUM_LANES'(4'b1111);
@@ -105,12 +107,13 @@ module ppr_deskew
   lanes_e                 mode_q;
   lanes_e                 mode_before_q;
   logic                   mode_x1;
-  logic                   mode_change;
+  logic                   hold_q;
+  logic                   restart;
   logic   [NUM_LANES-1:0] lane_active;
   logic   [NUM_LANES-1:0] lane_active_before;
 
   assign mode_x1            = mode_q == LANES_X1;
-  assign mode_change        = mode_q != mode_before_q;
+  assign restart            = mode_q != mode_before_q || hold_q;
   assign lane_active        = mode_lanes(mode_q);
   assign lane_active_before = mode_lanes(mode_before_q);
 
@@ -118,9 +121,11 @@ module ppr_deskew
     if (!core_rst_n) begin
       mode_q        <= LANES_X1;
       mode_before_q <= LANES_X1;
+      hold_q        <= 1'b0;
     end else begin
       mode_q        <= (lanes inside {LANES_X2, LANES_X4}) ? lanes : LANES_X1;
       mode_before_q <= mode_q;
+      hold_q        <= hold;
     end
   end
 
@@ -168,7 +173,7 @@ module ppr_deskew
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         after_bond_q <= 1'b0;
-      end else if (!locked[lane] || mode_change) begin
+      end else if (!locked[lane] || restart) begin
         after_bond_q <= 1'b0;
       end else if (write) begin
         after_bond_q <= entry.bond_head;
@@ -181,7 +186,7 @@ module ppr_deskew
     ) u_fifo (
         .core_clk  (core_clk),
         .core_rst_n(core_rst_n),
-        .flush     (!locked[lane] || !lane_active[lane] || mode_change || overflow[lane]),
+        .flush     (!locked[lane] || !lane_active[lane] || restart || overflow[lane]),
         .wr_valid  (write),
         .wr_data   (entry),
         .overflow  (overflow[lane]),
@@ -279,15 +284,15 @@ module ppr_deskew
   assign lane_loss = aligned_q && ((lane_active_before & ~locked) != '0
                                    || (lane_active_before & overflow) != '0);
   assign loss = lane_loss || set_loss;
-  assign read_enable = aligned_q && mode_x1 && !mode_change && !lane_loss;
+  assign read_enable = aligned_q && mode_x1 && !restart && !lane_loss;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       aligned_q <= 1'b0;
     end else if (mode_x1) begin
-      aligned_q <= !mode_change && locked[first_lane] && !loss;
+      aligned_q <= !restart && locked[first_lane] && !loss;
     end else begin
-      aligned_q <= !mode_change && (aligned_q && !loss || align_now);
+      aligned_q <= !restart && (aligned_q && !loss || align_now);
     end
   end
 
@@ -296,7 +301,7 @@ module ppr_deskew
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
         lane_map_q[l] <= lane_idx_t'(l);
       end
-    end else if (mode_change) begin
+    end else if (restart) begin
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
         lane_map_q[l] <= lane_idx_t'(l);
       end
@@ -343,7 +348,7 @@ module ppr_deskew
   assign set1_ready  = (pos1_valid | ~lane_active) == '1;
   assign set1_idle   = (pos1_idle & lane_active) != '0;
   assign set1_bond   = (pos1_bond & lane_active) != '0;
-  assign bonded_read = !mode_x1 && !mode_change && aligned_q && !lane_loss && heads_ready;
+  assign bonded_read = !mode_x1 && !restart && aligned_q && !lane_loss && heads_ready;
   assign use_pos1    = bonded_read && set0_idle && set1_ready && (set1_idle || !set1_bond);
 
   // The entry of each lane that the data set uses
@@ -392,7 +397,7 @@ module ppr_deskew
           take            = 1'b1;
         end
       end
-    end else if (!mode_change && !aligned_q) begin
+    end else if (!restart && !aligned_q) begin
       // Bonded search: each lane drops everything ahead of a whole BOND packet
       // and holds the packet until every active lane has one. Two entries go
       // per cycle where possible, so a backlog left from the last alignment
@@ -489,7 +494,7 @@ module ppr_deskew
       virt_used_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NUM_LANES; l++) begin
-        if (!locked[l] || !lane_active[l] || mode_change || overflow[l]) begin
+        if (!locked[l] || !lane_active[l] || restart || overflow[l]) begin
           virt_used_q[l] <= 1'b0;
         end else begin
           virt_used_q[l] <= virt_used_d[l];
@@ -525,7 +530,7 @@ module ppr_deskew
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       blocks_q <= '0;
-    end else if (split || mode_change || (mode_x1 ? !read_enable : !aligned_q || loss)) begin
+    end else if (split || restart || (mode_x1 ? !read_enable : !aligned_q || loss)) begin
       blocks_q <= '0;
     end else if (word_done) begin
       blocks_q <= '0;
@@ -559,7 +564,7 @@ module ppr_deskew
     end else begin
       ws_valid_q <= word_done;
       ws_evt_q   <= evt;
-      ws_break   <= split || (aligned_q && (loss || mode_change));
+      ws_break   <= split || (aligned_q && (loss || restart));
       align_lost <= loss;
     end
   end
@@ -633,7 +638,7 @@ module ppr_deskew
 
   a_x2_map_in_pair :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   mode_q == LANES_X2 && !mode_change |-> lane_map_q[0] < 2 && lane_map_q[1] < 2);
+                   mode_q == LANES_X2 && !restart |-> lane_map_q[0] < 2 && lane_map_q[1] < 2);
 
   a_bonded_lanes_move_together :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

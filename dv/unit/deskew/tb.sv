@@ -33,6 +33,7 @@ module tb;
       .blk       (blk),
       .locked    (locked),
       .lanes     (lanes),
+      .hold      (1'b0),
       .ws        (ws),
       .ws_break  (ws_break),
       .aligned   (aligned),
