@@ -36,6 +36,13 @@ module ppr_tx
     input logic error_word,
     input logic align_lost,
 
+    // RAW loop source, after the elastic buffers
+    input  logic  [NUM_LANES-1:0]                 rx_valid,
+    input  link_e [NUM_LANES-1:0]                 rx_link,
+    input  logic  [NUM_LANES-1:0][BLOCK_BITS-1:0] rx_plain,
+    input  logic                                  tap_reset,
+    output logic                                  raw_active,
+
     // Lanes and status
     output logic [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data,
     output logic                                 flow_xoff
@@ -81,6 +88,8 @@ module ppr_tx
   link_e        slot_link;
   logic   [1:0] slot_blk;
   lanes_e       slot_lanes;
+  logic         rawr_sent;
+  logic  [31:0] rawr_count;
 
   ppr_tx_arb #(
       .CFG  (CFG),
@@ -105,6 +114,9 @@ module ppr_tx
       .error_word   (error_word),
       .align_lost   (align_lost),
       .flow_xoff    (flow_xoff),
+      .raw_active   (raw_active),
+      .rawr_sent    (rawr_sent),
+      .rawr_count   (rawr_count),
       .slot_word    (slot_word),
       .slot_link    (slot_link),
       .slot_blk     (slot_blk),
@@ -112,16 +124,52 @@ module ppr_tx
   );
 
   // ---------------------------------------------------------------------------
+  // RAW loop
+  // ---------------------------------------------------------------------------
+  logic                                 loop_active;
+  logic [NUM_LANES-1:0]                 loop_send;
+  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] loop_plain;
+
+  if (CFG.has_raw) begin : g_loop
+    ppr_tx_loop u_loop (
+        .core_clk  (core_clk),
+        .core_rst_n(core_rst_n),
+        .lanes     (lanes),
+        .start     (rawr_sent),
+        .count     (rawr_count),
+        .rx_valid  (rx_valid),
+        .rx_link   (rx_link),
+        .rx_plain  (rx_plain),
+        .tap_reset (tap_reset),
+        .active    (loop_active),
+        .send      (loop_send),
+        .plain     (loop_plain)
+    );
+  end else begin : g_no_loop
+    // RAW is a format error in this build, so the loop inputs go unread
+    logic unused_loop;
+    assign unused_loop = ^{rawr_sent, rawr_count, rx_valid, rx_link, rx_plain, tap_reset};
+    assign loop_active = 1'b0;
+    assign loop_send   = '0;
+    assign loop_plain  = '0;
+  end
+
+  assign raw_active = loop_active;
+
+  // ---------------------------------------------------------------------------
   // Encode
   // ---------------------------------------------------------------------------
   ppr_tx_encode u_encode (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_n),
-      .slot_word (slot_word),
-      .slot_link (slot_link),
-      .slot_blk  (slot_blk),
-      .slot_lanes(slot_lanes),
-      .tx_data   (tx_data)
+      .core_clk   (core_clk),
+      .core_rst_n (core_rst_n),
+      .slot_word  (slot_word),
+      .slot_link  (slot_link),
+      .slot_blk   (slot_blk),
+      .slot_lanes (slot_lanes),
+      .loop_active(loop_active),
+      .loop_send  (loop_send),
+      .loop_plain (loop_plain),
+      .tx_data    (tx_data)
   );
 
   // ---------------------------------------------------------------------------

@@ -33,6 +33,11 @@ module ppr_tx_arb
     input  logic align_lost,
     output logic flow_xoff,
 
+    // RAW mode
+    input  logic        raw_active,
+    output logic        rawr_sent,
+    output logic [31:0] rawr_count,
+
     // Slot to the encoder
     output word_t        slot_word,
     output link_e        slot_link,
@@ -152,6 +157,7 @@ module ppr_tx_arb
   logic                  resp_first_q;
   logic                  sop_tail_q;
   logic                  spacer_q;
+  logic                  rawr_armed_q;
 
   // ---------------------------------------------------------------------------
   // Start decisions
@@ -166,6 +172,11 @@ module ppr_tx_arb
   logic                  spacing;
   logic                  path_empty;
 
+  // From a RAWR until the end of the loop no item is taken and the slots hold
+  // IDLE, which the encoder replaces with the looped blocks.
+  logic frozen;
+
+  assign frozen   = raw_active || rawr_armed_q;
   assign gap      = !fwd_valid && queue_count_q == '0;
   assign boundary = !fwd_open_q && queue_count_q == '0;
 
@@ -180,8 +191,8 @@ module ppr_tx_arb
     assign path_empty  = gap;
   end
 
-  assign error_go = alive_q && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
-  assign resp_want = alive_q && slot_done && !own_active_q && boundary && !error_go
+  assign error_go = alive_q && !frozen && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
+  assign resp_want = alive_q && !frozen && slot_done && !own_active_q && boundary && !error_go
                    && frame_ready && !rx_xoff_q && room && (gap || resp_first_q);
 
   // A response starts in column 0, so it waits behind one fill word when the
@@ -191,7 +202,7 @@ module ppr_tx_arb
   assign fill_go = resp_want && sop_tail_q;
   assign spacing = spacer_q && !slot_done;
 
-  assign fwd_ready = alive_q && !own_active_q && !resp_go && !fill_go && !spacing
+  assign fwd_ready = alive_q && !frozen && !own_active_q && !resp_go && !fill_go && !spacing
                    && queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH - 2);
   assign fwd_take = fwd_valid && fwd_ready;
 
@@ -227,7 +238,9 @@ module ppr_tx_arb
 
   always_comb begin
     src = SRC_IDLE;
-    if (own_active_q) begin
+    if (frozen) begin
+      src = SRC_IDLE;
+    end else if (own_active_q) begin
       if (idle_due) begin
         src = SRC_IDLE;
       end else if (flow_change) begin
@@ -310,6 +323,40 @@ module ppr_tx_arb
     queue_pushes = '0;
     if (fwd_take) begin
       queue_pushes = direct ? 2'(fwd_two) : 2'(fwd_has_evt) + 2'(fwd.valid);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RAWR
+  // ---------------------------------------------------------------------------
+  // A RAWR is one word (S, COUNT, CRC, T). The loop starts after its last
+  // block, and the COUNT is taken from the word itself.
+  logic rawr_start;
+
+  if (CFG.has_raw) begin : g_rawr
+    assign rawr_start = frame_start && frame_word[0].data[15:8] == RSP_RAWR;
+  end else begin : g_no_rawr
+    assign rawr_start = 1'b0;
+  end
+
+  assign rawr_sent = rawr_armed_q && slot_done;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rawr_armed_q <= 1'b0;
+      rawr_count   <= '0;
+    end else begin
+      if (rawr_start) begin
+        rawr_armed_q <= 1'b1;
+        rawr_count   <= {
+          frame_word[1].data[7:0],
+          frame_word[1].data[15:8],
+          frame_word[1].data[23:16],
+          frame_word[1].data[31:24]
+        };
+      end else if (rawr_sent) begin
+        rawr_armed_q <= 1'b0;
+      end
     end
   end
 
@@ -470,6 +517,13 @@ module ppr_tx_arb
 
   a_slot_index :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) slot_blk <= slot_last_q);
+
+  a_rawr_alone :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) rawr_start |-> frame_last);
+
+  a_quiet_in_raw :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   raw_active |-> !fwd_ready && !frame_pop && slot_link == LINK_IDLE);
 
   a_fwd_item_nonempty :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

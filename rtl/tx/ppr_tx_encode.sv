@@ -13,6 +13,11 @@ module ppr_tx_encode
     input logic   [1:0] slot_blk,
     input lanes_e       slot_lanes,
 
+    // RAW loop
+    input logic                                 loop_active,
+    input logic [NUM_LANES-1:0]                 loop_send,
+    input logic [NUM_LANES-1:0][BLOCK_BITS-1:0] loop_plain,
+
     // Lanes
     output logic [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data
 );
@@ -153,6 +158,22 @@ module ppr_tx_encode
   end
 
   // ---------------------------------------------------------------------------
+  // RAW loop
+  // ---------------------------------------------------------------------------
+  // A looped block keeps its received sync header, even a 00 or 11 one, and a
+  // lane with no block to loop sends IDLE.
+  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] line_out;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      line_out[lane] = {plain[lane].payload, plain[lane].ctrl ? SYNC_CTRL : SYNC_DATA};
+      if (loop_active) begin
+        line_out[lane] = loop_send[lane] ? loop_plain[lane] : {{8{CHAR_IDLE}}, SYNC_CTRL};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Scrambler
   // ---------------------------------------------------------------------------
   // x^58 + x^39 + 1 over the payload in transmission order. The history is the
@@ -172,8 +193,8 @@ module ppr_tx_encode
   always_comb begin
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       tx_next[lane] = {
-        scramble(plain[lane].payload, tx_data[lane][BLOCK_BITS-1-:SCRAMBLER_BITS]),
-        plain[lane].ctrl ? SYNC_CTRL : SYNC_DATA
+        scramble(line_out[lane][BLOCK_BITS-1:2], tx_data[lane][BLOCK_BITS-1-:SCRAMBLER_BITS]),
+        line_out[lane][1:0]
       };
     end
   end

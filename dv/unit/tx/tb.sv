@@ -86,6 +86,11 @@ module tb;
       .desel_pending(desel_pending),
       .error_word   (error_word),
       .align_lost   (align_lost),
+      .rx_valid     ('0),
+      .rx_link      ({NUM_LANES{LINK_NONE}}),
+      .rx_plain     ('0),
+      .tap_reset    (1'b0),
+      .raw_active   (),
       .tx_data      (tx_data),
       .flow_xoff    (flow_xoff)
   );
