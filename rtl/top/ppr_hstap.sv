@@ -86,8 +86,10 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Lane receive
   // ---------------------------------------------------------------------------
-  logic   [NUM_LANES-1:0] lane_blk_valid;
-  block_t [NUM_LANES-1:0] lane_blk;
+  logic   [NUM_LANES-1:0]                 lane_blk_valid;
+  block_t [NUM_LANES-1:0]                 lane_blk;
+  logic   [NUM_LANES-1:0][BLOCK_BITS-1:0] lane_blk_plain;
+  link_e  [NUM_LANES-1:0]                 lane_link;
   logic   [NUM_LANES-1:0] lane_locked;
   logic   [NUM_LANES-1:0] lane_code_err;
   logic   [NUM_LANES-1:0] lane_lock_lost;
@@ -104,10 +106,13 @@ module ppr_hstap
       .core_rst_n(core_rst_sync_n),
       .blk_valid (lane_blk_valid[lane]),
       .blk       (lane_blk[lane]),
+      .blk_plain (lane_blk_plain[lane]),
       .locked    (lane_locked[lane]),
       .code_err  (lane_code_err[lane]),
       .lock_lost (lane_lock_lost[lane])
     );
+
+    assign lane_link[lane] = lane_blk[lane].link;
   end
 
   // ---------------------------------------------------------------------------
@@ -117,6 +122,7 @@ module ppr_hstap
   logic     ws_break;
   logic     aligned;
   logic     align_lost;
+  logic     raw_active;
   frm_t     frm;
   logic     crc_error;
   logic     frame_error;
@@ -132,6 +138,7 @@ module ppr_hstap
     .blk       (lane_blk),
     .locked    (lane_locked),
     .lanes     (regs.lanes),
+    .hold      (raw_active),
     .ws        (ws),
     .ws_break  (ws_break),
     .aligned   (aligned),
@@ -249,6 +256,7 @@ module ppr_hstap
     .error_word     (error_word),
     .tap_reset_valid(tap_reset_valid),
     .tap_reset_trst (tap_reset_trst),
+    .raw_active     (raw_active),
     .selected       (selected),
     .target_id      (target_id),
     .error_hold     (error_hold),
@@ -410,6 +418,7 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Forwarding and transmit
   // ---------------------------------------------------------------------------
+  logic       tap_rst_core_n;
   logic       fwd_valid;
   fwd_out_t   fwd_out;
   logic       fwd_ready;
@@ -430,6 +439,13 @@ module ppr_hstap
     .out_ready (fwd_ready),
     .fifo_free (fwd_fifo_free),
     .discard   (fwd_discard)
+  );
+
+  // A TAP reset of any length ends the RAW loop
+  ppr_reset_sync u_tap_reset_in_core (
+    .clk   (core_clk),
+    .arst_n(tap_rst_n),
+    .rst_n (tap_rst_core_n)
   );
 
   ppr_tx #(
@@ -456,6 +472,11 @@ module ppr_hstap
     .desel_pending(desel_pending),
     .error_word   (error_word),
     .align_lost   (align_lost),
+    .rx_valid     (lane_blk_valid),
+    .rx_link      (lane_link),
+    .rx_plain     (lane_blk_plain),
+    .tap_reset    (!tap_rst_core_n),
+    .raw_active   (raw_active),
     .tx_data      (tx_data),
     .flow_xoff    (flow_xoff)
   );
