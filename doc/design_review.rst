@@ -90,7 +90,8 @@ DR-13 to DR-18 come from the second reading.
      - high
      - The ATE sends IDLE until RAWR. COUNT counts from the switch, and a BOND
        set is needed after exit.
-     - Not built. RAW is a format error in both builds.
+     - Built in the default build. raw_loop unit test (COUNT 1, 1,000 and 0
+       ended by CLEAR and by a TAP reset, x1 and x4) and the cmd unit test.
    * - DR-9
      - A capture whose functional clock stopped mid-train, leaving the tile
        clock on the functional side.

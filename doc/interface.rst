@@ -414,6 +414,66 @@ The executor takes committed records and markers in order.
 * A FAIL marker starts error hold and a CLEAR marker ends it. Every record between
   them is discarded with no response.
 
+6.3 RAW mode
+------------
+
+RAW mode loops each receive lane back to its transmit lane for a bit error test
+of the link. It is built in the default build, and the lean build treats RAW as
+a format error.
+
+A RAW executes in record order like RESET and returns RAWR with the same COUNT.
+Bytes 2 and 3 of its S column are not checked and are echoed in RAWR. The
+executor starts no further record until RAW mode has ended. The device switches
+to the loop at the first word boundary after the last block of RAWR has left on
+TX. The ATE sends only IDLE until RAWR has arrived, and then its raw pattern.
+
+In the loop, every transmit lane that was active at the switch sends the blocks
+of the same receive lane as they leave the elastic buffer. The looped block is
+the received 66-bit block after descrambling, sync header included (a 00 or 11
+header too), scrambled again by the transmit scrambler of that lane. One block
+per lane leaves in every core cycle, so a lane without block lock sends IDLE
+until it delivers blocks again. Lanes that were not active send IDLE.
+
+A block is IDLE when it is a control block whose first payload byte is 0xBC. Each
+lane counts the blocks that are not IDLE from the first one after the switch,
+and stops looping after the COUNT-th of them. With COUNT 0 the lane stops after
+a CLEAR block. The block that ends the loop is looped itself, and the lane sends
+IDLE after it. RAW mode ends when every looped lane has stopped, or at once on a
+TAP reset (``trst_n`` low or a RESET of type TRST reaching the pin TAP).
+
+The elastic buffers delete and insert IDLE blocks, so the IDLE blocks of the
+looped stream can differ from those the ATE sent. The ATE compares the blocks
+that are not IDLE, bit for bit and in order, with those it sent on the same
+lane. With COUNT n the looped stream of a lane holds exactly n of them.
+
+The device behaves as follows while it loops.
+
+=========================== =============================================================
+Item                        Behaviour in RAW mode
+=========================== =============================================================
+alignment                   dropped at the switch, without a loss of alignment or ERROR
+                            word
+received blocks             looped only, never framed or forwarded, code errors counted
+own responses, ERROR words  none, records wait in the RX buffer
+link words                  none of its own, no IDLE set, XOFF, XON or BOND set
+IDLE rate                   that of the raw pattern, so the ATE keeps its rate of
+                            section 3.3 on every lane inside the pattern
+pin TAP and registers       accessible, a TAP reset ends the mode
+=========================== =============================================================
+
+After RAW mode the receive side restarts as after a change of LINK. x1 is aligned
+again once lane 0 has block lock, and x2 and x4 wait for a BOND set. The merged
+flow state is sent again at the first gap.
+
+A device that is not in RAW mode treats a raw pattern as its link input under
+sections 3 and 8. Blocks outside a packet are dropped, errors are counted, and
+only packets that the device forwards by section 5.2 reach the next device. A raw
+pattern therefore reaches a device unchanged only from the ATE directly or
+through devices that loop it in RAW mode themselves, and the same holds for the
+looped pattern on its way back to the ATE. A deselected device does not enter
+error hold from a raw pattern. After the loop the ATE sends a CLEAR set and a
+BOND set, which end any error hold and realign every device of the chain.
+
 7 Scan engine
 =============
 
@@ -819,7 +879,8 @@ rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on bot
                 the packet in progress is dropped. Other lanes are not affected.
 func_rst_n[g]   The capture controller of tile g+1. A capture waiting on it times out (section 8).
 trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at the next record
-                boundary, the test registers other than LINK. The link stays up.
+                boundary, the test registers other than LINK. The link stays up, and RAW mode
+                ends (section 6.3).
 =============== ==================================================================================
 
 12.2 Access after reset
@@ -899,5 +960,5 @@ The readings fixed here are listed below.
     lane's blocks after the elastic buffer back to the same TX lane, descrambled
     and re-scrambled, counting COUNT non-IDLE blocks from the first one after the
     switch. COUNT 0 loops until a CLEAR block or a TAP reset. Alignment is dropped
-    on entry and a BOND set is needed after exit.
+    on entry and a BOND set is needed after exit (section 6.3).
 17. The proposed outbound "IDLE <n>" packet is not used.
