@@ -40,6 +40,7 @@ module ppr_cmd_exec
     input  logic                          resp_ready,
     output logic                          tap_reset_valid,
     output logic                          tap_reset_trst,
+    input  logic                          raw_active,
     output logic                          error_hold,
     output logic                          layout_error,
     output logic                          abandon_error,
@@ -86,7 +87,7 @@ module ppr_cmd_exec
   typedef enum logic [1:0] {
     EMIT_NONE,
     EMIT_ONE,
-    EMIT_SCANR,
+    EMIT_FIELDS,
     EMIT_CHS
   } emit_e;
 
@@ -198,14 +199,17 @@ module ppr_cmd_exec
   logic bridge_entry_q;
   logic bridge_busy_q;
   logic capture_pending_q;
+  logic raw_wait_q;
   logic [APPLY_W-1:0] apply_wait_q;
   logic apply_block;
   logic start_block;
 
   // A waiting register write, a bridge SCAN and an unresolved capture hold
-  // back every record after the head SCAN that caused them.
+  // back every record after the head SCAN that caused them. A RAW holds back
+  // every record until its loop has ended.
   assign apply_block = reg_apply_req || apply_wait_q != '0;
-  assign start_block = !head_issued_q && (apply_block || bridge_busy_q || capture_pending_q);
+  assign start_block = !head_issued_q && (apply_block || bridge_busy_q || capture_pending_q ||
+                                          raw_wait_q || raw_active);
 
   logic check_head;
   logic check_next;
@@ -323,10 +327,10 @@ module ppr_cmd_exec
 
   always_comb begin
     resp.last         = emit_last;
-    resp.payload_cols = (emit_index_q == '0 && emit_mode_q == EMIT_SCANR) ? emit_frames_q : '0;
+    resp.payload_cols = (emit_index_q == '0 && emit_mode_q == EMIT_FIELDS) ? emit_frames_q : '0;
     if (emit_index_q == '0) begin
       resp.data = emit_col0_q;
-    end else if (emit_mode_q == EMIT_SCANR) begin
+    end else if (emit_mode_q == EMIT_FIELDS) begin
       resp.data = (emit_index_q == RESP_LEN_W'(1)) ? emit_col1_q : emit_col2_q;
     end else begin
       resp.data = chs_cols[32'(emit_index_q)%CHS_COLS];
@@ -379,6 +383,7 @@ module ppr_cmd_exec
   logic   [  COL_BITS-1:0] emit_load_col0;
   logic   [RESP_LEN_W-1:0] emit_load_len;
   logic                    tap_reset;
+  logic                    raw_taken;
   logic                    chs_start;
   logic                    gather;
   logic   [   ENTRY_W-1:0] entry_q;
@@ -422,6 +427,7 @@ module ppr_cmd_exec
     emit_load_col0 = '0;
     emit_load_len  = RESP_LEN_W'(1);
     tap_reset      = 1'b0;
+    raw_taken      = 1'b0;
     chs_start      = 1'b0;
     gather         = 1'b0;
     layout_fail    = 1'b0;
@@ -462,6 +468,19 @@ module ppr_cmd_exec
                   emit_load      = 1'b1;
                   emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RESETR);
                   tap_reset      = 1'b1;
+                  beat_pop       = 1'b1;
+                  done           = head_beat.beat.last;
+                  state_next     = head_beat.beat.last ? ST_HEAD : ST_DROP;
+                end
+              end
+              // Ingress passes RAW only in a build with RAW mode
+              CMD_RAW: begin
+                if (emit_free && idle_ok) begin
+                  emit_load      = 1'b1;
+                  emit_load_mode = EMIT_FIELDS;
+                  emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RAWR);
+                  emit_load_len  = RESP_LEN_W'(2);
+                  raw_taken      = 1'b1;
                   beat_pop       = 1'b1;
                   done           = head_beat.beat.last;
                   state_next     = head_beat.beat.last ? ST_HEAD : ST_DROP;
@@ -587,6 +606,7 @@ module ppr_cmd_exec
       bridge_entry_q   <= 1'b0;
       bridge_busy_q    <= 1'b0;
       capture_pending_q <= 1'b0;
+      raw_wait_q       <= 1'b0;
       apply_wait_q     <= '0;
       bridge_job_valid <= 1'b0;
       bridge_job       <= '0;
@@ -709,7 +729,7 @@ module ppr_cmd_exec
         emit_mode_q <= EMIT_NONE;
       end
       if (issue) begin
-        emit_mode_q   <= EMIT_SCANR;
+        emit_mode_q   <= EMIT_FIELDS;
         emit_index_q  <= '0;
         emit_len_q    <= RESP_LEN_W'(3);
         emit_col0_q   <= resp_s_col(check_s_col[31:16], RSP_SCANR);
@@ -721,7 +741,15 @@ module ppr_cmd_exec
         emit_index_q  <= '0;
         emit_len_q    <= emit_load_len;
         emit_col0_q   <= emit_load_col0;
+        emit_col1_q   <= head.col1;
         emit_frames_q <= '0;
+      end
+
+      // RAW waits for its loop to start and then to end
+      if (raw_taken) begin
+        raw_wait_q <= 1'b1;
+      end else if (raw_active) begin
+        raw_wait_q <= 1'b0;
       end
 
       // CH-SELECT record and table writes
@@ -780,7 +808,11 @@ module ppr_cmd_exec
   assert property (payload_valid |-> head_issued_q && !(scan_desc_valid && !desc_next_q));
   assert property ($onehot0({check_head, check_next}));
   // Table writes, RESET, bridge jobs and grants only with the engine empty
-  assert property (chs_start || tap_reset |-> idle_ok);
+  assert property (chs_start || tap_reset || raw_taken |-> idle_ok);
+  assert property (raw_taken |-> !raw_wait_q && !raw_active);
+  if (!CFG.has_raw) begin : g_no_raw_check
+    assert property (!raw_taken);
+  end
   assert property (issue && check_bridge |-> idle_ok && check_head);
   assert property (reg_apply_grant |-> !payload_valid && !bridge_pay_valid && !scan_desc_valid);
   assert property (reg_apply_grant |-> !chs_start && !tap_reset && !issue && beat_pop == 1'b0);

@@ -73,6 +73,7 @@ module ppr_cmd_ingress
       CMD_CONFIG: return len == len_t'(1) && field != 16'h0000;
       CMD_TARGET: return len == len_t'(1);
       CMD_RESET:  return len == len_t'(1) && (field == RESET_TYPE_TMS || field == RESET_TYPE_TRST);
+      CMD_RAW:    return len == len_t'(2) && CFG.has_raw;
       CMD_CHSELECT: begin
         shape_ok = entries != '0 && 17'(len) == 17'd2 + (entries >> 1);
         if (field >= 16'd1 && field <= 16'(NUM_GROUPS)) begin
@@ -92,7 +93,6 @@ module ppr_cmd_ingress
         return id_ok && icsu[7:4] == 4'h0 && frames <= 32'(MAX_PAYLOAD_FRAMES) &&
             32'(len) == 32'd3 + frames && shape_ok;
       end
-      // RAW mode is not built, so RAW is a format error like an unknown code
       default:    return 1'b0;
     endcase
   endfunction

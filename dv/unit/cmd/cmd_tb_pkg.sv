@@ -257,6 +257,7 @@ package cmd_tb_pkg;
         CMD_CONFIG: return len == 1 && field != 0;
         CMD_TARGET: return len == 1;
         CMD_RESET: return len == 1 && field <= 1;
+        CMD_RAW: return len == 2 && cfg.has_raw;
         CMD_CHSELECT: begin
           if (len < 2) return 0;
           entries = {cols[1][7:0], cols[1][15:8]};
@@ -327,6 +328,13 @@ package cmd_tb_pkg;
         CMD_RESET: begin
           taps.push_back('{trst: field == RESET_TYPE_TRST});
           resp_short(cols[0], RSP_RESETR);
+        end
+        CMD_RAW: begin
+          exp_resp r = new();
+          r.cols.push_back({cols[0][31:16], RSP_RAWR, CHAR_SOP});
+          r.cols.push_back(cols[1]);
+          r.payload_cols = 0;
+          resps.push_back(r);
         end
         CMD_CHSELECT: begin
           int unsigned entries = {cols[1][7:0], cols[1][15:8]};

@@ -68,6 +68,7 @@ module tb;
   logic              bridge_idle;
   logic              reg_apply_req;
   logic              reg_apply_grant;
+  logic              raw_active;
 
   initial begin
     core_clk = 1'b0;
@@ -115,6 +116,7 @@ module tb;
       .error_word     (error_word),
       .tap_reset_valid(tap_reset_valid),
       .tap_reset_trst (tap_reset_trst),
+      .raw_active     (raw_active),
       .selected       (selected),
       .target_id      (target_id),
       .error_hold     (error_hold),
@@ -420,6 +422,21 @@ module tb;
     rec_cols.delete();
   endtask
 
+  // RAW loop stand-in: it starts some cycles after RAWR has been taken and
+  // lasts a random time. Nothing may execute from RAWR to its end.
+  bit          raw_pending = 0;
+  int unsigned raw_start_delay = 0;
+  int unsigned raw_length = 0;
+  int unsigned raw_loops = 0;
+
+  task automatic monitor_raw();
+    if (raw_pending || raw_active) begin
+      check(!resp_valid, "response during a RAW loop");
+      check(!scan_desc_valid && !chsel_valid && !tap_reset_valid && !bridge_job_valid,
+            "record executed during a RAW loop");
+    end
+  endtask
+
   task automatic monitor_resp();
     if (!(resp_valid && resp_ready)) return;
     if (resp_cols.size() == 0) resp_payload_cols = resp.payload_cols;
@@ -427,6 +444,12 @@ module tb;
     resp_cols.push_back(resp.data);
     if (resp.last) begin
       resp_seen++;
+      if (resp_cols[0][15:8] == RSP_RAWR) begin
+        raw_pending     = 1;
+        raw_start_delay = $urandom_range(2, 40);
+        raw_length      = $urandom_range(1, 80);
+        raw_loops++;
+      end
       if (model.resps.size() == 0) begin
         check(1'b0, $sformatf("response %h with nothing expected", resp_cols[0]));
       end else begin
@@ -466,12 +489,14 @@ module tb;
       bridge_pay_ready <= 1'b0;
       bridge_idle     <= 1'b1;
       reg_apply_req   <= 1'b0;
+      raw_active      <= 1'b0;
     end else begin
       int unsigned slot;
       logic [CHAN_COUNT_W-1:0] sum;
       cycle++;
       monitor_fwd();
       monitor_engine();
+      monitor_raw();
       monitor_resp();
       monitor_records();
       monitor_bridge();
@@ -520,6 +545,19 @@ module tb;
           abandons_seen++;
           inflight--;
         end
+      end
+
+      // RAW loop
+      if (raw_pending) begin
+        if (raw_start_delay != 0) begin
+          raw_start_delay--;
+        end else begin
+          raw_active  <= 1'b1;
+          raw_pending = 0;
+        end
+      end else if (raw_active) begin
+        if (raw_length != 0) raw_length--;
+        else raw_active <= 1'b0;
       end
 
       // Bridge handshakes
@@ -626,7 +664,7 @@ module tb;
     else if (pick < 75) p = fitting_scan(busy_group(), $urandom_range(1, 300));
     else if (pick < 85) p = pkt_raw_code(8'h81 + 8'($urandom_range(0, 6)), $urandom_range(0, 6));
     else if (pick < 88) p = pkt_raw_code(8'h20, $urandom_range(0, 3));
-    else if (pick < 90) p = pkt_raw_code(CMD_RAW, 1);
+    else if (pick < 90) p = pkt_raw_code(CMD_RAW, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2) : 1);
     else if (pick < 94) p = pkt_short(CMD_CONFIG, 16'h0000);
     else p = fitting_scan(busy_group(), $urandom_range(1, 100), 4'b1011);
 
@@ -1045,6 +1083,24 @@ module tb;
     end
     for (int i = 0; i < 60; i++) model.add_packet(random_packet());
     run_phase("random2");
+
+    // RAW with COUNT 1, 1,000 and 0, each followed by records that must wait
+    // for the end of its loop
+    begin
+      automatic logic [31:0] counts[3] = '{32'd1, 32'd1000, 32'd0};
+      automatic int unsigned loops_before = raw_loops;
+      model.add_clear(null, 1'b0);
+      model.add_packet(pkt_short(CMD_TARGET, model.target_id));
+      foreach (counts[i]) begin
+        automatic cmd_pkt p = pkt_short(CMD_RAW, 16'h0000);
+        p.cols.push_back(be32(counts[i]));
+        model.add_packet(p);
+        model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+        model.add_packet(random_chselect());
+      end
+      run_phase("raw");
+      check(raw_loops - loops_before == (CFG.has_raw ? 3 : 0), "RAW loops in the raw phase");
+    end
 
     $display(
         "checks %0d, errors %0d, responses %0d, format errors %0d, ERROR words %0d, quiet TARGETs %0d",
