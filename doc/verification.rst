@@ -358,7 +358,6 @@ Case                                Reason
 =================================== ==================================================================
 reset_tck                           written: ``trst_n`` in mid-traffic with an IDCODE read in the
                                     first TCK cycles. It needs the pin TAP.
-capture_timeout, default build      written and in the lean list. It needs the capture controllers.
 0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
                                     in ``tb_selftest``.
 interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge

@@ -62,7 +62,7 @@ class ppr_tile_clocks;
   // Finished trains, for the tests to inspect
   ppr_capture_train      trains         [$];
   bit                    keep_trains;
-  bit                    check_func_timing;
+  bit                    check_func_timing = 1'b1;
   int unsigned           trains_checked;
   int unsigned           train_errors;
 

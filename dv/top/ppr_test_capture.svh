@@ -113,7 +113,6 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
 
   virtual task body();
     ppr_tile_clocks clocks = tiles();
-    clocks.check_func_timing = 1'b1;
     clocks.keep_trains       = 1'b1;
     ppr_log::note($sformatf("functional periods: tile %0d %0d ps, tile %0d %0d ps", TILE_A + 1,
                             clocks.period_ps[TILE_A], TILE_B + 1, clocks.period_ps[TILE_B]));
@@ -146,7 +145,6 @@ class ppr_test_capture_many_tiles extends ppr_test_capture_base;
     ppr_tile_clocks clocks = tiles();
     int unsigned    trains;
 
-    clocks.check_func_timing = 1'b1;
     clocks.keep_trains       = 1'b1;
     enumerate();
     target(0);
@@ -186,7 +184,6 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     longint         updates;
     longint         captures;
 
-    clocks.check_func_timing = 1'b1;
     enumerate();
     target(0);
     send(chsel(0, TILE + 1, '{16'h0F0F}));
@@ -255,7 +252,6 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     realtime        fall;
     int unsigned    words;
 
-    clocks.check_func_timing = 1'b1;
     enumerate();
     target(0);
     send(chsel(0, TILE + 1, '{16'h8001}));
