@@ -76,9 +76,10 @@ module ppr_tb_tiles
       end
     end
 
+    // Functional edges matter only inside a capture window
     always @(posedge func_clk[g]) begin
       automatic ppr_tile_clocks tiles = clocks();
-      if (tiles != null) tiles.func_rise(g, $realtime);
+      if (tiles != null && tile_scan_en[g] === 1'b0) tiles.func_rise(g, $realtime);
     end
 
     always @(posedge tile_scan_update[g]) begin
