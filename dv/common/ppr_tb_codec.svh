@@ -156,30 +156,31 @@ endfunction
 // -----------------------------------------------------------------------------
 // Self-synchronous scrambler, x^58 + x^39 + 1, over the 64 payload bits
 // -----------------------------------------------------------------------------
+// The history holds the last 58 line bits with the newest at bit 57. Bits 39
+// and 58 back from payload bit i sit at history bits i + 19 and i, so whole
+// blocks are done with vector operations; a bit loop cost a third of the run.
 class ppr_scrambler;
-  bit [57:0] state;
+  bit [57:0] history;
 
   function new(bit [57:0] seed = '1);
-    state = seed;
+    history = seed;
   endfunction
 
   function bit [65:0] scramble(bit [65:0] raw);
-    bit [65:0] out = raw;
-    for (int i = 2; i < 66; i++) begin
-      bit s = raw[i] ^ state[38] ^ state[57];
-      out[i] = s;
-      state  = {state[56:0], s};
-    end
-    return out;
+    bit [63:0] data;
+    bit [63:0] line;
+    data        = raw[65:2];
+    line[38:0]  = data[38:0] ^ history[57:19] ^ history[38:0];
+    line[63:39] = data[63:39] ^ line[24:0] ^ {line[5:0], history[57:39]};
+    history     = line[63:6];
+    return {line, raw[1:0]};
   endfunction
 
   function bit [65:0] descramble(bit [65:0] line);
-    bit [65:0] out = line;
-    for (int i = 2; i < 66; i++) begin
-      out[i] = line[i] ^ state[38] ^ state[57];
-      state  = {state[56:0], line[i]};
-    end
-    return out;
+    bit [121:0] stream;
+    stream  = {line[65:2], history};
+    history = line[65:8];
+    return {line[65:2] ^ stream[82:19] ^ stream[63:0], line[1:0]};
   endfunction
 endclass
 

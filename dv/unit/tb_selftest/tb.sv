@@ -116,6 +116,22 @@ module tb;
               "block %s %s does not round-trip", kind_name(col0.kind), kind_name(col1.kind)));
       end
     end
+
+    // Vector scrambler against the serial form of the polynomial
+    begin
+      ppr_scrambler vector = new('0);
+      bit [57:0]    serial = '0;
+      for (int n = 0; n < 300; n++) begin
+        bit [65:0] raw = {$urandom(), $urandom(), 2'($urandom())};
+        bit [65:0] line = vector.scramble(raw);
+        bit [65:0] expected = raw;
+        for (int i = 2; i < 66; i++) begin
+          expected[i] = raw[i] ^ serial[38] ^ serial[57];
+          serial      = {serial[56:0], expected[i]};
+        end
+        ppr_log::check(line == expected, $sformatf("scrambled block %0d differs from the serial form", n));
+      end
+    end
     foreach (links[i]) begin
       block_t back = block_decode(block_encode(link_block(links[i])));
       ppr_log::check(back.link == links[i] && !back.code_err, "link block does not round-trip");
