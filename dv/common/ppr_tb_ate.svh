@@ -23,6 +23,7 @@ class ppr_tx_item;
   int              flip_col       = -1;
   bit       [31:0] flip_mask;
   col_t            raw       [$];
+  int unsigned     bond_numbers[$];
 
   function new(tx_kind_e kind = TX_PACKET);
     this.kind = kind;
@@ -31,10 +32,14 @@ endclass
 
 class ppr_ate_tx;
   int unsigned            lanes                              = 1;
+  int unsigned            lane_of           [NUM_LANES]      = '{0, 1, 2, 3};
   ppr_scrambler           scrambler         [NUM_LANES];
   ppr_tx_item             queue             [        $];
   link_e                  urgent            [        $];
   bit              [65:0] lane_q            [NUM_LANES] [$];
+  bit                     lane_unit         [NUM_LANES] [$];
+  int unsigned            lane_inserts      [NUM_LANES];
+  int unsigned            lane_deletes      [NUM_LANES];
 
   // Packet in flight
   col_t                   cur               [        $];
@@ -92,9 +97,19 @@ class ppr_ate_tx;
     queue.push_back(item);
   endfunction
 
-  function void send_bond();
+  function void send_bond(int unsigned numbers[$] = '{});
     ppr_tx_item item = new(TX_BOND);
+    item.bond_numbers = numbers;
     queue.push_back(item);
+  endfunction
+
+  // Width change between words; lanes 1 to 3 start empty
+  function void set_lanes(int unsigned count);
+    lanes = count;
+    for (int l = 1; l < NUM_LANES; l++) begin
+      lane_q[l].delete();
+      lane_unit[l].delete();
+    end
   endfunction
 
   // Link word at the next word boundary, inside a packet too
@@ -123,11 +138,9 @@ class ppr_ate_tx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One ATE clock: one block per active lane
+  // One ATE clock: the word source and lane 0
   // ---------------------------------------------------------------------------
-  function bit [NUM_LANES-1:0][65:0] tick();
-    bit [NUM_LANES-1:0][65:0] out = '0;
-
+  function bit [65:0] tick();
     ticks++;
     if (rx_flow == LINK_XOFF && obey_xoff) begin
       if (!stopped) begin
@@ -143,13 +156,38 @@ class ppr_ate_tx;
       xoff_wait = 0;
     end
 
-    if (lane_q[0].size() == 0) build_unit();
-    for (int l = 0; l < lanes; l++) out[l] = scrambler[l].scramble(lane_q[l].pop_front());
-    return out;
+    if (lane_q[lane_of[0]].size() == 0) build_unit();
+    return pop_lane(lane_of[0]);
   endfunction
 
-  function void push_block(int lane, block_t blk);
-    lane_q[lane].push_back(block_encode(blk));
+  function bit [65:0] pop_lane(int lane);
+    void'(lane_unit[lane].pop_front());
+    return scrambler[lane].scramble(lane_q[lane].pop_front());
+  endfunction
+
+  // Lanes 1 to 3 run on clocks of their own and match the rate of lane 0:
+  // an IDLE block is added at a word boundary when the lane runs ahead and
+  // dropped when it falls two blocks behind.
+  function bit [65:0] lane_tick(int lane);
+    int lead = lane_q[lane].size() - lane_q[lane_of[0]].size();
+    if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
+    if (lane_q[lane].size() == 0 || (lead <= 0 && lane_unit[lane][0])) begin
+      lane_inserts[lane]++;
+      return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
+    end
+    if (lead >= 2 && lane_q[lane].size() > 1 && lane_q[lane][0] == block_encode(link_block(LINK_IDLE)))
+    begin
+      lane_deletes[lane]++;
+      void'(lane_unit[lane].pop_front());
+      void'(lane_q[lane].pop_front());
+    end
+    return pop_lane(lane);
+  endfunction
+
+  // Blocks go out on logical lanes; lane_of gives the physical lane
+  function void push_block(int lane, block_t blk, bit unit_start = 1'b1);
+    lane_q[lane_of[lane]].push_back(block_encode(blk));
+    lane_unit[lane_of[lane]].push_back(unit_start);
   endfunction
 
   function void emit_link(link_e link);
@@ -164,19 +202,26 @@ class ppr_ate_tx;
   endfunction
 
   // A BOND set sits between words and never reaches the framer
-  function void emit_bond();
+  function void emit_bond(int unsigned numbers[$]);
     for (int l = 0; l < lanes; l++) begin
-      ppr_pkt_bond bond = new(CMD_BOND, l[7:0]);
+      int unsigned number = numbers.size() > lane_of[l] ? numbers[lane_of[l]] : l;
+      ppr_pkt_bond bond = new(CMD_BOND, number[7:0]);
       col_t        cols                         [$];
       bond.link_columns(cols);
       push_block(l, column_block(cols[0], cols[1]));
-      push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)));
+      push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)), 1'b0);
     end
     blocks_since_idle += 2;
   endfunction
 
   function void build_unit();
     ppr_tx_item item;
+
+    // The IDLE rate comes first, so that link words cannot stretch the gap
+    if (blocks_since_idle + WORD_COLS / BLOCK_COLS / lanes >= idle_period) begin
+      emit_link(LINK_IDLE);
+      return;
+    end
 
     if (urgent.size() > 0) begin
       emit_link(urgent.pop_front());
@@ -188,19 +233,16 @@ class ppr_ate_tx;
       return;
     end
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_BOND) begin
-      void'(queue.pop_front());
-      emit_bond();
+      item = queue.pop_front();
+      emit_bond(item.bond_numbers);
       return;
     end
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_ERROR_WORD) begin
       void'(queue.pop_front());
       for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
-      push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)));
+      push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)),
+                 b < lanes);
       blocks_since_idle += WORD_COLS / BLOCK_COLS / lanes;
-      return;
-    end
-    if (blocks_since_idle + WORD_COLS / BLOCK_COLS / lanes >= idle_period) begin
-      emit_link(LINK_IDLE);
       return;
     end
     if (stopped || paused || (!in_packet && (queue.size() == 0 || queue[0].kind != TX_PACKET))) begin
@@ -269,7 +311,7 @@ class ppr_ate_tx;
     end
 
     for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
-    push_block(b % lanes, column_block(word[2*b], word[2*b+1]));
+    push_block(b % lanes, column_block(word[2*b], word[2*b+1]), b < lanes);
     blocks_since_idle += per_lane;
     words_sent++;
   endfunction

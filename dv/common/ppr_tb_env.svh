@@ -9,7 +9,7 @@ class ppr_env extends ppr_item_sink;
   bit                                    ring;
   int unsigned                           ndev                        = 1;
   ppr_ate_tx                             ate;
-  ppr_lane                               lanes        [  NUM_LINKS];
+  ppr_lane                               lanes        [  NUM_LINKS] [NUM_LANES];
   ppr_link_rx                            mons         [  NUM_LINKS];
   ppr_chain_bank                         banks        [NUM_DEVICES];
   ppr_scan_sb                            sbs          [NUM_DEVICES];
@@ -23,9 +23,12 @@ class ppr_env extends ppr_item_sink;
     this.vif = vif;
     ate      = new();
     for (int l = 0; l < NUM_LINKS; l++) begin
-      lanes[l] = new($sformatf("lane%0d", l));
       mons[l] = new($sformatf("link%0d", l), l);
       mons[l].sink = this;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        lanes[l][k] = new($sformatf("link%0d lane%0d", l, k));
+        mons[l].channel[k] = lanes[l][k];
+      end
     end
     for (int d = 0; d < NUM_DEVICES; d++) begin
       sbs[d]           = new(d);
@@ -46,13 +49,20 @@ class ppr_env extends ppr_item_sink;
     for (int d = 0; d < NUM_DEVICES; d++) begin
       models[d].in_mon  = mons[d];
       models[d].out_mon = mons[d+1];
+      models[d].meter   = latency[d];
       models[d].sync_chains(banks[d]);
     end
     for (int d = 0; d < ndev; d++) latency[d].enabled = 1'b1;
     for (int l = 0; l < NUM_LINKS; l++) begin
-      lanes[l].rx_meter = l < ndev ? latency[l] : null;
-      lanes[l].tx_meter = (l >= 1 && l - 1 < ndev) ? latency[l-1] : null;
+      mons[l].rx_clock = l < ndev ? latency[l] : null;
+      mons[l].tx_clock = (l >= 1 && l - 1 < ndev) ? latency[l-1] : null;
     end
+  endfunction
+
+  // Width of every link of the run, the ATE transmitter included
+  function void set_lanes(int unsigned count);
+    ate.set_lanes(count);
+    for (int l = 0; l <= last_link(); l++) mons[l].set_lanes(count);
   endfunction
 
   function int unsigned last_link();

@@ -2,8 +2,6 @@
 // ppr_tb_lane.svh : serial lane with skew, bit slip and bit errors
 // =============================================================================
 
-typedef class ppr_latency_meter;
-
 class ppr_lane;
   localparam int unsigned HISTORY = 128;
 
@@ -16,16 +14,8 @@ class ppr_lane;
   bit               [65:0] history         [HISTORY];
   int                      flips           [      $];
 
-  // Block arrival and departure tags for the latency meters
-  ppr_scrambler            tap;
-  ppr_latency_meter        rx_meter;
-  ppr_latency_meter        tx_meter;
-  bit               [65:0] due_tag         [      $];
-  longint unsigned         due_tick        [      $];
-
   function new(string name);
     this.name = name;
-    tap       = new();
     foreach (history[i]) history[i] = '0;
   endfunction
 
@@ -59,13 +49,6 @@ class ppr_lane;
     bit [65:0] newer;
     bit [65:0] older;
 
-    // Arrivals sampled at this edge
-    while (due_tick.size() > 0 && due_tick[0] <= ticks) begin
-      if (rx_meter != null && due_tick[0] == ticks) rx_meter.arrive(due_tag[0]);
-      void'(due_tick.pop_front());
-      void'(due_tag.pop_front());
-    end
-
     history[ticks%HISTORY] = word_in;
     newer = (ticks >= blocks) ? history[(ticks-blocks)%HISTORY] : '0;
     older = (ticks >= blocks + 1) ? history[(ticks-blocks-1)%HISTORY] : '0;
@@ -86,18 +69,6 @@ class ppr_lane;
       if (draw < error_rate * BLOCK_BITS) begin
         word_out[$urandom_range(BLOCK_BITS-1)] ^= 1'b1;
         errors_injected++;
-      end
-    end
-
-    // Tags of blocks that can be forwarded unchanged
-    if (rx_meter != null || tx_meter != null) begin
-      bit [65:0] tag = tap.descramble(word_in);
-      if (tag[1:0] == SYNC_DATA || (tag[1:0] == SYNC_CTRL && tag[9:2] == BT_S_D)) begin
-        if (tx_meter != null) tx_meter.depart(tag);
-        if (rx_meter != null) begin
-          due_tag.push_back(tag);
-          due_tick.push_back(ticks + latency_ticks());
-        end
       end
     end
 

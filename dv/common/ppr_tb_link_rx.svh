@@ -25,6 +25,12 @@ class ppr_rx_item;
   realtime  t_start;
   realtime  t_end;
 
+  // Per column: core edge of arrival at the receiver and of launch by the
+  // transmitter, and the serial number of the block that carried it
+  longint unsigned arrive[$];
+  longint unsigned depart[$];
+  longint unsigned serial[$];
+
   function new(rx_kind_e kind = RX_PKT);
     this.kind = kind;
   endfunction
@@ -69,21 +75,47 @@ endclass
 // -----------------------------------------------------------------------------
 // Receiver: also serves as the monitor of every link
 // -----------------------------------------------------------------------------
+typedef class ppr_latency_meter;
+
+typedef struct {
+  block_t          blk;
+  longint unsigned arrive;
+  longint unsigned depart;
+  longint unsigned serial;
+} rx_block_t;
+
 class ppr_link_rx;
   string                  name;
   int                     link;
   ppr_item_sink           sink;
 
-  // Block lock
-  bit              [65:0] prev;
-  bit                     have_prev;
-  int unsigned            offset;
+  // Active lanes and the clocks that stamp each block
+  int unsigned            lanes                         = 1;
+  ppr_lane                channel         [NUM_LANES];
+  ppr_latency_meter       rx_clock;
+  ppr_latency_meter       tx_clock;
+  longint unsigned        block_serial;
+
+  // Block lock of each lane
+  bit              [65:0] prev            [NUM_LANES];
+  bit                     have_prev       [NUM_LANES];
+  int unsigned            offset          [NUM_LANES];
+  bit                     lane_locked     [NUM_LANES];
   bit                     locked;
   bit                     hold_lock;
-  int unsigned            good_headers;
-  int unsigned            window_count;
-  int unsigned            window_bad;
-  ppr_scrambler           descrambler;
+  int unsigned            good_headers    [NUM_LANES];
+  int unsigned            window_count    [NUM_LANES];
+  int unsigned            window_bad      [NUM_LANES];
+  ppr_scrambler           descrambler     [NUM_LANES];
+
+  // Deskew of two or four lanes, queues in physical lane order
+  rx_block_t              lane_q          [NUM_LANES] [$];
+  bit                     aligned;
+  int unsigned            lane_map        [NUM_LANES];
+  int unsigned            bond_sets;
+  int unsigned            align_losses;
+  int unsigned            bond_errors;
+  int unsigned            lone_idles;
 
   // Framer
   bit                     in_pkt;
@@ -113,10 +145,10 @@ class ppr_link_rx;
   link_e                  flow_state;
 
   function new(string name, int link);
-    this.name   = name;
-    this.link   = link;
-    descrambler = new();
-    flow_state  = LINK_XON;
+    this.name = name;
+    this.link = link;
+    foreach (descrambler[l]) descrambler[l] = new();
+    flow_state = LINK_XON;
   endfunction
 
   // Statistics that describe one phase of a test restart here
@@ -129,6 +161,17 @@ class ppr_link_rx;
     blocks_since_idle = 0;
   endfunction
 
+  // A new width waits for the next BOND set; x1 counts as aligned at once
+  function void set_lanes(int unsigned count);
+    if (count == lanes) return;
+    lanes = count;
+    foreach (lane_q[l]) lane_q[l].delete();
+    aligned = 1'b0;
+    if (in_pkt) cut_packet("width changed");
+    dropping = 1'b0;
+    ppr_log::debug(1, $sformatf("%s: x%0d", name, count));
+  endfunction
+
   function void emit(ppr_rx_item item);
     if (item.kind == RX_PKT) begin
       packets++;
@@ -139,66 +182,255 @@ class ppr_link_rx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One 66-bit word from the lane, not block aligned
+  // One 66-bit word from a lane, not block aligned
   // ---------------------------------------------------------------------------
-  function void push_word(bit [65:0] word_in);
-    bit [131:0] pair = {word_in, prev};
+  function void push_word(bit [65:0] word_in, int lane = 0);
+    bit [131:0] pair = {word_in, prev[lane]};
     bit [131:0] shifted;
     bit [ 65:0] line;
     bit         header_ok;
+    rx_block_t  entry;
 
-    shifted = pair >> offset;
-    line    = shifted[65:0];
-    prev    = word_in;
-    if (!have_prev) begin
-      have_prev = 1'b1;
+    shifted    = pair >> offset[lane];
+    line       = shifted[65:0];
+    prev[lane] = word_in;
+    if (!have_prev[lane]) begin
+      have_prev[lane] = 1'b1;
       return;
     end
 
     header_ok = line[1:0] == SYNC_DATA || line[1:0] == SYNC_CTRL;
-    line      = descrambler.descramble(line);
+    line      = descrambler[lane].descramble(line);
 
-    if (!locked) begin
+    if (!lane_locked[lane]) begin
       if (header_ok) begin
-        good_headers++;
-        if (good_headers >= LOCK_HEADERS) begin
-          locked       = 1'b1;
-          window_count = 0;
-          window_bad   = 0;
+        good_headers[lane]++;
+        if (good_headers[lane] >= LOCK_HEADERS) begin
+          lane_locked[lane]  = 1'b1;
+          window_count[lane] = 0;
+          window_bad[lane]   = 0;
+          if (lane == 0) locked = 1'b1;
           locks++;
-          ppr_log::debug(1, $sformatf("%s: block lock at offset %0d", name, offset));
+          ppr_log::debug(1, $sformatf("%s: lane %0d block lock at offset %0d", name, lane,
+                                      offset[lane]));
         end
       end else begin
-        good_headers = 0;
-        offset       = (offset + 1) % BLOCK_BITS;
+        good_headers[lane] = 0;
+        offset[lane]       = (offset[lane] + 1) % BLOCK_BITS;
       end
       return;
     end
 
     // Alignment kept across a known reset of the transmitter
     if (hold_lock) begin
-      if (header_ok) block_in(block_decode(line));
+      if (header_ok && lane == 0 && lanes == 1) block_in(stamp(block_decode(line), lane));
       return;
     end
 
-    window_count++;
-    if (!header_ok) window_bad++;
-    if (window_bad >= 16) begin
-      lose_lock();
+    window_count[lane]++;
+    if (!header_ok) window_bad[lane]++;
+    if (window_bad[lane] >= 16) begin
+      lose_lock(lane);
       return;
     end
-    if (window_count == 64) begin
-      window_count = 0;
-      window_bad   = 0;
+    if (window_count[lane] == 64) begin
+      window_count[lane] = 0;
+      window_bad[lane]   = 0;
     end
-    block_in(block_decode(line));
+
+    entry = stamp(block_decode(line), lane);
+    if (lanes == 1) begin
+      if (lane == 0) block_in(entry);
+      return;
+    end
+    if (lane >= lanes) return;
+    if (entry.blk.code_err) code_errors++;
+    lane_q[lane].push_back(entry);
+    deskew();
   endfunction
 
-  function void lose_lock();
-    locked       = 1'b0;
-    good_headers = 0;
+  // The block decoded now was launched latency_ticks earlier on its lane
+  function rx_block_t stamp(block_t blk, int lane);
+    rx_block_t entry;
+    entry.blk    = blk;
+    entry.serial = block_serial++;
+    entry.arrive = rx_clock != null ? rx_clock.core_edges : 0;
+    entry.depart = 0;
+    if (tx_clock != null && channel[lane] != null)
+      entry.depart = tx_clock.core_edges - channel[lane].latency_ticks();
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Deskew: BOND sets set the lane map, words are taken one position at a time
+  // ---------------------------------------------------------------------------
+  function bit is_bond_start(block_t blk);
+    return blk.link == LINK_NONE && blk.col[0].kind == COL_S && blk.col[0].data[15:8] == CMD_BOND;
+  endfunction
+
+  function bit bond_ok(int lane, output int unsigned number);
+    block_t first  = lane_q[lane][0].blk;
+    block_t second = lane_q[lane][1].blk;
+    number = first.col[0].data[31:24];
+    return first.col[1].kind == COL_D && second.col[0].kind == COL_T
+        && ppr_crc32_col(0, first.col[0].data, 4) == first.col[1].data
+        && first.col[0].data[23:16] == 8'h00;
+  endfunction
+
+  function void lose_alignment(string reason);
+    if (!aligned) return;
+    aligned = 1'b0;
+    align_losses++;
+    ppr_log::debug(1, $sformatf("%s: alignment lost (%s)", name, reason));
+    close_error_run();
+    if (in_pkt) cut_packet({"alignment lost: ", reason});
+    dropping = 1'b0;
+  endfunction
+
+  // A BOND set at the heads of every lane; returns 0 when blocks are missing
+  function bit take_bond_set();
+    bit                good = 1'b1;
+    bit   [NUM_LANES-1:0] seen = '0;
+    int unsigned       map    [NUM_LANES];
+    ppr_rx_item        item;
+
+    for (int l = 0; l < lanes; l++) if (lane_q[l].size() < 2) return 1'b0;
+    for (int l = 0; l < lanes; l++) begin
+      int unsigned number;
+      if (!bond_ok(l, number) || number >= lanes || seen[number]) good = 1'b0;
+      else begin
+        seen[number] = 1'b1;
+        map[number]  = l;
+      end
+    end
+    item         = new(RX_BOND);
+    item.t_start = $realtime;
+    item.t_end   = $realtime;
+    item.cols.push_back(lane_q[0][0].blk.col[0]);
+    item.good = good;
+    if (!good) begin
+      item.reason = "bad BOND set";
+      bond_errors++;
+      lose_alignment("bad BOND set");
+    end else begin
+      aligned  = 1'b1;
+      lane_map = map;
+      bond_sets++;
+    end
+    for (int l = 0; l < lanes; l++) begin
+      void'(lane_q[l].pop_front());
+      void'(lane_q[l].pop_front());
+    end
+    blocks_since_idle += 2;
+    emit(item);
+    return 1'b1;
+  endfunction
+
+  function void deskew();
+    forever begin
+      int unsigned idle_heads = 0;
+      int unsigned bond_heads = 0;
+      int unsigned per_lane   = WORD_COLS / BLOCK_COLS / lanes;
+      link_e       link_kind;
+      int unsigned link_heads = 0;
+      int unsigned damaged    = 0;
+
+      for (int l = 0; l < lanes; l++) if (lane_q[l].size() == 0) return;
+
+      // Unaligned: every lane waits with a BOND packet at its head
+      if (!aligned) begin
+        for (int l = 0; l < lanes; l++)
+        while (lane_q[l].size() > 0 && !is_bond_start(lane_q[l][0].blk))
+          void'(lane_q[l].pop_front());
+        for (int l = 0; l < lanes; l++) if (lane_q[l].size() == 0) return;
+        if (!take_bond_set()) return;
+        continue;
+      end
+
+      // Heads at a word boundary
+      link_kind = lane_q[0][0].blk.link;
+      for (int l = 0; l < lanes; l++) begin
+        block_t blk = lane_q[l][0].blk;
+        if (blk.link == LINK_IDLE) idle_heads++;
+        else if (blk.link != LINK_NONE) begin
+          link_heads++;
+          if (blk.link != link_kind) link_kind = LINK_NONE;
+        end else if (is_bond_start(blk)) bond_heads++;
+        else if (blk.code_err) damaged++;
+      end
+
+      // IDLE sets, with a damaged member, and IDLE that one lane alone carries
+      if (idle_heads > 0) begin
+        if (idle_heads + damaged == lanes) begin
+          for (int l = 0; l < lanes; l++) void'(lane_q[l].pop_front());
+          idle_set();
+        end else begin
+          for (int l = 0; l < lanes; l++)
+          if (lane_q[l][0].blk.link == LINK_IDLE) begin
+            void'(lane_q[l].pop_front());
+            lone_idles++;
+          end
+        end
+        continue;
+      end
+
+      if (link_heads > 0) begin
+        if (link_heads == lanes && link_kind != LINK_NONE) begin
+          rx_block_t entry = lane_q[0][0];
+          for (int l = 0; l < lanes; l++) void'(lane_q[l].pop_front());
+          block_in(entry);
+        end else begin
+          lose_alignment("split link-word set");
+          for (int l = 0; l < lanes; l++) void'(lane_q[l].pop_front());
+        end
+        continue;
+      end
+
+      if (bond_heads > 0) begin
+        if (bond_heads == lanes) begin
+          if (!take_bond_set()) return;
+        end else begin
+          lose_alignment("BOND set not on every lane");
+        end
+        continue;
+      end
+
+      // One word: block k on logical lane k mod n
+      for (int l = 0; l < lanes; l++) if (lane_q[l].size() < per_lane) return;
+      begin
+        rx_block_t       word[WORD_COLS/BLOCK_COLS];
+        longint unsigned latest = 0;
+        for (int k = 0; k < WORD_COLS / BLOCK_COLS; k++) begin
+          word[k] = lane_q[lane_map[k%lanes]].pop_front();
+          if (word[k].arrive > latest) latest = word[k].arrive;
+        end
+        for (int k = 0; k < WORD_COLS / BLOCK_COLS; k++) begin
+          word[k].arrive = latest;
+          block_in(word[k]);
+        end
+      end
+    end
+  endfunction
+
+  function void idle_set();
+    idles++;
+    if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
+    gap_armed         = 1'b1;
+    blocks_since_idle = 0;
+  endfunction
+
+  function void lose_lock(int lane = 0);
+    lane_locked[lane]  = 1'b0;
+    good_headers[lane] = 0;
+    if (lane == 0) locked = 1'b0;
     lock_losses++;
-    ppr_log::debug(1, $sformatf("%s: block lock lost", name));
+    ppr_log::debug(1, $sformatf("%s: lane %0d block lock lost", name, lane));
+    if (lanes > 1) begin
+      lane_q[lane].delete();
+      if (lane < lanes) lose_alignment("lock lost");
+      return;
+    end
+    if (lane != 0) return;
     if (in_pkt) cut_packet("lock lost");
     dropping  = 1'b0;
     bond_cols = 0;
@@ -218,25 +450,21 @@ class ppr_link_rx;
   // ---------------------------------------------------------------------------
   // Decoded blocks
   // ---------------------------------------------------------------------------
-  function void block_in(block_t blk);
+  function void block_in(rx_block_t entry);
     ppr_rx_item item;
+    block_t     blk = entry.blk;
 
-    if (blk.code_err && !hold_lock) code_errors++;
+    if (blk.code_err && !hold_lock && lanes == 1) code_errors++;
     if (blk.link == LINK_NONE) begin
       blocks_since_idle++;
-      col_in(blk.col[0]);
-      col_in(blk.col[1]);
+      col_in(blk.col[0], entry);
+      col_in(blk.col[1], entry);
       return;
     end
 
     close_error_run();
     case (blk.link)
-      LINK_IDLE: begin
-        idles++;
-        if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
-        gap_armed         = 1'b1;
-        blocks_since_idle = 0;
-      end
+      LINK_IDLE: idle_set();
       LINK_XOFF, LINK_XON: begin
         blocks_since_idle++;
         flow_state   = blk.link;
@@ -278,6 +506,12 @@ class ppr_link_rx;
     bond_cols = 0;
   endfunction
 
+  function void add_stamp(rx_block_t entry);
+    cur.arrive.push_back(entry.arrive);
+    cur.depart.push_back(entry.depart);
+    cur.serial.push_back(entry.serial);
+  endfunction
+
   function void finish_packet();
     int unsigned n = cur.cols.size();
     cur.t_end  = $realtime;
@@ -294,7 +528,7 @@ class ppr_link_rx;
     emit(cur);
   endfunction
 
-  function void col_in(col_t col);
+  function void col_in(col_t col, rx_block_t entry);
     // BOND is removed ahead of the framer
     if (bond_cols > 0) begin
       bond.cols.push_back(col);
@@ -320,6 +554,7 @@ class ppr_link_rx;
           stray_cols++;
           if (in_pkt) begin
             cur.cols.push_back(col);
+            add_stamp(entry);
             cur.framing_fail = 1'b1;
             cur.reason       = "S too close";
           end else begin
@@ -333,6 +568,7 @@ class ppr_link_rx;
           cur         = new(RX_PKT);
           cur.t_start = $realtime;
           cur.cols.push_back(col);
+          add_stamp(entry);
           in_pkt   = 1'b1;
           dropping = 1'b0;
           any_sop  = 1'b1;
@@ -344,7 +580,10 @@ class ppr_link_rx;
         if (in_pkt && cur.cols.size() + 1 > MAX_PACKET_COLS) begin
           cur.framing_fail = 1'b1;
           cut_packet("too long");
-        end else if (in_pkt) finish_packet();
+        end else if (in_pkt) begin
+          add_stamp(entry);
+          finish_packet();
+        end
         else if (dropping) dropping = 1'b0;
         else stray_cols++;
       end
@@ -355,6 +594,7 @@ class ppr_link_rx;
           dropping = 1'b1;
         end else if (in_pkt) begin
           cur.cols.push_back(col);
+          add_stamp(entry);
           if (col.kind == COL_E) cur.has_e = 1'b1;
           else if (col.kind == COL_P) begin
             cur.framing_fail = 1'b1;

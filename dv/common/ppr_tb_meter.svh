@@ -5,47 +5,28 @@
 // -----------------------------------------------------------------------------
 // Latency of forwarded blocks, in core cycles of the forwarding device
 // -----------------------------------------------------------------------------
-class ppr_latency_meter;
-  localparam longint unsigned STALE_CYCLES = 4096;
-
-  int              device;
-  bit              enabled;
-  longint unsigned core_edges;
-  longint unsigned arrivals[bit    [65:0]][$];
+// The model pairs each forwarded packet on the output with its input packet,
+// so blocks are paired by stream position. Blocks that pass while the device
+// has an own response pending are kept apart, because the target of the
+// specification does not cover them.
+class ppr_latency_stats;
   longint unsigned measured;
   longint unsigned min_latency;
   longint unsigned max_latency;
   longint unsigned histogram[int];
 
-  function new(int device);
-    this.device = device;
+  function new();
     clear();
   endfunction
 
   function void clear();
-    arrivals.delete();
     histogram.delete();
     measured    = 0;
     min_latency = '1;
     max_latency = 0;
   endfunction
 
-  function void arrive(bit [65:0] tag);
-    if (enabled) arrivals[tag].push_back(core_edges);
-  endfunction
-
-  function void depart(bit [65:0] tag);
-    longint unsigned latency;
-    if (!enabled || !arrivals.exists(tag)) return;
-    // Blocks of packets acted on stay behind; an old one with the same contents is no match
-    while (arrivals[tag].size() > 1 && core_edges - arrivals[tag][0] > STALE_CYCLES)
-    void'(arrivals[tag].pop_front());
-    if (core_edges - arrivals[tag][0] > STALE_CYCLES) begin
-      arrivals.delete(tag);
-      return;
-    end
-    latency = core_edges - arrivals[tag].pop_front();
-    if (arrivals[tag].size() == 0) arrivals.delete(tag);
+  function void add(longint unsigned latency);
     measured++;
     if (latency < min_latency) min_latency = latency;
     if (latency > max_latency) max_latency = latency;
@@ -53,34 +34,90 @@ class ppr_latency_meter;
     else histogram[int'(latency)] = 1;
   endfunction
 
-  function longint unsigned unmatched();
-    longint unsigned count = 0;
-    foreach (arrivals[tag]) count += arrivals[tag].size();
-    return count;
+  function string sprint();
+    string text = "";
+    foreach (histogram[latency]) text = {text, $sformatf(" %0d:%0d", latency, histogram[latency])};
+    return text;
+  endfunction
+endclass
+
+class ppr_latency_meter;
+  int               device;
+  bit               enabled;
+  longint unsigned  core_edges;
+  ppr_latency_stats free;
+  ppr_latency_stats busy;
+  longint unsigned  packets;
+
+  function new(int device);
+    this.device = device;
+    free        = new();
+    busy        = new();
+  endfunction
+
+  function void clear();
+    free.clear();
+    busy.clear();
+    packets = 0;
+  endfunction
+
+  // One forwarded packet: input stamps of the expectation, output stamps seen
+  function void pair(ppr_rx_item in_item, ppr_rx_item out_item, bit pending);
+    int unsigned count = in_item.arrive.size();
+    if (!enabled) return;
+    packets++;
+    if (out_item.depart.size() != count) begin
+      ppr_log::error($sformatf("D%0d latency: %0d columns in, %0d out", device, count,
+                               out_item.depart.size()));
+      return;
+    end
+    for (int k = 0; k < count; k++) begin
+      longint unsigned latency;
+      if (k > 0 && out_item.serial[k] == out_item.serial[k-1]) continue;
+      latency = out_item.depart[k] - in_item.arrive[k];
+      if (out_item.depart[k] < in_item.arrive[k]) begin
+        ppr_log::error($sformatf("D%0d latency: a block left before it arrived", device));
+        continue;
+      end
+      if (pending) busy.add(latency);
+      else free.add(latency);
+    end
   endfunction
 
   function void report();
-    string text = "";
-    if (measured == 0) return;
-    foreach (histogram[latency]) text = {text, $sformatf(" %0d:%0d", latency, histogram[latency])};
-    ppr_log::note($sformatf("D%0d forwarding latency histogram (cycles:blocks)%s", device, text));
-    ppr_log::measure($sformatf("forward_latency_min_d%0d", device), real'(min_latency), "cycles");
-    ppr_log::measure($sformatf("forward_latency_max_d%0d", device), real'(max_latency), "cycles");
-    ppr_log::measure($sformatf("forward_blocks_d%0d", device), real'(measured), "blocks");
+    if (free.measured > 0) begin
+      ppr_log::note($sformatf("D%0d forwarding latency histogram (cycles:blocks)%s", device,
+                              free.sprint()));
+      ppr_log::measure($sformatf("forward_latency_min_d%0d", device), real'(free.min_latency),
+                       "cycles");
+      ppr_log::measure($sformatf("forward_latency_max_d%0d", device), real'(free.max_latency),
+                       "cycles");
+      ppr_log::measure($sformatf("forward_blocks_d%0d", device), real'(free.measured), "blocks");
+    end
+    if (busy.measured > 0) begin
+      ppr_log::note($sformatf(
+                    "D%0d forwarding latency with a response pending (cycles:blocks)%s",
+                    device,
+                    busy.sprint()
+                    ));
+      ppr_log::measure($sformatf("forward_latency_pending_max_d%0d", device),
+                       real'(busy.max_latency), "cycles");
+      ppr_log::measure($sformatf("forward_blocks_pending_d%0d", device), real'(busy.measured),
+                       "blocks");
+    end
   endfunction
 
-  function void check(bit every_block);
-    ppr_log::check(measured > 0, $sformatf("D%0d: no forwarded block was measured", device));
-    if (measured == 0) return;
-    ppr_log::check(max_latency <= FORWARD_LATENCY_MAX, $sformatf(
-                   "D%0d: forwarding latency reached %0d cycles", device, max_latency));
-    ppr_log::check(
-        max_latency - min_latency <= 1, $sformatf(
-        "D%0d: forwarding latency varied from %0d to %0d cycles", device, min_latency, max_latency
-        ));
-    if (every_block)
-      ppr_log::check(unmatched() == 0, $sformatf(
-                     "D%0d: %0d received blocks never left the device", device, unmatched()));
+  function void check();
+    ppr_log::check(free.measured > 0, $sformatf("D%0d: no forwarded block was measured", device));
+    if (free.measured == 0) return;
+    ppr_log::check(free.max_latency <= FORWARD_LATENCY_MAX, $sformatf(
+                   "D%0d: forwarding latency reached %0d cycles", device, free.max_latency));
+    ppr_log::check(free.max_latency - free.min_latency <= 1, $sformatf(
+                   "D%0d: forwarding latency varied from %0d to %0d cycles",
+                   device,
+                   free.min_latency,
+                   free.max_latency
+                   ));
   endfunction
 endclass
 

@@ -8,6 +8,7 @@ class ppr_ref_device;
   ppr_scan_sb         sb;
   ppr_link_rx         in_mon;
   ppr_link_rx         out_mon;
+  ppr_latency_meter   meter;
 
   // Selection and error state
   bit          [15:0] target_id;
@@ -28,6 +29,7 @@ class ppr_ref_device;
   // Expected output in order: forwarded stream and own responses
   ppr_rx_item         fwd_q                [           $];
   ppr_pkt             resp_q               [           $];
+  bit                 busy_at_input        [ppr_rx_item];
 
   // Reset windows
   bit                 in_reset;
@@ -233,8 +235,10 @@ class ppr_ref_device;
     end
 
     if (fwd) begin
-      if (cfg.has_forward) fwd_q.push_back(item);
-      else discards++;
+      if (cfg.has_forward) begin
+        fwd_q.push_back(item);
+        if (resp_q.size() > 0) busy_at_input[item] = 1'b1;
+      end else discards++;
     end
     if (act) act_on(item, was_selected);
   endfunction
@@ -410,7 +414,7 @@ class ppr_ref_device;
   // ---------------------------------------------------------------------------
   function bit fwd_match(ppr_rx_item exp, ppr_rx_item item);
     if (exp.kind != item.kind) return 1'b0;
-    if (item.kind == RX_CLEAR) return 1'b1;
+    if (item.kind == RX_CLEAR || item.kind == RX_BOND) return 1'b1;
     return exp.same_cols(item);
   endfunction
 
@@ -433,7 +437,10 @@ class ppr_ref_device;
 
     ppr_log::checks++;
     if (fwd_q.size() > 0 && fwd_match(fwd_q[0], item)) begin
-      void'(fwd_q.pop_front());
+      ppr_rx_item exp = fwd_q.pop_front();
+      if (meter != null && item.kind == RX_PKT)
+        meter.pair(exp, item, resp_q.size() > 0 || busy_at_input.exists(exp));
+      if (busy_at_input.exists(exp)) busy_at_input.delete(exp);
       forwards_seen++;
       return;
     end

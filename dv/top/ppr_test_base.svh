@@ -14,6 +14,12 @@ class ppr_test;
   int unsigned                  max_skew                               = 2;
   real                          max_ppm                                = 100.0;
 
+  // Link width after start-up, lane skew between the lanes of a link and
+  // whether the ATE lanes take clock offsets of their own
+  int unsigned                  link_lanes                             = 1;
+  int unsigned                  lane_skew                              = 0;
+  bit                           lane_offsets                           = 1'b0;
+
   // Channel-select entries as the test expects each device to hold them
   bit                    [15:0] shadow    [NUM_DEVICES][NUM_GROUPS+1];
 
@@ -31,8 +37,33 @@ class ppr_test;
       vif.clock_on[i] = 1'b0;
     end
     foreach (env.lanes[l]) begin
-      env.lanes[l].skew_blocks = $urandom_range(max_skew);
-      env.lanes[l].offset_bits = $urandom_range(BLOCK_BITS - 1);
+      env.lanes[l][0].skew_blocks = $urandom_range(max_skew);
+      env.lanes[l][0].offset_bits = $urandom_range(BLOCK_BITS - 1);
+    end
+    void'($value$plusargs("LANES=%d", link_lanes));
+    void'($value$plusargs("LANE_SKEW=%d", lane_skew));
+    void'($value$plusargs("LANE_PPM=%d", lane_offsets));
+  endfunction
+
+  // Called after configure() so that tests can set the fields above first
+  virtual function void configure_lanes();
+    if (link_lanes <= 1) return;
+    foreach (env.lanes[l, k]) begin
+      if (k == 0) continue;
+      env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + $urandom_range(lane_skew);
+      env.lanes[l][k].offset_bits = $urandom_range(BLOCK_BITS - 1);
+    end
+    // Every link has one lane at the full skew
+    if (lane_skew > 0)
+      foreach (env.lanes[l]) begin
+        int k = 1 + $urandom_range(link_lanes - 2);
+        env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + lane_skew;
+      end
+    for (int k = 1; k < NUM_LANES; k++) begin
+      vif.lane_ppm[k] = lane_offsets ? (real'($urandom_range(2000)) / 1000.0 - 1.0) * max_ppm
+                                     : vif.ppm[0];
+      vif.lane_phase_ps[k] = real'($urandom_range(CORE_PERIOD_PS - 1));
+      vif.lane_clock_on[k] = 1'b1;
     end
   endfunction
 
@@ -63,9 +94,18 @@ class ppr_test;
     for (int i = 0; i <= env.ndev; i++) text = {text, $sformatf(" %0.1f", vif.ppm[i])};
     ppr_log::note($sformatf("clock offsets in ppm (ATE, devices):%s", text));
     text = "";
-    for (int l = 0; l <= env.last_link(); l++)
-    text = {text, $sformatf(" %0d/%0d", env.lanes[l].skew_blocks, env.lanes[l].offset_bits)};
+    for (int l = 0; l <= env.last_link(); l++) begin
+      text = {text, " "};
+      for (int k = 0; k < link_lanes; k++)
+      text = {text, $sformatf("%s%0d/%0d", k ? "," : "", env.lanes[l][k].skew_blocks,
+                              env.lanes[l][k].offset_bits)};
+    end
     ppr_log::note($sformatf("lane skew in blocks / offset in bits:%s", text));
+    if (link_lanes > 1) begin
+      text = "";
+      for (int k = 1; k < NUM_LANES; k++) text = {text, $sformatf(" %0.1f", vif.lane_ppm[k])};
+      ppr_log::note($sformatf("x%0d, ATE lane 1 to 3 clock offsets in ppm:%s", link_lanes, text));
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -90,7 +130,7 @@ class ppr_test;
     for (int d = 0; d < env.ndev; d++) begin
       vif.func_rst_n[d] = 1'b1;
       vif.core_rst_n[d] = 1'b1;
-      vif.lane_rst_n[d] = 1'b1;
+      vif.lane_rst_n[d] = link_lanes > 1 ? '1 : 1'b1;
     end
 
     wait_locked(4000, ready);
@@ -98,6 +138,63 @@ class ppr_test;
     // Device receivers may hunt longer than the monitors
     env.wait_cycles(600);
     env.ate.send_bond();
+    env.wait_quiet();
+    if (link_lanes > 1) bond_link(link_lanes, ready);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pin TAP: LINK written on every device at once, the pins being shared
+  // ---------------------------------------------------------------------------
+  task tap_cycle(bit tms, bit tdi = 1'b0);
+    vif.tms = tms;
+    vif.tdi = tdi;
+    #(TCK_PERIOD_PS / 2 * 1ps);
+    vif.tck = 1'b1;
+    #(TCK_PERIOD_PS / 2 * 1ps);
+    vif.tck = 1'b0;
+  endtask
+
+  task tap_write(bit [3:0] ir, int unsigned width, bit [63:0] value);
+    // Test-Logic-Reset, Run-Test/Idle, then Shift-IR
+    repeat (5) tap_cycle(1'b1);
+    tap_cycle(1'b0);
+    tap_cycle(1'b1);
+    tap_cycle(1'b1);
+    tap_cycle(1'b0);
+    tap_cycle(1'b0);
+    for (int i = 0; i < 4; i++) tap_cycle(i == 3, ir[i]);
+    // Update-IR, then Shift-DR
+    tap_cycle(1'b1);
+    tap_cycle(1'b1);
+    tap_cycle(1'b0);
+    tap_cycle(1'b0);
+    for (int i = 0; i < width; i++) tap_cycle(i == width - 1, value[i]);
+    // Update-DR, Run-Test/Idle
+    tap_cycle(1'b1);
+    tap_cycle(1'b0);
+    tap_cycle(1'b0);
+  endtask
+
+  // LINK, then a BOND set on every lane, which each device passes on
+  task bond_link(int unsigned count, output bit ready);
+    int unsigned bonds = env.mons[env.last_link()].bond_sets;
+    ready = 1'b1;
+    env.set_lanes(1);
+    for (int l = 1; l <= env.last_link(); l++) env.mons[l].set_lanes(count);
+    tap_write(IR_LINK, 16, count == 2 ? LANES_X2 : LANES_X4);
+    env.wait_cycles(300);
+    env.ate.set_lanes(count);
+    env.mons[0].set_lanes(count);
+    env.wait_cycles(300);
+    env.ate.send_bond();
+    for (int i = 0; i < 20000 && env.mons[env.last_link()].bond_sets == bonds; i++)
+      @(posedge vif.ate_clk);
+    ppr_log::check(env.mons[env.last_link()].bond_sets > bonds, $sformatf(
+                   "no BOND set came back after LINK was set to x%0d", count));
+    if (env.mons[env.last_link()].bond_sets == bonds) begin
+      ready = 1'b0;
+      return;
+    end
     env.wait_quiet();
   endtask
 

@@ -54,7 +54,7 @@ class ppr_test_xoff_mid_packet extends ppr_test;
                    ));
 
     // No own response starts while the device holds XOFF
-    margin = (32 + env.lanes[dev+1].latency_ticks()) * CORE_PERIOD;
+    margin = (32 + env.lanes[dev+1][0].latency_ticks()) * CORE_PERIOD;
     late   = 0;
     foreach (model.resp_starts[i])
       if (model.resp_starts[i] > t_off + margin && model.resp_starts[i] < t_on) late++;
@@ -83,7 +83,7 @@ class ppr_test_xoff_level extends ppr_test;
 
   virtual function void configure();
     super.configure();
-    foreach (env.lanes[l]) env.lanes[l].skew_blocks = 64;
+    foreach (env.lanes[l, k]) env.lanes[l][k].skew_blocks = 64;
     env.ate.reaction_cycles = ATE_REACTION_CYCLES;
   endfunction
 
@@ -164,7 +164,39 @@ class ppr_test_forward_latency extends ppr_test;
     foreach (measured[i]) begin
       env.latency[measured[i]].enabled = 1'b0;
       env.latency[measured[i]].report();
-      env.latency[measured[i]].check(1'b1);
+      env.latency[measured[i]].check();
+    end
+  endtask
+
+  // The target forwards response packets of the ATE while its SCANRs wait
+  task pending_phase(int dev, int measured[$]);
+    bit [15:0] entries[$];
+    target(dev);
+    all_groups(16, entries);
+    send(chsel(dev, 1, entries));
+    quiet();
+    env.latency[dev].clear();
+    env.latency[dev].enabled = 1'b1;
+    foreach (measured[i]) begin
+      env.latency[measured[i]].clear();
+      env.latency[measured[i]].enabled = 1'b1;
+    end
+    for (int i = 0; i < scans; i++) begin
+      ppr_pkt passing = new(RSP_SCANR);
+      passing.pack();
+      repeat ($urandom_range(40, 8)) passing.cols.push_back($urandom());
+      send(scan(dev, SCAN_ID_ALL, 4'b0010, 128));
+      send(passing);
+    end
+    quiet(1000000);
+    env.latency[dev].enabled = 1'b0;
+    env.latency[dev].report();
+    ppr_log::check(env.latency[dev].busy.measured > 0, $sformatf(
+                   "D%0d forwarded no block while a response was pending", dev));
+    foreach (measured[i]) begin
+      env.latency[measured[i]].enabled = 1'b0;
+      env.latency[measured[i]].report();
+      env.latency[measured[i]].check();
     end
   endtask
 
@@ -176,5 +208,6 @@ class ppr_test_forward_latency extends ppr_test;
     end
     phase(2, '{0, 1});
     phase(0, '{1, 2});
+    pending_phase(1, '{0, 2});
   endtask
 endclass

@@ -106,7 +106,7 @@ class ppr_test_random_traffic extends ppr_test;
       default:   ;
     endcase
     env.ate.send_item(item);
-    if (fault == FAULT_BIT) env.lanes[0].flip_bit($urandom_range(BLOCK_BITS - 1));
+    if (fault == FAULT_BIT) env.lanes[0][0].flip_bit($urandom_range(BLOCK_BITS - 1));
   endfunction
 
   task one_command(int dev, ppr_random_cmd cmd);

@@ -12,8 +12,8 @@ module tb;
 
   ppr_tb_ctrl_if #(.DEVICES(NUM_DEVICES)) ctrl ();
 
-  logic [BLOCK_BITS-1:0] link_out[NUM_LINKS];
-  logic [BLOCK_BITS-1:0] ate_block;
+  logic [BLOCK_BITS-1:0] link_out[NUM_LINKS][NUM_LANES];
+  logic [BLOCK_BITS-1:0] ate_block[NUM_LANES];
   logic [NUM_DEVICES-1:0][NUM_LANES-1:0][BLOCK_BITS-1:0] dev_tx;
   logic refresh;
   longint unsigned ate_cycles;
@@ -31,6 +31,18 @@ module tb;
       .clk     (ctrl.ate_clk)
   );
 
+  assign ctrl.ate_lane_clk[0] = ctrl.ate_clk;
+  for (genvar l = 1; l < NUM_LANES; l++) begin : g_ate_lane
+    ppr_tb_clock #(
+        .PERIOD_PS(CORE_PERIOD_PS)
+    ) u_lane_clock (
+        .enable  (ctrl.lane_clock_on[l]),
+        .ppm     (ctrl.lane_ppm[l]),
+        .phase_ps(ctrl.lane_phase_ps[l]),
+        .clk     (ctrl.ate_lane_clk[l])
+    );
+  end
+
   ppr_tb_clock #(
       .PERIOD_PS(FUNC_PERIOD_PS)
   ) u_func_clock (
@@ -44,7 +56,7 @@ module tb;
   // Devices: device d receives link d and drives link d + 1
   // ---------------------------------------------------------------------------
   for (genvar d = 0; d < NUM_DEVICES; d++) begin : g_dev
-    logic                                  rx_clock;
+    logic [ NUM_LANES-1:0]                 rx_clock;
     logic [ NUM_LANES-1:0][BLOCK_BITS-1:0] rx_data;
     logic [ NUM_CHANS-1:0]                 chan_clk;
     logic [ NUM_CHANS-1:0]                 chan_scan_in;
@@ -62,21 +74,22 @@ module tb;
     );
 
     if (d == 0) begin : g_first
-      assign rx_clock = ctrl.ate_clk;
+      assign rx_clock = ctrl.ate_lane_clk;
     end else begin : g_next
-      assign rx_clock = ctrl.core_clk[d-1];
+      assign rx_clock = {NUM_LANES{ctrl.core_clk[d-1]}};
     end
 
-    // Lanes 1 to 3 stay in reset in x1
-    assign rx_data = {{((NUM_LANES - 1) * BLOCK_BITS) {1'b0}}, link_out[d]};
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_rx
+      assign rx_data[l] = link_out[d][l];
+    end
 
     `PPR_TB_DEVICE #(
         .CFG(CFG_BUILD)
     ) u_dut (
         .core_clk        (ctrl.core_clk[d]),
         .core_rst_n      (ctrl.core_rst_n[d]),
-        .rx_clk          ({NUM_LANES{rx_clock}}),
-        .rx_rst_n        ({{(NUM_LANES - 1) {1'b0}}, ctrl.lane_rst_n[d]}),
+        .rx_clk          (rx_clock),
+        .rx_rst_n        (ctrl.lane_rst_n[d]),
         .rx_data         (rx_data),
         .tx_data         (dev_tx[d]),
         .func_clk        ({NUM_GROUPS{ctrl.func_clk & !ctrl.func_stop[d]}}),
@@ -107,12 +120,14 @@ module tb;
         .tile_scan_update(tile_scan_update)
     );
 
-    // Link d + 1 carries this device's lane 0
+    // Link d + 1 carries this device's active lanes
     always @(posedge ctrl.core_clk[d]) begin
       automatic ppr_env env = ppr_env::current;
       if (env != null) begin
-        env.mons[d+1].push_word(link_out[d+1]);
-        link_out[d+1] <= env.lanes[d+1].tick(dev_tx[d][0]);
+        for (int l = 0; l < env.mons[d+1].lanes; l++) begin
+          env.mons[d+1].push_word(link_out[d+1][l], l);
+          link_out[d+1][l] <= env.lanes[d+1][l].tick(dev_tx[d][l]);
+        end
         env.latency[d].core_edges++;
         env.levels[d].sample();
       end
@@ -132,16 +147,25 @@ module tb;
   end
 
   // ---------------------------------------------------------------------------
-  // ATE on link 0
+  // ATE on link 0, lane 0 with the word source and lanes 1 to 3 on own clocks
   // ---------------------------------------------------------------------------
   always @(posedge ctrl.ate_clk) begin
     automatic ppr_env env = ppr_env::current;
-    bit [NUM_LANES-1:0][BLOCK_BITS-1:0] blocks;
     if (env != null) begin
-      env.mons[0].push_word(link_out[0]);
-      link_out[0] <= env.lanes[0].tick(ate_block);
-      blocks = env.ate.tick();
-      ate_block <= blocks[0];
+      env.mons[0].push_word(link_out[0][0], 0);
+      link_out[0][0] <= env.lanes[0][0].tick(ate_block[0]);
+      ate_block[0] <= env.ate.tick();
+    end
+  end
+
+  for (genvar l = 1; l < NUM_LANES; l++) begin : g_ate_tx
+    always @(posedge ctrl.ate_lane_clk[l]) begin
+      automatic ppr_env env = ppr_env::current;
+      if (env != null) begin
+        env.mons[0].push_word(link_out[0][l], l);
+        link_out[0][l] <= env.lanes[0][l].tick(ate_block[l]);
+        ate_block[l] <= env.ate.lane_tick(l);
+      end
     end
   end
 
@@ -169,8 +193,8 @@ module tb;
 
     ate_cycles = 0;
     refresh    = 1'b0;
-    foreach (link_out[l]) link_out[l] = '0;
-    ate_block = '0;
+    foreach (link_out[l, k]) link_out[l][k] = '0;
+    foreach (ate_block[k]) ate_block[k] = '0;
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
     if ($value$plusargs("VERBOSE=%d", verbose)) ppr_log::verbose = verbose;
     if (!$value$plusargs("TEST=%s", name)) name = "one_lane_e2e";
@@ -182,6 +206,7 @@ module tb;
     test.env = env;
     test.vif = ctrl;
     test.configure();
+    test.configure_lanes();
     if ($value$plusargs("RING=%d", ring)) test.want_ring = ring != 0;
     void'($value$plusargs("MAX_CYCLES=%d", test.max_cycles));
     max_cycles = test.max_cycles;

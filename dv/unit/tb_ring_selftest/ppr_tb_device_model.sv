@@ -64,7 +64,7 @@ module ppr_tb_device_model
   always @(posedge rx_clk[0] or negedge rx_rst_n[0]) begin
     if (!rx_rst_n[0]) begin
       if (rx.locked) rx.lose_lock();
-      rx.have_prev = 1'b0;
+      rx.have_prev[0] = 1'b0;
     end else begin
       rx.push_word(rx_data[0]);
     end
