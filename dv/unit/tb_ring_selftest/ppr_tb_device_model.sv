@@ -61,12 +61,60 @@ module ppr_tb_device_model
   // ---------------------------------------------------------------------------
   // Receive
   // ---------------------------------------------------------------------------
-  always @(posedge rx_clk[0] or negedge rx_rst_n[0]) begin
-    if (!rx_rst_n[0]) begin
-      if (rx.locked) rx.lose_lock();
-      rx.have_prev[0] = 1'b0;
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_rx
+    always @(posedge rx_clk[l] or negedge rx_rst_n[l]) begin
+      if (!rx_rst_n[l]) begin
+        if (rx.lane_locked[l]) rx.lose_lock(l);
+        rx.have_prev[l] = 1'b0;
+      end else begin
+        rx.push_word(rx_data[l], l);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LINK through the pin TAP, the register applied at once
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    TAP_RESET, TAP_IDLE, TAP_SELECT_DR, TAP_CAPTURE_DR, TAP_SHIFT_DR, TAP_EXIT1_DR, TAP_PAUSE_DR,
+    TAP_EXIT2_DR, TAP_UPDATE_DR, TAP_SELECT_IR, TAP_CAPTURE_IR, TAP_SHIFT_IR, TAP_EXIT1_IR,
+    TAP_PAUSE_IR, TAP_EXIT2_IR, TAP_UPDATE_IR
+  } tap_state_e;
+
+  tap_state_e  tap_state = TAP_RESET;
+  bit   [ 3:0] tap_ir;
+  bit   [15:0] tap_dr;
+  int unsigned link_lanes = 1;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tap_state = TAP_RESET;
     end else begin
-      rx.push_word(rx_data[0]);
+      if (tap_state == TAP_SHIFT_IR) tap_ir = {tdi, tap_ir[3:1]};
+      if (tap_state == TAP_SHIFT_DR) tap_dr = {tdi, tap_dr[15:1]};
+      if (tap_state == TAP_UPDATE_DR && tap_ir == IR_LINK) begin
+        link_lanes = tap_dr[1:0] == LANES_X2 ? 2 : tap_dr[1:0] == LANES_X4 ? 4 : 1;
+        rx.set_lanes(link_lanes);
+        tx.set_lanes(link_lanes);
+      end
+      case (tap_state)
+        TAP_RESET:      tap_state = tms ? TAP_RESET : TAP_IDLE;
+        TAP_IDLE:       tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
+        TAP_SELECT_DR:  tap_state = tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+        TAP_CAPTURE_DR: tap_state = tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+        TAP_SHIFT_DR:   tap_state = tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+        TAP_EXIT1_DR:   tap_state = tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+        TAP_PAUSE_DR:   tap_state = tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+        TAP_EXIT2_DR:   tap_state = tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+        TAP_UPDATE_DR:  tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
+        TAP_SELECT_IR:  tap_state = tms ? TAP_RESET : TAP_CAPTURE_IR;
+        TAP_CAPTURE_IR: tap_state = tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+        TAP_SHIFT_IR:   tap_state = tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+        TAP_EXIT1_IR:   tap_state = tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+        TAP_PAUSE_IR:   tap_state = tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+        TAP_EXIT2_IR:   tap_state = tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+        default:        tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
+      endcase
     end
   end
 
@@ -84,9 +132,9 @@ module ppr_tb_device_model
       engine.flush();
       tx = new();
       tx.reaction_cycles = 0;
+      tx.set_lanes(link_lanes);
       holds_sent = model.holds;
     end else begin
-      bit [NUM_LANES-1:0][65:0] blocks;
       if (!synced && ppr_env::current != null) begin
         model.sync_chains(ppr_env::current.banks[device]);
         synced = 1'b1;
@@ -114,9 +162,9 @@ module ppr_tb_device_model
         tx.inject_link(LINK_XON);
         xoff = 1'b0;
       end
-      blocks = tx.tick();
       tx_data <= '0;
-      tx_data[0] <= blocks[0];
+      tx_data[0] <= tx.tick();
+      for (int l = 1; l < link_lanes; l++) tx_data[l] <= tx.lane_tick(l);
     end
   end
 
