@@ -39,6 +39,11 @@ class ppr_ate_tx;
   bit              [65:0] lane_q            [NUM_LANES] [$];
   bit                     lane_unit         [NUM_LANES] [$];
   int unsigned            lane_inserts      [NUM_LANES];
+
+  // The next IDLE set leaves out, or damages, the block of one logical lane
+  int                     skip_idle_lane                     = -1;
+  int                     damage_idle_lane                   = -1;
+  int                     lane_bias         [NUM_LANES];
   int unsigned            lane_deletes      [NUM_LANES];
 
   // Packet in flight
@@ -54,6 +59,8 @@ class ppr_ate_tx;
   // Flow control
   bit                     obey_xoff                          = 1'b1;
   int unsigned            reaction_cycles                    = ATE_REACTION_CYCLES;
+  int unsigned            xon_reaction_cycles;
+  int unsigned            xon_wait;
   link_e                  rx_flow                            = LINK_XON;
   realtime                t_flow;
   bit                     stopped;
@@ -151,9 +158,12 @@ class ppr_ate_tx;
           t_stops.push_back($realtime);
         end
       end
+    end else if (stopped && xon_wait < xon_reaction_cycles) begin
+      xon_wait++;
     end else begin
       stopped   = 1'b0;
       xoff_wait = 0;
+      xon_wait  = 0;
     end
 
     if (lane_q[lane_of[0]].size() == 0) build_unit();
@@ -169,7 +179,7 @@ class ppr_ate_tx;
   // an IDLE block is added at a word boundary when the lane runs ahead and
   // dropped when it falls two blocks behind.
   function bit [65:0] lane_tick(int lane);
-    int lead = lane_q[lane].size() - lane_q[lane_of[0]].size();
+    int lead = lane_q[lane].size() - lane_q[lane_of[0]].size() - lane_bias[lane];
     if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
     if (lane_q[lane].size() == 0 || (lead <= 0 && lane_unit[lane][0])) begin
       lane_inserts[lane]++;
@@ -191,8 +201,25 @@ class ppr_ate_tx;
   endfunction
 
   function void emit_link(link_e link);
-    for (int l = 0; l < lanes; l++) push_block(l, link_block(link));
+    for (int l = 0; l < lanes; l++) begin
+      // A left-out block must not be made up by the rate matching
+      if (link == LINK_IDLE && l == skip_idle_lane) begin
+        if (l == 0) foreach (lane_bias[k]) lane_bias[k] += k != lane_of[0];
+        else lane_bias[lane_of[l]]--;
+        continue;
+      end
+      if (link == LINK_IDLE && l == damage_idle_lane) begin
+        bit [65:0] raw = block_encode(link_block(LINK_IDLE));
+        raw[9:2] = 8'hB5;
+        lane_q[lane_of[l]].push_back(raw);
+        lane_unit[lane_of[l]].push_back(1'b1);
+        continue;
+      end
+      push_block(l, link_block(link));
+    end
     if (link == LINK_IDLE) begin
+      skip_idle_lane   = -1;
+      damage_idle_lane = -1;
       idles_sent++;
       if (blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
       blocks_since_idle = 0;

@@ -79,6 +79,10 @@ class ppr_chain_bank;
   longint     captures;
   longint     updates;
 
+  // Shift edges of one channel, for the scan-clock duty
+  int         probe                = -1;
+  realtime    probe_times [$];
+
   function new(int device);
     this.device = device;
     foreach (chains[c]) begin
@@ -107,6 +111,7 @@ class ppr_chain_bank;
             $sformatf("D%0d channel %0d: unknown scan input or enable at a clock edge", device, chan
             ));
       shifts++;
+      if (chan == probe) probe_times.push_back($realtime);
       chains[chan].shift(scan_in === 1'b1);
       if (sb != null) sb.on_shift(chan, scan_in === 1'b1);
     end

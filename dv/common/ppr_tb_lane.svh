@@ -3,12 +3,13 @@
 // =============================================================================
 
 class ppr_lane;
-  localparam int unsigned HISTORY = 128;
+  localparam int unsigned HISTORY = 256;
 
   string                   name;
   int unsigned             skew_blocks;
   int unsigned             offset_bits;
   real                     error_rate;
+  bit                      garbage;
   int unsigned             errors_injected;
   longint unsigned         ticks;
   bit               [65:0] history         [HISTORY];
@@ -59,7 +60,8 @@ class ppr_lane;
       word_out = pair[65:0];
     end
 
-    // Bit errors
+    // Bit errors, or noise in place of the signal
+    if (garbage) word_out = {$urandom(), $urandom(), 2'($urandom())};
     while (flips.size() > 0) begin
       word_out[flips.pop_front()] ^= 1'b1;
       errors_injected++;

@@ -91,7 +91,9 @@ class ppr_latency_meter;
       ppr_log::measure($sformatf("forward_latency_min_d%0d", device), real'(free.min_latency),
                        "cycles");
       ppr_log::measure($sformatf("forward_latency_max_d%0d", device), real'(free.max_latency),
-                       "cycles");
+                       "cycles", $sformatf("<=%0d", FORWARD_LATENCY_MAX));
+      ppr_log::measure($sformatf("forward_latency_spread_d%0d", device),
+                       real'(free.max_latency - free.min_latency), "cycles", "<=1");
       ppr_log::measure($sformatf("forward_blocks_d%0d", device), real'(free.measured), "blocks");
     end
     if (busy.measured > 0) begin

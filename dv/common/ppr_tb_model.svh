@@ -30,6 +30,7 @@ class ppr_ref_device;
   ppr_rx_item         fwd_q                [           $];
   ppr_pkt             resp_q               [           $];
   bit                 busy_at_input        [ppr_rx_item];
+  bit                 resp_optional        [    ppr_pkt];
 
   // Reset windows
   bit                 in_reset;
@@ -80,7 +81,8 @@ class ppr_ref_device;
   endfunction
 
   function bit quiet();
-    return fwd_q.size() == 0 && resp_q.size() == 0 && sb.quiet();
+    foreach (resp_q[i]) if (!resp_optional.exists(resp_q[i])) return 1'b0;
+    return fwd_q.size() == 0 && sb.quiet();
   endfunction
 
   function bit selected();
@@ -451,6 +453,15 @@ class ppr_ref_device;
       return;
     end
 
+    // A response that the specification lets the device lose
+    if (resp_q.size() > 0 && resp_optional.exists(resp_q[0])) begin
+      ppr_log::note($sformatf("D%0d did not return %s, which it may lose", device, resp_q[0].name()));
+      resp_optional.delete(resp_q.pop_front());
+      ppr_log::checks--;
+      on_output(item);
+      return;
+    end
+
     for (int k = 1; k < fwd_q.size(); k++) begin
       if (fwd_match(fwd_q[k], item)) begin
         ppr_log::error($sformatf(
@@ -483,6 +494,7 @@ class ppr_ref_device;
   endfunction
 
   function void final_check();
+    while (resp_q.size() > 0 && resp_optional.exists(resp_q[0])) void'(resp_q.pop_front());
     if (fwd_q.size() > 0)
       ppr_log::error(
           $sformatf(

@@ -58,8 +58,9 @@ class ppr_log;
     if (verbose >= level) $display("[%0t] %s", $realtime, msg);
   endfunction
 
-  static function void measure(string name, real value, string unit);
-    $display("MEASURE %s %0.3f %s", name, value, unit);
+  static function void measure(string name, real value, string unit, string target = "");
+    if (target == "") $display("MEASURE %s %0.3f %s", name, value, unit);
+    else $display("MEASURE %s %0.3f %s target %s", name, value, unit, target);
   endfunction
 endclass
 

@@ -148,6 +148,13 @@ class ppr_test_forward_latency extends ppr_test;
     void'($value$plusargs("SCANS=%d", scans));
   endfunction
 
+  // ATE lanes alternate too, so neighbouring lanes are 200 ppm apart
+  virtual function void configure_lanes();
+    super.configure_lanes();
+    if (link_lanes > 1)
+      for (int k = 1; k < NUM_LANES; k++) vif.lane_ppm[k] = k % 2 ? -100.0 : 100.0;
+  endfunction
+
   task phase(int dev, int measured[$]);
     bit [15:0] entries[$];
     target(dev);

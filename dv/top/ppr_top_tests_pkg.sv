@@ -10,6 +10,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_bond.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -30,6 +31,14 @@ package ppr_top_tests_pkg;
       ppr_test_back_to_back        back_to_back;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
+      ppr_test_scan_duty           scan_duty;
+      ppr_test_scan_no_stall       scan_no_stall;
+      ppr_test_bond_lane_repeat    bond_lane_repeat;
+      ppr_test_bond_skew_past      bond_skew_past;
+      ppr_test_bond_idle_damage    bond_idle_damage;
+      ppr_test_bond_idle_deletion  bond_idle_deletion;
+      ppr_test_bond_lock_loss      bond_lock_loss;
+      ppr_test_bond_lane_reset     bond_lane_reset;
 
       case (name)
         "one_lane_e2e": begin
@@ -87,6 +96,38 @@ package ppr_top_tests_pkg;
         "capture_timeout": begin
           capture_timeout = new(name);
           return capture_timeout;
+        end
+        "scan_duty": begin
+          scan_duty = new(name);
+          return scan_duty;
+        end
+        "scan_no_stall": begin
+          scan_no_stall = new(name);
+          return scan_no_stall;
+        end
+        "bond_lane_repeat": begin
+          bond_lane_repeat = new(name);
+          return bond_lane_repeat;
+        end
+        "bond_skew_past": begin
+          bond_skew_past = new(name);
+          return bond_skew_past;
+        end
+        "bond_idle_damage": begin
+          bond_idle_damage = new(name);
+          return bond_idle_damage;
+        end
+        "bond_idle_deletion": begin
+          bond_idle_deletion = new(name);
+          return bond_idle_deletion;
+        end
+        "bond_lock_loss": begin
+          bond_lock_loss = new(name);
+          return bond_lock_loss;
+        end
+        "bond_lane_reset": begin
+          bond_lane_reset = new(name);
+          return bond_lane_reset;
         end
         default: return null;
       endcase
