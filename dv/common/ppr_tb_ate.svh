@@ -166,7 +166,8 @@ class ppr_ate_tx;
       xon_wait  = 0;
     end
 
-    if (lane_q[lane_of[0]].size() == 0) build_unit();
+    // An IDLE set without lane 0 leaves its queue empty
+    while (lane_q[lane_of[0]].size() == 0) build_unit();
     return pop_lane(lane_of[0]);
   endfunction
 

@@ -244,7 +244,10 @@ class ppr_link_rx;
       return;
     end
     if (lane >= lanes) return;
-    if (entry.blk.code_err) code_errors++;
+    if (entry.blk.code_err) begin
+      code_errors++;
+      ppr_log::debug(1, $sformatf("%s: code error on lane %0d", name, lane));
+    end
     lane_q[lane].push_back(entry);
     deskew();
   endfunction

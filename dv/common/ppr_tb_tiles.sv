@@ -84,77 +84,119 @@ module ppr_tb_tiles
   // ---------------------------------------------------------------------------
   // Channels
   // ---------------------------------------------------------------------------
-  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_chan
-    localparam int unsigned G = c / GROUP_CHANS;
-    logic    scan_out = 1'b0;
-    realtime t_rise   = -1.0ns;
-    realtime t_fall   = -1.0ns;
-    realtime t_change = -1.0ns;
-    logic    in_seen  = 1'bx;
+  // One process per port vector, not per channel. The channel clocks change
+  // bit by bit, and a process per bit woke on every change of the vector,
+  // which cost most of the run time of a scan-heavy test.
+  logic    [NUM_CHANS-1:0] scan_out = '0;
+  bit      [NUM_CHANS-1:0] out_state;
+  bit      [NUM_CHANS-1:0] clk_high;
+  logic    [NUM_CHANS-1:0] in_seen = 'x;
+  realtime                 t_rise  [NUM_CHANS];
+  realtime                 t_fall  [NUM_CHANS];
+  realtime                 t_change[NUM_CHANS];
 
-    assign chan_scan_out[c] = scan_out;
+  assign chan_scan_out = scan_out;
 
-    always @(posedge chan_clk[c] or posedge refresh) begin
-      automatic ppr_chain_bank chains = bank();
-      if (chains != null) begin
-        if (refresh === 1'b1) begin
-          scan_out <= chains.chains[c].scan_out();
-        end else if (primed) begin
-          if (tile_scan_en[G] === 1'b1) begin
-            if (t_change >= 0.0 && $realtime - t_change < CORE_PERIOD - TOLERANCE)
-              ppr_log::error($sformatf(
-                             "D%0d channel %0d: chan_scan_in changed %0.3f ns before the rising edge",
-                             DEVICE,
-                             c,
-                             $realtime - t_change
-                             ));
-            if (t_fall >= 0.0 && $realtime - t_fall < MIN_PULSE)
-              ppr_log::error(
-                  $sformatf(
-                  "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall
-                  ));
-            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < SETTLE - TOLERANCE)
-              ppr_log::error($sformatf(
-                             "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
-                             DEVICE,
-                             c,
-                             $realtime - en_rise[G]
-                             ));
-          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < SETTLE - TOLERANCE) begin
-            ppr_log::error($sformatf(
-                           "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
-                           DEVICE,
-                           c,
-                           $realtime - en_fall[G]
-                           ));
-          end
-          t_rise = $realtime;
-          scan_out <= chains.clock(c, chan_scan_in[c], tile_scan_en[G]);
-        end
-      end
+  initial begin
+    foreach (t_rise[c]) begin
+      t_rise[c]   = -1.0ns;
+      t_fall[c]   = -1.0ns;
+      t_change[c] = -1.0ns;
     end
+  end
 
-    always @(negedge chan_clk[c]) begin
-      // A core reset may cut a pulse short
-      if (core_rst_n === 1'b1 && tile_scan_en[G] === 1'b1 && t_rise >= 0.0
-          && $realtime - t_rise < MIN_PULSE)
-        ppr_log::error(
-            $sformatf(
-            "D%0d channel %0d: chan_clk high for only %0.3f ns", DEVICE, c, $realtime - t_rise));
-      t_fall = $realtime;
+  always @(posedge refresh) begin
+    automatic ppr_chain_bank chains = bank();
+    if (chains != null) begin
+      foreach (chains.chains[c]) out_state[c] = chains.chains[c].scan_out();
+      scan_out <= out_state;
     end
+  end
 
-    always @(chan_scan_in[c]) begin
-      if (chan_scan_in[c] !== in_seen) begin
-        if (core_rst_n === 1'b1 && t_rise >= 0.0 && $realtime - t_rise < CORE_PERIOD - TOLERANCE)
+  always @(chan_clk) begin
+    bit [NUM_CHANS-1:0] rose;
+    bit [NUM_CHANS-1:0] fell;
+    rose     = chan_clk & ~clk_high;
+    fell     = ~chan_clk & clk_high;
+    clk_high = chan_clk;
+    for (int w = 0; w < NUM_CHANS; w += 32) begin
+      if (rose[w+:32] != 0)
+        for (int c = w; c < w + 32; c++) if (rose[c]) rising(c);
+      if (fell[w+:32] != 0)
+        for (int c = w; c < w + 32; c++) if (fell[c]) falling(c);
+    end
+    // The whole state each time, as bits can rise in separate steps of one time
+    if (rose != 0) scan_out <= out_state;
+  end
+
+  function automatic void rising(int c);
+    automatic ppr_chain_bank chains = bank();
+    int unsigned g = c / GROUP_CHANS;
+    if (chains == null || !primed) return;
+    if (tile_scan_en[g] === 1'b1) begin
+      if (t_change[c] >= 0.0 && $realtime - t_change[c] < CORE_PERIOD - TOLERANCE)
+        ppr_log::error($sformatf(
+                       "D%0d channel %0d: chan_scan_in changed %0.3f ns before the rising edge",
+                       DEVICE,
+                       c,
+                       $realtime - t_change[c]
+                       ));
+      if (t_fall[c] >= 0.0 && $realtime - t_fall[c] < MIN_PULSE)
+        ppr_log::error($sformatf(
+                       "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c,
+                       $realtime - t_fall[c]));
+      if (en_rise[g] >= 0.0 && $realtime - en_rise[g] < SETTLE - TOLERANCE)
+        ppr_log::error($sformatf(
+                       "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
+                       DEVICE,
+                       c,
+                       $realtime - en_rise[g]
+                       ));
+    end else if (en_fall[g] >= 0.0 && $realtime - en_fall[g] < SETTLE - TOLERANCE) begin
+      ppr_log::error($sformatf(
+                     "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
+                     DEVICE,
+                     c,
+                     $realtime - en_fall[g]
+                     ));
+    end
+    t_rise[c] = $realtime;
+    out_state[c] = chains.clock(c, chan_scan_in[c], tile_scan_en[g]);
+  endfunction
+
+  function automatic void falling(int c);
+    // A core reset may cut a pulse short
+    if (core_rst_n === 1'b1 && tile_scan_en[c/GROUP_CHANS] === 1'b1 && t_rise[c] >= 0.0
+        && $realtime - t_rise[c] < MIN_PULSE)
+      ppr_log::error($sformatf(
+                     "D%0d channel %0d: chan_clk high for only %0.3f ns", DEVICE, c,
+                     $realtime - t_rise[c]));
+    t_fall[c] = $realtime;
+  endfunction
+
+  // Known bits that changed, and bits that became or stopped being unknown
+  always @(chan_scan_in) begin
+    bit [NUM_CHANS-1:0] known_now;
+    bit [NUM_CHANS-1:0] known_was;
+    bit [NUM_CHANS-1:0] flipped;
+    bit [NUM_CHANS-1:0] changed;
+    known_now = chan_scan_in ~^ chan_scan_in;
+    known_was = in_seen ~^ in_seen;
+    flipped   = chan_scan_in ^ in_seen;
+    changed   = (known_now & known_was & flipped) | (known_now ^ known_was);
+    in_seen   = chan_scan_in;
+    for (int w = 0; w < NUM_CHANS; w += 32) begin
+      if (changed[w+:32] == 0) continue;
+      for (int c = w; c < w + 32; c++) begin
+        if (!changed[c]) continue;
+        if (core_rst_n === 1'b1 && t_rise[c] >= 0.0 && $realtime - t_rise[c] < CORE_PERIOD - TOLERANCE)
           ppr_log::error($sformatf(
                          "D%0d channel %0d: chan_scan_in changed %0.3f ns after the rising edge",
                          DEVICE,
                          c,
-                         $realtime - t_rise
+                         $realtime - t_rise[c]
                          ));
-        t_change = $realtime;
-        in_seen  = chan_scan_in[c];
+        t_change[c] = $realtime;
       end
     end
   end
