@@ -116,17 +116,14 @@ class ppr_test;
     vif.lane_rst_n  = '0;
     vif.func_rst_n  = '0;
     vif.func_stop   = '0;
-    vif.trst_n      = 1'b0;
-    vif.tck         = 1'b0;
-    vif.tms         = 1'b1;
-    vif.tdi         = 1'b1;
+    foreach (env.jtag[d]) env.jtag[d].init();
     vif.clock_on[0] = 1'b1;
     for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;
 
     // Releases land between clock edges
     repeat (16) @(posedge vif.ate_clk);
     #0.7ns;
-    vif.trst_n = 1'b1;
+    vif.trst_n = '1;
     for (int d = 0; d < env.ndev; d++) begin
       vif.func_rst_n[d] = 1'b1;
       vif.core_rst_n[d] = 1'b1;
@@ -143,45 +140,25 @@ class ppr_test;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Pin TAP: LINK written on every device at once, the pins being shared
+  // Bonding
   // ---------------------------------------------------------------------------
-  task tap_cycle(bit tms, bit tdi = 1'b0);
-    vif.tms = tms;
-    vif.tdi = tdi;
-    #(TCK_PERIOD_PS / 2 * 1ps);
-    vif.tck = 1'b1;
-    #(TCK_PERIOD_PS / 2 * 1ps);
-    vif.tck = 1'b0;
-  endtask
-
-  task tap_write(bit [3:0] ir, int unsigned width, bit [63:0] value);
-    // Test-Logic-Reset, Run-Test/Idle, then Shift-IR
-    repeat (5) tap_cycle(1'b1);
-    tap_cycle(1'b0);
-    tap_cycle(1'b1);
-    tap_cycle(1'b1);
-    tap_cycle(1'b0);
-    tap_cycle(1'b0);
-    for (int i = 0; i < 4; i++) tap_cycle(i == 3, ir[i]);
-    // Update-IR, then Shift-DR
-    tap_cycle(1'b1);
-    tap_cycle(1'b1);
-    tap_cycle(1'b0);
-    tap_cycle(1'b0);
-    for (int i = 0; i < width; i++) tap_cycle(i == width - 1, value[i]);
-    // Update-DR, Run-Test/Idle
-    tap_cycle(1'b1);
-    tap_cycle(1'b0);
-    tap_cycle(1'b0);
-  endtask
-
   // LINK, then a BOND set on every lane, which each device passes on
   task bond_link(int unsigned count, output bit ready);
     int unsigned bonds = env.mons[env.last_link()].bond_sets;
     ready = 1'b1;
     env.set_lanes(1);
     for (int l = 1; l <= env.last_link(); l++) env.mons[l].set_lanes(count);
-    tap_write(IR_LINK, 16, count == 2 ? LANES_X2 : LANES_X4);
+    // Every device at once, each through its own pin TAP
+    for (int d = 0; d < env.ndev; d++) begin
+      fork
+        automatic int dev = d;
+        begin
+          env.jtag[dev].write_reg(IR_LINK, 16, count == 2 ? LANES_X2 : LANES_X4);
+          env.models[dev].pin_write(IR_LINK, count == 2 ? LANES_X2 : LANES_X4);
+        end
+      join_none
+    end
+    wait fork;
     env.wait_cycles(300);
     env.ate.set_lanes(count);
     env.mons[0].set_lanes(count);

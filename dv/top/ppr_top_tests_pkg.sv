@@ -11,6 +11,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_flow.svh"
   `include "ppr_test_random.svh"
   `include "ppr_test_bond.svh"
+  `include "ppr_test_tap.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -39,6 +40,15 @@ package ppr_top_tests_pkg;
       ppr_test_bond_idle_deletion  bond_idle_deletion;
       ppr_test_bond_lock_loss      bond_lock_loss;
       ppr_test_bond_lane_reset     bond_lane_reset;
+      ppr_test_openocd_walk        openocd_walk;
+      ppr_test_status_counters              status_counters;
+      ppr_test_tap_trst                     tap_trst;
+      ppr_test_tap_after_reset              tap_after_reset;
+      ppr_test_tap_idcode                   tap_idcode;
+      ppr_test_reg_access                   reg_access;
+      ppr_test_reg_same_cycle               reg_same_cycle;
+      ppr_test_reg_scan_in_flight           reg_scan_in_flight;
+      ppr_test_interleave_regs              interleave_regs;
 
       case (name)
         "one_lane_e2e": begin
@@ -128,6 +138,42 @@ package ppr_top_tests_pkg;
         "bond_lane_reset": begin
           bond_lane_reset = new(name);
           return bond_lane_reset;
+        end
+        "openocd_walk": begin
+          openocd_walk = new(name);
+          return openocd_walk;
+        end
+        "tap_idcode": begin
+          tap_idcode = new(name);
+          return tap_idcode;
+        end
+        "reg_access": begin
+          reg_access = new(name);
+          return reg_access;
+        end
+        "reg_same_cycle": begin
+          reg_same_cycle = new(name);
+          return reg_same_cycle;
+        end
+        "reg_scan_in_flight": begin
+          reg_scan_in_flight = new(name);
+          return reg_scan_in_flight;
+        end
+        "interleave_regs": begin
+          interleave_regs = new(name);
+          return interleave_regs;
+        end
+        "tap_trst": begin
+          tap_trst = new(name);
+          return tap_trst;
+        end
+        "tap_after_reset": begin
+          tap_after_reset = new(name);
+          return tap_after_reset;
+        end
+        "status_counters": begin
+          status_counters = new(name);
+          return status_counters;
         end
         default: return null;
       endcase

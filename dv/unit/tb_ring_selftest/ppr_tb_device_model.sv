@@ -40,8 +40,58 @@ module ppr_tb_device_model
   bit            synced;
   bit            xoff;
 
-  assign tdo    = 1'b0;
-  assign tdo_en = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Pin TAP over the stand-in's model registers
+  // ---------------------------------------------------------------------------
+  jtag_state_e         tap_state;
+  logic [IR_BITS-1:0] tap_ir;
+  logic [IR_BITS-1:0] ir_shift;
+  jtag_data_t         dr_shift;
+  int unsigned        trst_seen;
+  int unsigned        link_lanes = 1;
+
+  // A RESET TRST acts at the next TCK edge here, not at once
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n || (model != null && model.trst_packets != trst_seen)) begin
+      if (model != null) trst_seen = model.trst_packets;
+      tap_state <= JTAG_RESET;
+      tap_ir    <= IR_IDCODE;
+      if (model != null) model.test_reset();
+    end else begin
+      case (tap_state)
+        JTAG_RESET:      tap_ir <= IR_IDCODE;
+        JTAG_CAPTURE_IR: ir_shift <= 4'b0001;
+        JTAG_SHIFT_IR:   ir_shift <= {tdi, ir_shift[IR_BITS-1:1]};
+        JTAG_UPDATE_IR:  tap_ir <= ir_shift;
+        JTAG_CAPTURE_DR: dr_shift <= model.reg_value(tap_ir);
+        JTAG_SHIFT_DR: begin
+          dr_shift                            <= dr_shift >> 1;
+          dr_shift[model.reg_width(tap_ir)-1] <= tdi;
+        end
+        JTAG_UPDATE_DR: begin
+          if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
+          // LINK applies at once, lanes 1 to 3 starting empty
+          if (tap_ir == IR_LINK) begin
+            link_lanes = dr_shift[1:0] == LANES_X2 ? 2 : dr_shift[1:0] == LANES_X4 ? 4 : 1;
+            rx.set_lanes(link_lanes);
+            tx.set_lanes(link_lanes);
+          end
+        end
+        default: ;
+      endcase
+      tap_state <= jtag_next(tap_state, tms);
+    end
+  end
+
+  always @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tdo    <= 1'b0;
+      tdo_en <= 1'b0;
+    end else begin
+      tdo    <= tap_state == JTAG_SHIFT_IR ? ir_shift[0] : dr_shift[0];
+      tdo_en <= tap_state inside {JTAG_SHIFT_IR, JTAG_SHIFT_DR};
+    end
+  end
 
   initial begin
     automatic string path = $sformatf("%m");
@@ -69,52 +119,6 @@ module ppr_tb_device_model
       end else begin
         rx.push_word(rx_data[l], l);
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // LINK through the pin TAP, the register applied at once
-  // ---------------------------------------------------------------------------
-  typedef enum int {
-    TAP_RESET, TAP_IDLE, TAP_SELECT_DR, TAP_CAPTURE_DR, TAP_SHIFT_DR, TAP_EXIT1_DR, TAP_PAUSE_DR,
-    TAP_EXIT2_DR, TAP_UPDATE_DR, TAP_SELECT_IR, TAP_CAPTURE_IR, TAP_SHIFT_IR, TAP_EXIT1_IR,
-    TAP_PAUSE_IR, TAP_EXIT2_IR, TAP_UPDATE_IR
-  } tap_state_e;
-
-  tap_state_e  tap_state = TAP_RESET;
-  bit   [ 3:0] tap_ir;
-  bit   [15:0] tap_dr;
-  int unsigned link_lanes = 1;
-
-  always @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
-      tap_state = TAP_RESET;
-    end else begin
-      if (tap_state == TAP_SHIFT_IR) tap_ir = {tdi, tap_ir[3:1]};
-      if (tap_state == TAP_SHIFT_DR) tap_dr = {tdi, tap_dr[15:1]};
-      if (tap_state == TAP_UPDATE_DR && tap_ir == IR_LINK) begin
-        link_lanes = tap_dr[1:0] == LANES_X2 ? 2 : tap_dr[1:0] == LANES_X4 ? 4 : 1;
-        rx.set_lanes(link_lanes);
-        tx.set_lanes(link_lanes);
-      end
-      case (tap_state)
-        TAP_RESET:      tap_state = tms ? TAP_RESET : TAP_IDLE;
-        TAP_IDLE:       tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
-        TAP_SELECT_DR:  tap_state = tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
-        TAP_CAPTURE_DR: tap_state = tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-        TAP_SHIFT_DR:   tap_state = tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-        TAP_EXIT1_DR:   tap_state = tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
-        TAP_PAUSE_DR:   tap_state = tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
-        TAP_EXIT2_DR:   tap_state = tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
-        TAP_UPDATE_DR:  tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
-        TAP_SELECT_IR:  tap_state = tms ? TAP_RESET : TAP_CAPTURE_IR;
-        TAP_CAPTURE_IR: tap_state = tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-        TAP_SHIFT_IR:   tap_state = tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-        TAP_EXIT1_IR:   tap_state = tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
-        TAP_PAUSE_IR:   tap_state = tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
-        TAP_EXIT2_IR:   tap_state = tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
-        default:        tap_state = tms ? TAP_SELECT_DR : TAP_IDLE;
-      endcase
     end
   end
 
