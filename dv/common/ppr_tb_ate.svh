@@ -104,7 +104,7 @@ class ppr_ate_tx;
     queue.push_back(item);
   endfunction
 
-  function void send_bond(int unsigned numbers[$] = '{});
+  function void send_bond(int unsigned numbers[$] = {});
     ppr_tx_item item = new(TX_BOND);
     item.bond_numbers = numbers;
     queue.push_back(item);

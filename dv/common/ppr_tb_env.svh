@@ -156,7 +156,9 @@ class ppr_env extends ppr_item_sink;
       int unsigned seen = mons[d+1].error_words;
       int unsigned upstream = mons[d].error_words;
       models[d].final_check();
-      ppr_log::check(seen >= own && seen <= own + upstream + models[d].error_word_allowance,
+      // One more for each loss of alignment that the input monitor saw
+      ppr_log::check(seen >= own && seen <= own + upstream + models[d].error_word_allowance
+                     + mons[d].align_losses,
                      $sformatf(
                      "D%0d sent %0d ERROR words for %0d entries into error hold", d, seen, own));
     end

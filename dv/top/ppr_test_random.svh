@@ -86,6 +86,14 @@ class ppr_test_random_traffic extends ppr_test;
     env.noisy_links[0]      = 1'b1;
   endfunction
 
+  // Random bit errors on every lane from the ATE once the link is up,
+  // +BIT_ERRORS=n per 10^9 bits
+  function void start_bit_errors();
+    int unsigned per_billion;
+    if ($value$plusargs("BIT_ERRORS=%d", per_billion))
+      for (int k = 0; k < link_lanes; k++) env.lanes[0][k].error_rate = real'(per_billion) * 1.0e-9;
+  endfunction
+
   function bit [7:0] pick_scan_id(int dev, bit all_groups);
     int unsigned used[$];
     if (all_groups) return SCAN_ID_ALL;
@@ -184,6 +192,7 @@ class ppr_test_random_traffic extends ppr_test;
     ppr_random_cmd cmd = new();
     int            dev = 0;
 
+    start_bit_errors();
     enumerate();
     for (int d = env.ndev - 1; d >= 0; d--) begin
       target(d);
@@ -197,6 +206,8 @@ class ppr_test_random_traffic extends ppr_test;
     for (int i = 0; i < commands; i++) begin
       if (!cmd.randomize()) ppr_log::error("command randomization failed");
       if (i % 40 == 39 || (env.ndev > 1 && cmd.kind == CMD_KIND_TARGET)) begin
+        // A bit error can cost the alignment, which only a BOND set restores
+        if (link_lanes > 1) env.ate.send_bond();
         env.ate.send_link(LINK_CLEAR);
         expect_hold = 1'b0;
         quiet();
