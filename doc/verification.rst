@@ -22,9 +22,13 @@ and compiles under Verilator 5 for coverage.
 The harness holds three devices, each with its own core clock and scan chains.
 In the single-device setup the ATE feeds device 0 and device 0 feeds the ATE, and
 the clocks of devices 1 and 2 stay off. In the ring the ATE feeds device 0, each
-device feeds the next and device 2 feeds the ATE. The ``rx_clk`` of a lane is the
-clock of the transmitter that feeds it. Lanes 1 to 3 are held in reset because the
-link runs in x1.
+device feeds the next and device 2 feeds the ATE. Every link has four lanes. The
+``rx_clk`` of a lane is the clock of the transmitter that feeds it, and each ATE
+lane has a transmit clock of its own (lane 0 uses the ATE clock), so the elastic
+buffers of one device insert and delete IDLE differently per lane. In x1 lanes 1
+to 3 are held in reset. A test that runs x2 or x4 releases every lane, writes
+LINK through the pin TAP of every device, switches the ATE and the monitors to the
+new width and sends a BOND set, which must come back through every device.
 
 The links of the harness are listed below.
 
@@ -45,18 +49,27 @@ eight columns at least eight columns apart, encodes the columns with the block
 table and scrambles each lane with a scrambler of its own. It sends link words
 and BOND sets only at word boundaries, fills holes inside a word with P columns
 and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two or
-four lanes, of which the tests use x1.
+four lanes and sends a BOND set on every active lane, with the LANE numbers in
+any order or with a number repeated on request. Lanes 1 to 3 follow lane 0 by
+rate matching: a lane whose clock runs ahead sends an extra IDLE block at a word
+boundary, and a lane that falls two blocks behind drops one IDLE block.
 
 The ATE obeys XOFF after a programmable reaction time of up to 469 cycles
 (1.2 us), counted from the cycle in which its receiver decodes XOFF, and stops
-at the next word boundary. It resumes at XON. It sends CLEAR, XOFF and XON on
+at the next word boundary. It resumes at XON, after a second programmable
+reaction time. It sends CLEAR, XOFF and XON on
 request, inside a packet too, and can place a packet at a given column of a word.
 Errors are injected as a flipped CRC bit, a flipped payload bit after the CRC is
 computed, an E column, bad fields and bit errors on the lane.
 
-The ATE receiver, which also serves as the monitor of every link, locks on 64
-good sync headers, descrambles, decodes the block table and applies the framing
-rules of the specification, so that it sees each packet with the verdict that
+The ATE receiver, which also serves as the monitor of every link, locks each lane
+on 64 good sync headers, descrambles and decodes the block table. In x2 and x4 it
+deskews the lanes on BOND sets as the device must: it waits for a good BOND set at
+the head of every lane, takes the lane map from the LANE fields, removes IDLE sets
+(a damaged block among IDLE blocks goes with its set) and single IDLE blocks at
+word boundaries, and treats a split link-word set, a BOND set on some lanes only
+or a lost lane lock as a loss of alignment. It then applies the framing rules of
+the specification, so that it sees each packet with the verdict that
 the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
 sets, counts code errors and ERROR words, and measures the largest gap between
 IDLE blocks.
@@ -70,10 +83,11 @@ offset, so ``rx_data`` is never block aligned. Its settings are given below.
 ================= ==========================================================
 Setting           Effect
 ================= ==========================================================
-skew              delay in whole blocks, up to 126
+skew              delay in whole blocks, up to 254, set per lane
 offset            delay in bits, 0 to 65
-slip              one bit more or less of delay, at run time
+slip              any number of bits more or less of delay, at run time
 bit errors        a flipped bit on request or at a random rate
+noise             random bits in place of the signal, to break block lock
 clock offset      each transmitter clock carries its own ppm offset
 ================= ==========================================================
 
@@ -136,7 +150,8 @@ two scan cycles of settling around a capture ``tile_scan_en``, ``chan_clk``
 idle during core reset                       ``tile_scan_en``, ``tile_scan_update``
 all zero during core reset                   ``tx_data``
 no code error on a clean link                ``tx_data``
-at most 4,096 blocks between IDLE blocks     ``tx_data``
+at most 4,096 blocks between IDLE blocks     ``tx_data`` of device 0, twice that behind
+                                             another device
 ============================================ =====================================
 
 1.7 Readings
@@ -158,6 +173,17 @@ ERROR words of an upstream device       may be forwarded or not
 CLEAR and BOND in the lean build        regenerated on TX as in the default build
 first packet after a core reset         accepted without a BOND set, in x1
 first packet after a lane reset         follows a BOND set, which realigns the lane
+ATE lanes on clocks of their own        each lane adds or drops single IDLE blocks at word
+                                        boundaries, and the device removes them as it
+                                        removes IDLE that its own buffers insert
+packet in progress at a loss of         dropped without error hold, with one ERROR word
+alignment                               for the loss
+damaged IDLE block inside a packet      the packet may be lost, and its response with it
+BOND set with a repeated LANE number    not passed on; the device may keep or lose its
+                                        alignment until the next good BOND set
+IDLE gap behind another device          up to two device gaps, because an elastic buffer
+                                        that deletes can join two gaps and the device has
+                                        no slot to refill
 ======================================= ==================================================
 
 The ATE sends a BOND set once every link has locked after power-up. Across a
@@ -195,7 +221,34 @@ xoff_level_single               RX buffer level with the ATE reacting at 469    
                                 cycles, 64 blocks of skew on every link
 xoff_level_ring                 the same in the ring, each device targeted        DR-4
 forward_latency                 latency of every forwarded block in the ring      DR-6
-                                with opposite 100 ppm offsets
+                                with opposite 100 ppm offsets, and the blocks a
+                                target forwards while its SCANRs are pending
+forward_latency, x4             the same on four lanes with 64 blocks of skew and DR-6
+                                ATE lanes at opposite 100 ppm offsets
+xoff_level_ring, x4             RX buffer level on four lanes, 64 blocks of skew  DR-4
+                                between the lanes of every hop
+scan_duty                       duty at 512 channels with S only, then with C, S  duty
+                                and U, 20 SCANs of 1,024 frames on four lanes
+scan_no_stall                   no gap between shifts at 256 channels over 40     no stall
+                                SCANs, the ATE reacting to XOFF and XON at 1.2 us
+one_lane_e2e, x2                x2 alignment and traffic through the ring, ATE    bonding
+                                lanes at their own offsets
+target_two_packets_one_word, x4 TARGET and the next packet in one bonded word     corner case
+random_traffic, x4              random traffic in the ring with bit errors on     random
+                                the ATE lanes, a BOND set before every CLEAR
+bond_idle_deletion              IDLE left out on each lane just ahead of a BOND   bonding
+                                set, then 800 BOND sets with lane 1 fast and the
+                                device slow, so one buffer deletes IDLE
+bond_idle_damage                a damaged IDLE block on each lane inside a        bonding
+                                packet: at most that packet is lost
+bond_lane_repeat                BOND set with LANE 1 twice is not passed on, the  bonding
+                                next good set realigns
+bond_skew_past                  one lane 70 blocks late: bonding is reported,     bonding
+                                and the link recovers at 64 blocks
+bond_lock_loss                  noise on lane 3 in mid-packet, one ERROR word     bonding
+                                for the loss of alignment, BOND and traffic
+bond_lane_reset                 ``rx_rst_n`` of lane 2 under traffic, a packet    bonding
+                                in the first word after the BOND set
 reset_core                      core reset in mid-shift, CONFIG in the first      resets
                                 word after release
 reset_lane                      lane reset in mid-packet, BOND and a packet       resets
@@ -236,9 +289,19 @@ given below.
 Name                            Unit     Meaning
 =============================== ======== ===========================================================
 forward_latency_min_dN          cycles   shortest latency of a block through device N
-forward_latency_max_dN          cycles   longest latency, target at most 24 with at most one cycle
-                                         of variation
+forward_latency_max_dN          cycles   longest latency, target at most 24
+forward_latency_spread_dN       cycles   longest less shortest latency, target at most 1
 forward_blocks_dN               blocks   blocks measured through device N
+forward_latency_pending_max_dN  cycles   longest latency of a block forwarded while device N had
+                                         an own response pending, reported only
+forward_blocks_pending_dN       blocks   blocks measured with a response pending
+scan_duty_512                   %        scan-clock duty at 512 channels, D = 2, 1,024-frame
+                                         shift-only SCANs on four lanes, target at least 97
+scan_duty_512_csu               %        the same with C, S and U in every SCAN, reported only
+scan_stalls_256                 gaps     shift edges more than one scan cycle apart at 256
+                                         channels, target 0
+scan_gap_max_256                cycles   longest gap between shift edges, in scan cycles
+bond_skew_past_aligned          sets     BOND sets passed on with one lane 70 blocks late
 rx_level_peak_dN                words    peak RX buffer level from the XOFF level
 rx_level_peak_balance_dN        words    peak RX buffer level from words received less words used
 rx_level_at_xon_dN              words    level from the XOFF level at the next XON, for comparison
@@ -248,13 +311,23 @@ ate_reaction_dN                 ns       time from XOFF at the ATE receiver to t
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
 =============================== ======== ===========================================================
 
+A line with a target ends with ``target`` and the target, for example
+``MEASURE scan_duty_512 99.412 % target >=97``.
+
 Forwarding latency is measured on every run and checked against its target in
-forward_latency, where no measured device has a response pending. It is counted
-in core cycles of the forwarding device, from the
-``rx_clk`` edge that samples the last bit of a block to the core clock edge that
-launches the same block on ``tx_data``. Blocks are matched by their descrambled
-contents, which are unique because SCAN payloads are random. Data blocks and
-blocks that start with S are measured.
+forward_latency for the devices with no response pending. It is counted in core
+cycles of the forwarding device, from the ``rx_clk`` edge that samples the last
+bit of a block on the latest lane of its word to the core clock edge that
+launches the same block on ``tx_data``. Every block of every forwarded packet is
+measured. The reference model pairs each forwarded packet on the output with the
+input packet it expects there, so blocks are paired by stream position, also
+while an own response is pending. Such blocks are reported apart, because the
+target covers only a device with no response pending.
+
+The scan-clock duty is taken at ``chan_clk`` of channel 0 from the first shift
+of the third SCAN to the last shift of the last one, over at least 16 SCANs, as
+the shift edges counted times the scan cycle over the time between the first
+and the last edge.
 
 The RX buffer level cannot be seen at the ports, so it is inferred. The first
 estimate starts at 183 words (1,024 words less the XOFF level of 841 free
@@ -309,10 +382,8 @@ capture_timeout, default build      written and in the lean list. It needs the c
 0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
                                     in ``tb_selftest``.
 interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
-x2 and x4, IDLE damage in deskew    the ATE stripes x2 and x4, but the tests need bonding and the
-                                    LINK register
-scan clock duty and no stall at     needs four lanes, because one lane carries a quarter word a
-256 channels                        cycle
+x2 and x4 tests                     written and listed, with the known failures, until x2 and x4
+                                    deskew and bonding are merged
 RAW, bridge SCANs, broadcast        not modelled yet
 compare, registers, OpenOCD
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a

@@ -110,7 +110,7 @@ class ppr_ate_tx;
     queue.push_back(item);
   endfunction
 
-  // Width change between words; lanes 1 to 3 start empty
+  // Width change between words, lanes 1 to 3 starting empty
   function void set_lanes(int unsigned count);
     lanes = count;
     for (int l = 1; l < NUM_LANES; l++) begin
@@ -145,7 +145,7 @@ class ppr_ate_tx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One ATE clock: the word source and lane 0
+  // One ATE clock of the word source and lane 0
   // ---------------------------------------------------------------------------
   function bit [65:0] tick();
     ticks++;
@@ -176,8 +176,8 @@ class ppr_ate_tx;
     return scrambler[lane].scramble(lane_q[lane].pop_front());
   endfunction
 
-  // Lanes 1 to 3 run on clocks of their own and match the rate of lane 0:
-  // an IDLE block is added at a word boundary when the lane runs ahead and
+  // Lanes 1 to 3 run on clocks of their own and match the rate of lane 0.
+  // An IDLE block is added at a word boundary when the lane runs ahead and
   // dropped when it falls two blocks behind.
   function bit [65:0] lane_tick(int lane);
     int lead = lane_q[lane].size() - lane_q[lane_of[0]].size() - lane_bias[lane];
@@ -195,7 +195,7 @@ class ppr_ate_tx;
     return pop_lane(lane);
   endfunction
 
-  // Blocks go out on logical lanes; lane_of gives the physical lane
+  // Blocks go out on logical lanes, lane_of giving the physical lane
   function void push_block(int lane, block_t blk, bit unit_start = 1'b1);
     lane_q[lane_of[lane]].push_back(block_encode(blk));
     lane_unit[lane_of[lane]].push_back(unit_start);

@@ -13,13 +13,13 @@ interface ppr_tb_ctrl_if #(
   real                ppm        [DEVICES+1];
   real                phase_ps   [DEVICES+1];
 
-  // ATE lanes 1 to 3 transmit on clocks of their own; lane 0 uses ate_clk
+  // ATE lanes 1 to 3 transmit on clocks of their own, lane 0 on ate_clk
   logic [LANES-1:0]   ate_lane_clk;
   bit                 lane_clock_on [LANES];
   real                lane_ppm      [LANES];
   real                lane_phase_ps [LANES];
 
-  // Resets; lane_rst_n[d] = 1 releases lane 0 alone, as x1 needs
+  // Resets, where lane_rst_n[d] = 1 releases lane 0 alone as x1 needs
   logic [DEVICES-1:0] core_rst_n;
   logic [DEVICES-1:0][LANES-1:0] lane_rst_n;
   logic [DEVICES-1:0] func_rst_n;

@@ -25,7 +25,7 @@ class ppr_rx_item;
   realtime  t_start;
   realtime  t_end;
 
-  // Per column: core edge of arrival at the receiver and of launch by the
+  // Per column, the core edge of arrival at the receiver and of launch by the
   // transmitter, and the serial number of the block that carried it
   longint unsigned arrive[$];
   longint unsigned depart[$];
@@ -161,7 +161,7 @@ class ppr_link_rx;
     blocks_since_idle = 0;
   endfunction
 
-  // A new width waits for the next BOND set; x1 counts as aligned at once
+  // A new width waits for the next BOND set, and x1 counts as aligned at once
   function void set_lanes(int unsigned count);
     if (count == lanes) return;
     lanes = count;
@@ -265,7 +265,7 @@ class ppr_link_rx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Deskew: BOND sets set the lane map, words are taken one position at a time
+  // Deskew on BOND sets, one word position at a time
   // ---------------------------------------------------------------------------
   function bit is_bond_start(block_t blk);
     return blk.link == LINK_NONE && blk.col[0].kind == COL_S && blk.col[0].data[15:8] == CMD_BOND;
@@ -290,7 +290,7 @@ class ppr_link_rx;
     dropping = 1'b0;
   endfunction
 
-  // A BOND set at the heads of every lane; returns 0 when blocks are missing
+  // A BOND set at the heads of every lane, or 0 while blocks are missing
   function bit take_bond_set();
     bit                good = 1'b1;
     bit   [NUM_LANES-1:0] seen = '0;
@@ -340,7 +340,7 @@ class ppr_link_rx;
 
       for (int l = 0; l < lanes; l++) if (lane_q[l].size() == 0) return;
 
-      // Unaligned: every lane waits with a BOND packet at its head
+      // Unaligned, every lane waits with a BOND packet at its head
       if (!aligned) begin
         for (int l = 0; l < lanes; l++)
         while (lane_q[l].size() > 0 && !is_bond_start(lane_q[l][0].blk))
@@ -398,7 +398,7 @@ class ppr_link_rx;
         continue;
       end
 
-      // One word: block k on logical lane k mod n
+      // One word, block k on logical lane k mod n
       for (int l = 0; l < lanes; l++) if (lane_q[l].size() < per_lane) return;
       begin
         rx_block_t       word[WORD_COLS/BLOCK_COLS];

@@ -61,7 +61,7 @@ class ppr_latency_meter;
     packets = 0;
   endfunction
 
-  // One forwarded packet: input stamps of the expectation, output stamps seen
+  // Input stamps of the expected packet against the output stamps seen
   function void pair(ppr_rx_item in_item, ppr_rx_item out_item, bit pending);
     int unsigned count = in_item.arrive.size();
     if (!enabled) return;
