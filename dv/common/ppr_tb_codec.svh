@@ -158,8 +158,7 @@ endfunction
 // -----------------------------------------------------------------------------
 // The history holds the last 58 line bits with the newest at bit 57. Bits 39
 // and 58 back from payload bit i sit at history bits i + 19 and i, so whole
-// blocks are done with vector operations. A loop over bits cost a third of
-// the run time.
+// blocks are done with vector operations.
 class ppr_scrambler;
   bit [57:0] history;
 

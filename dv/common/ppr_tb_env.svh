@@ -103,7 +103,22 @@ class ppr_env extends ppr_item_sink;
 
   // Waits until nothing is expected any more; gives up after stall_limit
   // cycles without progress, so that a hung device fails fast
-  task wait_quiet(int unsigned timeout = 1000000, int unsigned stall_limit = 30000);
+  // Cycles for a packet from the ATE to reach the last device's monitors:
+  // every link at its slowest lane, and a forwarding hop per device
+  function int unsigned path_cycles();
+    int unsigned cycles = 64;
+    for (int l = 0; l <= last_link(); l++) begin
+      int unsigned slowest = 0;
+      foreach (lanes[l][k])
+        if (k < mons[l].lanes && lanes[l][k].latency_ticks() > slowest)
+          slowest = lanes[l][k].latency_ticks();
+      cycles += slowest + 8;
+    end
+    return cycles + ndev * FORWARD_LATENCY_MAX;
+  endfunction
+
+  task wait_quiet(int unsigned timeout = 1000000, int unsigned stall_limit = 30000,
+                  int unsigned settle = 0);
     int unsigned     stable;
     int unsigned     stalled;
     int unsigned     cap;
@@ -114,7 +129,7 @@ class ppr_env extends ppr_item_sink;
       @(posedge vif.ate_clk);
       if (!ate.busy() && quiet()) stable++;
       else stable = 0;
-      if (stable >= settle_cycles) begin
+      if (stable >= (settle > 0 ? settle : settle_cycles)) begin
         done = 1'b1;
         break;
       end

@@ -208,8 +208,12 @@ class ppr_test;
     env.ate.send(pkt, 0, -1, start_col);
   endfunction
 
+  // Between steps the wait need only cover the path through the devices. An
+  // item that still arrives after it is checked as it comes, and the end of
+  // the test waits the full settling time.
   task quiet(int unsigned timeout = 1000000);
-    env.wait_quiet(timeout);
+    int unsigned settle = env.path_cycles();
+    env.wait_quiet(timeout, 30000, settle < env.settle_cycles ? settle : env.settle_cycles);
   endtask
 
   function ppr_pkt_ident config_pkt(bit [15:0] id);
