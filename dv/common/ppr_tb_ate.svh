@@ -145,7 +145,7 @@ class ppr_ate_tx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One ATE clock of the word source and lane 0
+  // One ATE clock of the word source and physical lane 0
   // ---------------------------------------------------------------------------
   function bit [65:0] tick();
     ticks++;
@@ -167,8 +167,8 @@ class ppr_ate_tx;
     end
 
     // An IDLE set without lane 0 leaves its queue empty
-    while (lane_q[lane_of[0]].size() == 0) build_unit();
-    return pop_lane(lane_of[0]);
+    while (lane_q[0].size() == 0) build_unit();
+    return pop_lane(0);
   endfunction
 
   function bit [65:0] pop_lane(int lane);
@@ -180,7 +180,7 @@ class ppr_ate_tx;
   // An IDLE block is added at a word boundary when the lane runs ahead and
   // dropped when it falls two blocks behind.
   function bit [65:0] lane_tick(int lane);
-    int lead = lane_q[lane].size() - lane_q[lane_of[0]].size() - lane_bias[lane];
+    int lead = lane_q[lane].size() - lane_q[0].size() - lane_bias[lane];
     if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
     if (lane_q[lane].size() == 0 || (lead <= 0 && lane_unit[lane][0])) begin
       lane_inserts[lane]++;
@@ -195,25 +195,29 @@ class ppr_ate_tx;
     return pop_lane(lane);
   endfunction
 
-  // Blocks go out on logical lanes, lane_of giving the physical lane
+  // Blocks go out on logical lanes, lane_of giving the physical lane once bonded
+  function int unsigned physical(int lane);
+    return lanes > 1 ? lane_of[lane] : lane;
+  endfunction
+
   function void push_block(int lane, block_t blk, bit unit_start = 1'b1);
-    lane_q[lane_of[lane]].push_back(block_encode(blk));
-    lane_unit[lane_of[lane]].push_back(unit_start);
+    lane_q[physical(lane)].push_back(block_encode(blk));
+    lane_unit[physical(lane)].push_back(unit_start);
   endfunction
 
   function void emit_link(link_e link);
     for (int l = 0; l < lanes; l++) begin
       // A left-out block must not be made up by the rate matching
       if (link == LINK_IDLE && l == skip_idle_lane) begin
-        if (l == 0) foreach (lane_bias[k]) lane_bias[k] += k != lane_of[0];
-        else lane_bias[lane_of[l]]--;
+        if (physical(l) == 0) foreach (lane_bias[k]) lane_bias[k] += k != 0;
+        else lane_bias[physical(l)]--;
         continue;
       end
       if (link == LINK_IDLE && l == damage_idle_lane) begin
         bit [65:0] raw = block_encode(link_block(LINK_IDLE));
         raw[9:2] = 8'hB5;
-        lane_q[lane_of[l]].push_back(raw);
-        lane_unit[lane_of[l]].push_back(1'b1);
+        lane_q[physical(l)].push_back(raw);
+        lane_unit[physical(l)].push_back(1'b1);
         continue;
       end
       push_block(l, link_block(link));
@@ -232,7 +236,7 @@ class ppr_ate_tx;
   // A BOND set sits between words and never reaches the framer
   function void emit_bond(int unsigned numbers[$]);
     for (int l = 0; l < lanes; l++) begin
-      int unsigned number = numbers.size() > lane_of[l] ? numbers[lane_of[l]] : l;
+      int unsigned number = numbers.size() > physical(l) ? numbers[physical(l)] : l;
       ppr_pkt_bond bond = new(CMD_BOND, number[7:0]);
       col_t        cols                         [$];
       bond.link_columns(cols);

@@ -109,7 +109,7 @@ class ppr_env extends ppr_item_sink;
     int unsigned cycles = 64;
     for (int l = 0; l <= last_link(); l++) begin
       int unsigned slowest = 0;
-      foreach (lanes[l][k])
+      for (int k = 0; k < NUM_LANES; k++)
         if (k < mons[l].lanes && lanes[l][k].latency_ticks() > slowest)
           slowest = lanes[l][k].latency_ticks();
       cycles += slowest + 8;

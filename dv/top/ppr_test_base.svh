@@ -59,6 +59,13 @@ class ppr_test;
         int k = 1 + $urandom_range(link_lanes - 2);
         env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + lane_skew;
       end
+    // Logical lanes on physical lanes in a random order, which BOND announces
+    begin
+      int unsigned order[$];
+      for (int k = 0; k < link_lanes; k++) order.push_back(k);
+      order.shuffle();
+      foreach (order[k]) env.ate.lane_of[k] = order[k];
+    end
     for (int k = 1; k < NUM_LANES; k++) begin
       vif.lane_ppm[k] = lane_offsets ? (real'($urandom_range(2000)) / 1000.0 - 1.0) * max_ppm
                                      : vif.ppm[0];
@@ -105,6 +112,9 @@ class ppr_test;
       text = "";
       for (int k = 1; k < NUM_LANES; k++) text = {text, $sformatf(" %0.1f", vif.lane_ppm[k])};
       ppr_log::note($sformatf("x%0d, ATE lane 1 to 3 clock offsets in ppm:%s", link_lanes, text));
+      text = "";
+      for (int k = 0; k < link_lanes; k++) text = {text, $sformatf(" %0d", env.ate.lane_of[k])};
+      ppr_log::note($sformatf("physical lane of each logical lane:%s", text));
     end
   endfunction
 
