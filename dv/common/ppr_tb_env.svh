@@ -129,7 +129,7 @@ class ppr_env extends ppr_item_sink;
       @(posedge vif.ate_clk);
       if (!ate.busy() && quiet()) stable++;
       else stable = 0;
-      if (stable >= (settle > 0 ? settle : settle_cycles)) begin
+      if (stable >= (settle > 0 ? settle : settle_cycles + path_cycles())) begin
         done = 1'b1;
         break;
       end

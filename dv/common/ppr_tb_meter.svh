@@ -64,7 +64,8 @@ class ppr_latency_meter;
   // Input stamps of the expected packet against the output stamps seen
   function void pair(ppr_rx_item in_item, ppr_rx_item out_item, bit pending);
     int unsigned count = in_item.arrive.size();
-    if (!enabled) return;
+    // A packet closed with E and T after a CLEAR has no input stamps
+    if (!enabled || count == 0) return;
     packets++;
     if (out_item.depart.size() != count) begin
       ppr_log::error($sformatf("D%0d latency: %0d columns in, %0d out", device, count,

@@ -222,8 +222,7 @@ class ppr_test;
   // item that still arrives after it is checked as it comes, and the end of
   // the test waits the full settling time.
   task quiet(int unsigned timeout = 1000000);
-    int unsigned settle = env.path_cycles();
-    env.wait_quiet(timeout, 30000, settle < env.settle_cycles ? settle : env.settle_cycles);
+    env.wait_quiet(timeout, 30000, env.path_cycles());
   endtask
 
   function ppr_pkt_ident config_pkt(bit [15:0] id);
