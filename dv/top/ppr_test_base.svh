@@ -279,6 +279,14 @@ class ppr_test;
     return ppr_pkt_scan::make(id, icsu, cycles, frames + frames_delta);
   endfunction
 
+  // STATUS through the pin TAP, after the snapshot has caught up
+  task read_status(int device, output bit [63:0] status);
+    logic [1567:0] value;
+    env.wait_cycles(40);
+    env.jtag[device].read_reg(IR_STATUS, 64, value);
+    status = value[63:0];
+  endtask
+
   function int unsigned responses(int device);
     return env.models[device].responses_seen;
   endfunction

@@ -36,6 +36,16 @@ class ppr_test_bond_base extends ppr_test;
     ppr_log::check(env.mons[env.last_link()].bond_sets > bonds, "no BOND set came back");
   endtask
 
+  // One loss of alignment counted since earlier, aligned again on every lane
+  task check_aligned(bit [63:0] earlier, string step);
+    bit [63:0] status;
+    read_status(0, status);
+    ppr_log::check(status[39:32] == earlier[39:32] + 1, $sformatf(
+                   "%s: ALIGN_LOSSES went from %0d to %0d", step, earlier[39:32], status[39:32]));
+    ppr_log::check(status[49] && status[60:57] == 4'b1111, $sformatf(
+                   "%s: ALIGNED %b, LOCKED %b", step, status[49], status[60:57]));
+  endtask
+
   // The ATE stops with the rest of its packet, as after a broken lane
   task ate_halt();
     env.ate.abort_packet();
@@ -357,8 +367,10 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
   virtual task corner();
     int unsigned words = env.mons[1].error_words;
     int unsigned holds = env.models[0].holds;
+    bit   [63:0] earlier;
     long_scans(0, 3);
 
+    read_status(0, earlier);
     env.lanes[0][3].garbage = 1'b1;
     env.wait_cycles(24);
     ate_halt();
@@ -377,6 +389,7 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
     ppr_log::check(env.mons[1].error_words == words + 1 + env.models[0].holds - holds, $sformatf(
                    "%0d ERROR words for one loss of alignment and %0d entries into error hold",
                    env.mons[1].error_words - words, env.models[0].holds - holds));
+    check_aligned(earlier, "lane 3 relocked");
   endtask
 endclass
 
@@ -392,8 +405,10 @@ class ppr_test_bond_lane_reset extends ppr_test_bond_base;
     int          lane = 2;
     int unsigned base_count;
     int unsigned words = env.mons[1].error_words;
+    bit   [63:0] earlier;
     long_scans(0, 3);
 
+    read_status(0, earlier);
     vif.lane_rst_n[0][lane] = 1'b0;
     env.mons[0].lose_lock(lane);
     ate_halt();
@@ -414,5 +429,6 @@ class ppr_test_bond_lane_reset extends ppr_test_bond_base;
     traffic(0, "after the lane reset");
     ppr_log::check(env.mons[1].error_words == words + 1, $sformatf(
                    "%0d ERROR words for one loss of alignment", env.mons[1].error_words - words));
+    check_aligned(earlier, "lane 2 reset");
   endtask
 endclass

@@ -126,6 +126,13 @@ class ppr_test_xoff_level extends ppr_test;
   virtual task body();
     enumerate();
     for (int dev = 0; dev < env.ndev; dev++) one_device(dev);
+    for (int dev = 0; dev < env.ndev; dev++) begin
+      bit [63:0] status;
+      read_status(dev, status);
+      ppr_log::measure($sformatf("rx_overflows_d%0d", dev), real'(status[47:40]), "events", "0");
+      ppr_log::check(status[47:40] == 0, $sformatf(
+                     "D%0d counted %0d RX buffer overflows", dev, status[47:40]));
+    end
   endtask
 endclass
 
