@@ -37,14 +37,10 @@ class ppr_ate_tx;
   ppr_tx_item             queue             [        $];
   link_e                  urgent            [        $];
   bit              [65:0] lane_q            [NUM_LANES] [$];
-  bit                     lane_unit         [NUM_LANES] [$];
-  int unsigned            lane_inserts      [NUM_LANES];
+  int unsigned            drift_max;
 
-  // The next IDLE set leaves out, or damages, the block of one logical lane
-  int                     skip_idle_lane                     = -1;
+  // The next IDLE set damages the block of one logical lane
   int                     damage_idle_lane                   = -1;
-  int                     lane_bias         [NUM_LANES];
-  int unsigned            lane_deletes      [NUM_LANES];
 
   // Packet in flight
   col_t                   cur               [        $];
@@ -113,10 +109,7 @@ class ppr_ate_tx;
   // Width change between words, lanes 1 to 3 starting empty
   function void set_lanes(int unsigned count);
     lanes = count;
-    for (int l = 1; l < NUM_LANES; l++) begin
-      lane_q[l].delete();
-      lane_unit[l].delete();
-    end
+    for (int l = 1; l < NUM_LANES; l++) lane_q[l].delete();
   endfunction
 
   // Link word at the next word boundary, inside a packet too
@@ -166,33 +159,27 @@ class ppr_ate_tx;
       xon_wait  = 0;
     end
 
-    // An IDLE set without lane 0 leaves its queue empty
-    while (lane_q[0].size() == 0) build_unit();
     return pop_lane(0);
   endfunction
 
-  function bit [65:0] pop_lane(int lane);
-    void'(lane_unit[lane].pop_front());
-    return scrambler[lane].scramble(lane_q[lane].pop_front());
+  // Lanes 1 to 3 run on clocks of their own. Every lane carries every block,
+  // so the word source keeps up with the fastest lane and a slower lane falls
+  // behind, its skew growing by the difference of the clocks (200 ppm at most).
+  function bit [65:0] lane_tick(int lane);
+    if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
+    return pop_lane(lane);
   endfunction
 
-  // Lanes 1 to 3 run on clocks of their own and match the rate of lane 0.
-  // An IDLE block is added at a word boundary when the lane runs ahead and
-  // dropped when it falls two blocks behind.
-  function bit [65:0] lane_tick(int lane);
-    int lead = lane_q[lane].size() - lane_q[0].size() - lane_bias[lane];
-    if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
-    if (lane_q[lane].size() == 0 || (lead <= 0 && lane_unit[lane][0])) begin
-      lane_inserts[lane]++;
-      return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
+  function bit [65:0] pop_lane(int lane);
+    int unsigned longest = 0;
+    int unsigned shortest = '1;
+    if (lane_q[lane].size() == 0) build_unit();
+    for (int l = 0; l < lanes; l++) begin
+      if (lane_q[l].size() > longest) longest = lane_q[l].size();
+      if (lane_q[l].size() < shortest) shortest = lane_q[l].size();
     end
-    if (lead >= 2 && lane_q[lane].size() > 1 && lane_q[lane][0] == block_encode(link_block(LINK_IDLE)))
-    begin
-      lane_deletes[lane]++;
-      void'(lane_unit[lane].pop_front());
-      void'(lane_q[lane].pop_front());
-    end
-    return pop_lane(lane);
+    if (longest - shortest > drift_max) drift_max = longest - shortest;
+    return scrambler[lane].scramble(lane_q[lane].pop_front());
   endfunction
 
   // Blocks go out on logical lanes, lane_of giving the physical lane once bonded
@@ -200,30 +187,21 @@ class ppr_ate_tx;
     return lanes > 1 ? lane_of[lane] : lane;
   endfunction
 
-  function void push_block(int lane, block_t blk, bit unit_start = 1'b1);
+  function void push_block(int lane, block_t blk);
     lane_q[physical(lane)].push_back(block_encode(blk));
-    lane_unit[physical(lane)].push_back(unit_start);
   endfunction
 
   function void emit_link(link_e link);
     for (int l = 0; l < lanes; l++) begin
-      // A left-out block must not be made up by the rate matching
-      if (link == LINK_IDLE && l == skip_idle_lane) begin
-        if (physical(l) == 0) foreach (lane_bias[k]) lane_bias[k] += k != 0;
-        else lane_bias[physical(l)]--;
-        continue;
-      end
       if (link == LINK_IDLE && l == damage_idle_lane) begin
         bit [65:0] raw = block_encode(link_block(LINK_IDLE));
         raw[9:2] = 8'hB5;
         lane_q[physical(l)].push_back(raw);
-        lane_unit[physical(l)].push_back(1'b1);
         continue;
       end
       push_block(l, link_block(link));
     end
     if (link == LINK_IDLE) begin
-      skip_idle_lane   = -1;
       damage_idle_lane = -1;
       idles_sent++;
       if (blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
@@ -241,7 +219,7 @@ class ppr_ate_tx;
       col_t        cols                         [$];
       bond.link_columns(cols);
       push_block(l, column_block(cols[0], cols[1]));
-      push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)), 1'b0);
+      push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)));
     end
     blocks_since_idle += 2;
   endfunction
@@ -272,8 +250,7 @@ class ppr_ate_tx;
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_ERROR_WORD) begin
       void'(queue.pop_front());
       for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
-      push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)),
-                 b < lanes);
+      push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)));
       blocks_since_idle += WORD_COLS / BLOCK_COLS / lanes;
       return;
     end
@@ -343,7 +320,7 @@ class ppr_ate_tx;
     end
 
     for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
-    push_block(b % lanes, column_block(word[2*b], word[2*b+1]), b < lanes);
+    push_block(b % lanes, column_block(word[2*b], word[2*b+1]));
     blocks_since_idle += per_lane;
     words_sent++;
   endfunction

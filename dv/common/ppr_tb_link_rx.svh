@@ -115,7 +115,7 @@ class ppr_link_rx;
   int unsigned            bond_sets;
   int unsigned            align_losses;
   int unsigned            bond_errors;
-  int unsigned            lone_idles;
+  int unsigned            broken_idle_sets;
 
   // Framer
   bit                     in_pkt;
@@ -362,18 +362,11 @@ class ppr_link_rx;
         else if (blk.code_err) damaged++;
       end
 
-      // IDLE sets, with a damaged member, and IDLE that one lane alone carries
+      // A position with IDLE on any lane is an IDLE set, a damaged block with it
       if (idle_heads > 0) begin
-        if (idle_heads + damaged == lanes) begin
-          for (int l = 0; l < lanes; l++) void'(lane_q[l].pop_front());
-          idle_set();
-        end else begin
-          for (int l = 0; l < lanes; l++)
-          if (lane_q[l][0].blk.link == LINK_IDLE) begin
-            void'(lane_q[l].pop_front());
-            lone_idles++;
-          end
-        end
+        if (idle_heads + damaged < lanes) broken_idle_sets++;
+        for (int l = 0; l < lanes; l++) void'(lane_q[l].pop_front());
+        idle_set();
         continue;
       end
 

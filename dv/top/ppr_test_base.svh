@@ -53,11 +53,16 @@ class ppr_test;
       env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + $urandom_range(lane_skew);
       env.lanes[l][k].offset_bits = $urandom_range(BLOCK_BITS - 1);
     end
-    // Every link has one lane at the full skew
+    // Every link has one lane at the full skew. ATE lanes on clocks of their
+    // own drift apart during the run, so link 0 keeps 16 blocks in hand.
     if (lane_skew > 0)
       foreach (env.lanes[l]) begin
         int k = 1 + $urandom_range(link_lanes - 2);
-        env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + lane_skew;
+        int unsigned most = l == 0 && lane_offsets && lane_skew > 16 ? lane_skew - 16 : lane_skew;
+        for (int j = 1; j < link_lanes; j++)
+          if (env.lanes[l][j].skew_blocks > env.lanes[l][0].skew_blocks + most)
+            env.lanes[l][j].skew_blocks = env.lanes[l][0].skew_blocks + most;
+        env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + most;
       end
     // Logical lanes on physical lanes in a random order, which BOND announces
     begin

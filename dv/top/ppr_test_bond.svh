@@ -300,10 +300,14 @@ class ppr_test_bond_idle_damage extends ppr_test_bond_base;
 endclass
 
 // -----------------------------------------------------------------------------
-// IDLE left out on one lane right ahead of a BOND set, then lane clocks apart
+// BOND sets while the elastic buffer of one lane deletes IDLE
 // -----------------------------------------------------------------------------
+// Lane 1 of the ATE runs 200 ppm faster than the device, so its buffer deletes
+// an IDLE block about every 5,000 blocks while the others do not. IDLE comes
+// every sixth block, so deletions fall close to the BOND sets, which stay 300
+// blocks apart.
 class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
-  int unsigned rounds = 800;
+  int unsigned rounds = 120;
 
   function new(string name);
     super.new(name);
@@ -317,36 +321,25 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
 
   virtual function void configure_lanes();
     super.configure_lanes();
-    // Lane 1 fast and the device slow, so only lane 1's buffer deletes
     vif.ppm[0] = 0.0;
     vif.ppm[1] = -100.0;
     for (int k = 1; k < NUM_LANES; k++) vif.lane_ppm[k] = k == 1 ? 100.0 : 0.0;
   endfunction
 
   virtual task corner();
-    int unsigned base_count;
-    for (int lane = 0; lane < link_lanes; lane++) begin
-      ppr_tx_item idle = new(TX_LINK);
-      idle.link = LINK_IDLE;
-      env.ate.skip_idle_lane = lane;
-      env.ate.send_item(idle);
-      realign();
-      traffic(0, $sformatf("after IDLE left out on lane %0d", lane));
-    end
-
-    // BOND sets between short packets while lane 1's buffer deletes IDLE
-    base_count = responses(0);
+    int unsigned base_count = responses(0);
     env.ate.idle_period = 6;
     for (int i = 0; i < rounds; i++) begin
       env.ate.send_bond();
       send(reset_pkt(RESET_TYPE_TMS));
-      if (i % 16 == 15) quiet();
+      env.wait_cycles(300);
     end
     quiet();
     env.ate.idle_period = ATE_IDLE_BLOCKS;
     ppr_log::check(responses(0) == base_count + rounds, $sformatf(
                    "%0d of %0d RESETRs with BOND sets among IDLE deletions",
                    responses(0) - base_count, rounds));
+    ppr_log::measure("ate_lane_drift_max", real'(env.ate.drift_max), "blocks");
     traffic(0, "after the BOND rounds");
   endtask
 endclass

@@ -153,6 +153,7 @@ class ppr_test_forward_latency extends ppr_test;
     super.configure();
     for (int i = 0; i <= NUM_DEVICES; i++) vif.ppm[i] = i % 2 ? -100.0 : 100.0;
     void'($value$plusargs("SCANS=%d", scans));
+    lane_offsets = 1'b1;
   endfunction
 
   // ATE lanes alternate too, so neighbouring lanes are 200 ppm apart
