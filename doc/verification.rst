@@ -50,9 +50,11 @@ table and scrambles each lane with a scrambler of its own. It sends link words
 and BOND sets only at word boundaries, fills holes inside a word with P columns
 and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two or
 four lanes and sends a BOND set on every active lane, with the LANE numbers in
-any order or with a number repeated on request. Lanes 1 to 3 follow lane 0 by
-rate matching: a lane whose clock runs ahead sends an extra IDLE block at a word
-boundary, and a lane that falls two blocks behind drops one IDLE block.
+any order or with a number repeated on request. Every lane carries every block,
+so with lane clocks apart the word source keeps up with the fastest lane and a
+slower lane falls behind. Its skew grows by the clock difference, at most 200
+ppm of the run (ate_lane_drift_max), and tests with their own lane clocks keep
+16 blocks of the 64-block skew budget on link 0 for it.
 
 The ATE obeys XOFF after a programmable reaction time of up to 469 cycles
 (1.2 us), counted from the cycle in which its receiver decodes XOFF, and stops
@@ -66,8 +68,8 @@ The ATE receiver, which also serves as the monitor of every link, locks each lan
 on 64 good sync headers, descrambles and decodes the block table. In x2 and x4 it
 deskews the lanes on BOND sets as the device must: it waits for a good BOND set at
 the head of every lane, takes the lane map from the LANE fields, removes IDLE sets
-(a damaged block among IDLE blocks goes with its set) and single IDLE blocks at
-word boundaries, and treats a split link-word set, a BOND set on some lanes only
+(a position with IDLE on any lane is an IDLE set, and a damaged block goes with
+it), and treats a split link-word set, a BOND set on some lanes only
 or a lost lane lock as a loss of alignment. It then applies the framing rules of
 the specification, so that it sees each packet with the verdict that
 the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
@@ -173,9 +175,8 @@ ERROR words of an upstream device       may be forwarded or not
 CLEAR and BOND in the lean build        regenerated on TX as in the default build
 first packet after a core reset         accepted without a BOND set, in x1
 first packet after a lane reset         follows a BOND set, which realigns the lane
-ATE lanes on clocks of their own        each lane adds or drops single IDLE blocks at word
-                                        boundaries, and the device removes them as it
-                                        removes IDLE that its own buffers insert
+ATE lanes on clocks of their own        the lanes drift apart by the clock difference,
+                                        which the deskew absorbs as skew
 packet in progress at a loss of         dropped without error hold, with one ERROR word
 alignment                               for the loss
 damaged IDLE block inside a packet      the packet may be lost, and its response with it
@@ -236,9 +237,9 @@ one_lane_e2e, x2                x2 alignment and traffic through the ring, ATE  
 target_two_packets_one_word, x4 TARGET and the next packet in one bonded word     corner case
 random_traffic, x4              random traffic in the ring with bit errors on     random
                                 the ATE lanes, a BOND set before every CLEAR
-bond_idle_deletion              IDLE left out on each lane just ahead of a BOND   bonding
-                                set, then 800 BOND sets with lane 1 fast and the
-                                device slow, so one buffer deletes IDLE
+bond_idle_deletion              120 BOND sets 300 blocks apart with IDLE every    bonding
+                                sixth block, ATE lane 1 fast and the device slow,
+                                so one buffer deletes IDLE near the BOND sets
 bond_idle_damage                a damaged IDLE block on each lane inside a        bonding
                                 packet: at most that packet is lost
 bond_lane_repeat                BOND set with LANE 1 twice is not passed on, the  bonding
@@ -302,6 +303,8 @@ scan_stalls_256                 gaps     shift edges more than one scan cycle ap
                                          channels, target 0
 scan_gap_max_256                cycles   longest gap between shift edges, in scan cycles
 bond_skew_past_aligned          sets     BOND sets passed on with one lane 70 blocks late
+ate_lane_drift_max              blocks   largest skew the ATE lane clocks added during the run
+rx_overflows_dN                 events   OVERFLOWS read from STATUS at the end, target 0
 rx_level_peak_dN                words    peak RX buffer level from the XOFF level
 rx_level_peak_balance_dN        words    peak RX buffer level from words received less words used
 rx_level_at_xon_dN              words    level from the XOFF level at the next XON, for comparison
