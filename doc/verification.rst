@@ -271,14 +271,17 @@ from a random start state       one_lane_e2e with seed 3, all state of
 2.2 Self-tests
 --------------
 
-Two unit benches check the testbench itself. ``tb_selftest`` checks the CRC
+Three unit benches check the testbench itself. ``tb_selftest`` checks the CRC
 against zlib's check value, the block table and scrambler round trip, the field
 checks, the reference model on the draft's interleave examples (including 0b0111
 with round size 4 and CH0/CH3 at interleave 4 and 8), the chain model, an ATE to
 lane to receiver loop with skew, bit errors and slips, and the clock offsets.
 ``tb_ring_selftest`` runs the top-level tests against a behavioural stand-in for
 the device ports that acts on whole packets, which checks the harness, the
-monitors and the scoreboard before the design is wired.
+monitors and the scoreboard before the design is wired. ``tb_bond_selftest`` runs random_traffic through the stand-in ring in x4, with 64
+blocks of skew, ATE lanes on clocks of their own and bit errors, so the striping,
+the deskew of the monitors and the position-paired latency are checked without
+the design's bonding.
 
 3 Measurements
 ==============
