@@ -548,6 +548,8 @@ class ppr_link_rx;
         if (any_sop && col_index - last_sop < MIN_SOP_SPACING) begin
           // Rejected: it fails an open packet, or is dropped up to its T
           stray_cols++;
+          ppr_log::debug(2, $sformatf("%s: S column %0d columns after the last, rejected", name,
+                                      col_index - last_sop));
           if (in_pkt) begin
             cur.cols.push_back(col);
             add_stamp(entry);
