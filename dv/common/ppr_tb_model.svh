@@ -349,6 +349,9 @@ class ppr_ref_device;
         exp.cols.push_back(make_col(COL_E, COL_DATA_E));
         fwd_q.push_back(exp);
       end
+      // A packet ended by framing (an S in it, or too long) failed, so acting
+      // on it holds the device
+      if (act && item.framing_fail) act_on(item, was_selected);
       return;
     end
 

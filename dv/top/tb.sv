@@ -73,8 +73,12 @@ module tb;
         .clk     (ctrl.core_clk[d])
     );
 
+    // An ATE lane without a clock of its own takes the ATE clock, so that its
+    // receive logic sees edges while it is held in reset
     if (d == 0) begin : g_first
-      assign rx_clock = ctrl.ate_lane_clk;
+      for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+        assign rx_clock[l] = ctrl.lane_clock_on[l] ? ctrl.ate_lane_clk[l] : ctrl.ate_clk;
+      end
     end else begin : g_next
       assign rx_clock = {NUM_LANES{ctrl.core_clk[d-1]}};
     end

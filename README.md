@@ -111,10 +111,14 @@ a test fail.
 * The forward FIFO's room check for an own response never binds, because own
   responses start only with the forward path empty, so no test shows its
   removal.
-* The testbench matches forwarded blocks by content, so a device's own response
-  blocks can pair with earlier blocks of the same content. This shows as
-  latencies near 4,088 cycles in the XOFF level tests. The forward_latency test,
-  where no measured device has a response pending, is not affected.
+* A device that regenerates a CLEAR in the middle of a forwarded word drops the
+  P half word after it, so its TX can start the next packet four columns after
+  the previous one, and the next device acts on that packet. random_traffic
+  seed 2 in the ring shows it and is listed in `dv/known_failures`.
+* The bonded tests (x2, x4, scan-clock duty, no stall at 256 channels, lane
+  corner cases) are listed with their known failures until x2 and x4 deskew
+  and bonding are merged. `tb_bond_selftest` runs the four-lane harness
+  against the behavioural stand-in meanwhile.
 * The ring tests take 90 to 105 s each on a loaded machine, over the minute
   aimed at.
 * Line and branch coverage is not measured. The testbench builds under
