@@ -118,10 +118,13 @@ package ppr_pkg;
     LINK_BOND  = 3'd5
   } link_e;
 
-  // col[0] is column 0, the first on the link
+  // col[0] is column 0, the first on the link. The elastic buffer marks the
+  // IDLE blocks it inserts and the block written after an IDLE it deleted.
   typedef struct packed {
     link_e          link;
     logic           code_err;
+    logic           eb_insert;
+    logic           eb_delete;
     col_t [1:0]     col;
   } block_t;
 
@@ -398,6 +401,13 @@ package ppr_pkg;
   endfunction
 
   localparam reg_words_t REG_WORDS_RESET = reg_words_of(REGS_RESET);
+
+  // ---------------------------------------------------------------------------
+  // Broadcast compare
+  // ---------------------------------------------------------------------------
+  localparam logic [1:0] CMP_OFF      = 2'd0;
+  localparam logic [1:0] CMP_TILE     = 2'd1;
+  localparam logic [1:0] CMP_EXPECTED = 2'd2;
 
   // ---------------------------------------------------------------------------
   // Build configuration
