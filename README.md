@@ -121,8 +121,10 @@ a test fail.
   corner cases) are listed with their known failures until x2 and x4 deskew
   and bonding are merged. `tb_bond_selftest` runs the four-lane harness
   against the behavioural stand-in meanwhile.
-* The ring tests take 90 to 105 s each on a loaded machine, over the minute
-  aimed at.
+* The ring tests still take 90 to 130 s of CPU time each, over the minute aimed
+  at. One process per scan port vector instead of one per channel and waits
+  between test steps sized to the path through the devices halved them
+  (forward_latency 207 s to 94 s, xoff_level_ring 255 s to 129 s, on one thread).
 * Line and branch coverage is not measured. The testbench builds under
   Verilator 5, but the build takes about half an hour.
 * The synthesis figures are the synthesis tool's layout estimate. The design has
