@@ -400,6 +400,7 @@ class ppr_link_rx;
           word[k] = lane_q[lane_map[k%lanes]].pop_front();
           if (word[k].arrive > latest) latest = word[k].arrive;
         end
+        blocks_since_idle += per_lane;
         for (int k = 0; k < WORD_COLS / BLOCK_COLS; k++) begin
           word[k].arrive = latest;
           block_in(word[k]);
@@ -451,8 +452,9 @@ class ppr_link_rx;
     block_t     blk = entry.blk;
 
     if (blk.code_err && !hold_lock && lanes == 1) code_errors++;
+    // Gaps count blocks per lane, so a bonded word counts once in deskew
     if (blk.link == LINK_NONE) begin
-      blocks_since_idle++;
+      if (lanes == 1) blocks_since_idle++;
       col_in(blk.col[0], entry);
       col_in(blk.col[1], entry);
       return;

@@ -118,6 +118,17 @@ class ppr_test_scan_duty extends ppr_test_bond_base;
            / (bank.probe_times[last] - bank.probe_times[first]);
     ppr_log::measure(name, duty, "%", checked ? ">=97" : "");
     ppr_log::measure({name, "_scans"}, real'(scans - 2), "SCANs");
+    begin
+      realtime     widest;
+      int unsigned gaps;
+      for (int i = first + 1; i <= last; i++) begin
+        realtime gap = bank.probe_times[i] - bank.probe_times[i-1];
+        if (gap > widest) widest = gap;
+        if (gap > scan_cycle + 0.05ns) gaps++;
+      end
+      ppr_log::measure({name, "_gaps"}, real'(gaps), "gaps");
+      ppr_log::measure({name, "_gap_max"}, widest / scan_cycle, "scan cycles");
+    end
     if (checked)
       ppr_log::check(duty >= 97.0, $sformatf(
                      "%s: scan-clock duty %0.2f%% at 512 channels, below 97%%", name, duty));
