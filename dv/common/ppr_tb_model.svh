@@ -8,6 +8,7 @@ class ppr_ref_device;
   ppr_scan_sb         sb;
   ppr_link_rx         in_mon;
   ppr_link_rx         out_mon;
+  ppr_latency_meter   meter;
 
   // Selection and error state
   bit          [15:0] target_id;
@@ -51,6 +52,8 @@ class ppr_ref_device;
   // Expected output in order: forwarded stream and own responses
   ppr_rx_item         fwd_q                [           $];
   ppr_pkt             resp_q               [           $];
+  bit                 busy_at_input        [ppr_rx_item];
+  bit                 resp_optional        [    ppr_pkt];
 
   // Reset windows
   bit                 in_reset;
@@ -193,7 +196,8 @@ class ppr_ref_device;
   endfunction
 
   function bit quiet();
-    return fwd_q.size() == 0 && resp_q.size() == 0 && sb.quiet();
+    foreach (resp_q[i]) if (!resp_optional.exists(resp_q[i])) return 1'b0;
+    return fwd_q.size() == 0 && sb.quiet();
   endfunction
 
   function bit selected();
@@ -345,12 +349,17 @@ class ppr_ref_device;
         exp.cols.push_back(make_col(COL_E, COL_DATA_E));
         fwd_q.push_back(exp);
       end
+      // A packet ended by framing (an S in it, or too long) failed, so acting
+      // on it holds the device
+      if (act && item.framing_fail) act_on(item, was_selected);
       return;
     end
 
     if (fwd) begin
-      if (cfg.has_forward) fwd_q.push_back(item);
-      else discards++;
+      if (cfg.has_forward) begin
+        fwd_q.push_back(item);
+        if (resp_q.size() > 0) busy_at_input[item] = 1'b1;
+      end else discards++;
     end
     if (act) act_on(item, was_selected);
   endfunction
@@ -582,7 +591,7 @@ class ppr_ref_device;
   // ---------------------------------------------------------------------------
   function bit fwd_match(ppr_rx_item exp, ppr_rx_item item);
     if (exp.kind != item.kind) return 1'b0;
-    if (item.kind == RX_CLEAR) return 1'b1;
+    if (item.kind == RX_CLEAR || item.kind == RX_BOND) return 1'b1;
     return exp.same_cols(item);
   endfunction
 
@@ -610,7 +619,10 @@ class ppr_ref_device;
 
     ppr_log::checks++;
     if (fwd_q.size() > 0 && fwd_match(fwd_q[0], item)) begin
-      void'(fwd_q.pop_front());
+      ppr_rx_item exp = fwd_q.pop_front();
+      if (meter != null && item.kind == RX_PKT)
+        meter.pair(exp, item, resp_q.size() > 0 || busy_at_input.exists(exp));
+      if (busy_at_input.exists(exp)) busy_at_input.delete(exp);
       forwards_seen++;
       return;
     end
@@ -620,6 +632,15 @@ class ppr_ref_device;
       resp_log.push_back(resp_q.pop_front());
       responses_seen++;
       resp_starts.push_back(item.t_start);
+      return;
+    end
+
+    // A response that the specification lets the device lose
+    if (resp_q.size() > 0 && resp_optional.exists(resp_q[0])) begin
+      ppr_log::note($sformatf("D%0d did not return %s, which it may lose", device, resp_q[0].name()));
+      resp_optional.delete(resp_q.pop_front());
+      ppr_log::checks--;
+      on_output(item);
       return;
     end
 
@@ -655,6 +676,7 @@ class ppr_ref_device;
   endfunction
 
   function void final_check();
+    while (resp_q.size() > 0 && resp_optional.exists(resp_q[0])) void'(resp_q.pop_front());
     if (fwd_q.size() > 0)
       ppr_log::error(
           $sformatf(

@@ -788,7 +788,7 @@ class ppr_test_status_counters extends ppr_test_tap_base;
   endtask
 
   task code_error();
-    env.lanes[0].flip_bit(env.lanes[0].offset_bits);
+    env.lanes[0][0].flip_bit(env.lanes[0][0].offset_bits);
     env.wait_cycles(20);
   endtask
 
