@@ -414,6 +414,66 @@ The executor takes committed records and markers in order.
 * A FAIL marker starts error hold and a CLEAR marker ends it. Every record between
   them is discarded with no response.
 
+6.3 RAW mode
+------------
+
+RAW mode loops each receive lane back to its transmit lane for a bit error test
+of the link. It is built in the default build, and the lean build treats RAW as
+a format error.
+
+A RAW executes in record order like RESET and returns RAWR with the same COUNT.
+Bytes 2 and 3 of its S column are not checked and are echoed in RAWR. The
+executor starts no further record until RAW mode has ended. The device switches
+to the loop at the first word boundary after the last block of RAWR has left on
+TX. The ATE sends only IDLE until RAWR has arrived, and then its raw pattern.
+
+In the loop, every transmit lane that was active at the switch sends the blocks
+of the same receive lane as they leave the elastic buffer. The looped block is
+the received 66-bit block after descrambling, sync header included (a 00 or 11
+header too), scrambled again by the transmit scrambler of that lane. One block
+per lane leaves in every core cycle, so a lane without block lock sends IDLE
+until it delivers blocks again. Lanes that were not active send IDLE.
+
+A block is IDLE when it is a control block whose first payload byte is 0xBC. Each
+lane counts the blocks that are not IDLE from the first one after the switch,
+and stops looping after the COUNT-th of them. With COUNT 0 the lane stops after
+a CLEAR block. The block that ends the loop is looped itself, and the lane sends
+IDLE after it. RAW mode ends when every looped lane has stopped, or at once on a
+TAP reset (``trst_n`` low or a RESET of type TRST reaching the pin TAP).
+
+The elastic buffers delete and insert IDLE blocks, so the IDLE blocks of the
+looped stream can differ from those the ATE sent. The ATE compares the blocks
+that are not IDLE, bit for bit and in order, with those it sent on the same
+lane. With COUNT n the looped stream of a lane holds exactly n of them.
+
+The device behaves as follows while it loops.
+
+=========================== =============================================================
+Item                        Behaviour in RAW mode
+=========================== =============================================================
+alignment                   dropped at the switch, without a loss of alignment or ERROR
+                            word
+received blocks             looped only, never framed or forwarded, code errors counted
+own responses, ERROR words  none, records wait in the RX buffer
+link words                  none of its own, no IDLE set, XOFF, XON or BOND set
+IDLE rate                   that of the raw pattern, so the ATE keeps its rate of
+                            section 3.3 on every lane inside the pattern
+pin TAP and registers       accessible, a TAP reset ends the mode
+=========================== =============================================================
+
+After RAW mode the receive side restarts as after a change of LINK. x1 is aligned
+again once lane 0 has block lock, and x2 and x4 wait for a BOND set. The merged
+flow state is sent again at the first gap.
+
+A device that is not in RAW mode treats a raw pattern as its link input under
+sections 3 and 8. Blocks outside a packet are dropped, errors are counted, and
+only packets that the device forwards by section 5.2 reach the next device. A raw
+pattern therefore reaches a device unchanged only from the ATE directly or
+through devices that loop it in RAW mode themselves, and the same holds for the
+looped pattern on its way back to the ATE. A deselected device does not enter
+error hold from a raw pattern. After the loop the ATE sends a CLEAR set and a
+BOND set, which end any error hold and realign every device of the chain.
+
 7 Scan engine
 =============
 
@@ -487,6 +547,17 @@ controller runs its train of one to four pulses in its functional clock at the
 programmed spacing and acknowledges. ``tile_scan_en`` then returns high at least SE
 settle scan cycles before the first shift edge. The change of ``tile_scan_en`` is
 started under the last shift of the previous SCAN where possible.
+
+A capture train is PULSES + 1 whole high phases of the tile's functional clock on
+every selected channel of the tile, with rising edges SPACING functional periods
+apart. The channel clocks of the tile switch from the scan clock to the
+functional clock before the first pulse and back after the last one, and neither
+switch shortens a high or low phase. A controller acknowledges only after its
+tile has switched back. A request not acknowledged within TIMEOUT scan cycles of
+its issue times out (section 8.1), and TIMEOUT 0 acts as 1. When several tiles of
+one SCAN time out, TIMEOUT_TILE names the lowest of them. The return to the scan
+clock after a timeout needs no functional clock edge, and it can cut short a pulse
+of a functional clock that still runs but is too slow for the timeout.
 
 Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
@@ -849,13 +920,18 @@ Reset           Effect
 core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected match flag), link state
                 (LINK x1, not aligned), buffers empty, scan engine idle, registers to reset values,
                 counters cleared. tx_data is all zero while it is low. After release the TX sends
-                IDLE blocks until there is something to send.
+                IDLE blocks until there is something to send. The channel clocks stay on the
+                scan clock through the reset and take no partial pulse, except that a capture
+                train in progress is cut and its tile returns to the scan clock at once.
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.
-func_rst_n[g]   The capture controller of tile g+1. A capture waiting on it times out (section 8).
+func_rst_n[g]   The capture controller of tile g+1. A train in progress stops at once. A request
+                still pending at the release is served with a whole train, and a capture
+                waiting on a controller held in reset times out (section 8).
 trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at the next record
-                boundary, the test registers other than LINK. The link stays up.
+                boundary, the test registers other than LINK. The link stays up, and RAW mode
+                ends (section 6.3).
 =============== ==================================================================================
 
 12.2 Access after reset
@@ -935,5 +1011,5 @@ The readings fixed here are listed below.
     lane's blocks after the elastic buffer back to the same TX lane, descrambled
     and re-scrambled, counting COUNT non-IDLE blocks from the first one after the
     switch. COUNT 0 loops until a CLEAR block or a TAP reset. Alignment is dropped
-    on entry and a BOND set is needed after exit.
+    on entry and a BOND set is needed after exit (section 6.3).
 17. The proposed outbound "IDLE <n>" packet is not used.

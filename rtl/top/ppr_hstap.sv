@@ -86,8 +86,10 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Lane receive
   // ---------------------------------------------------------------------------
-  logic   [NUM_LANES-1:0] lane_blk_valid;
-  block_t [NUM_LANES-1:0] lane_blk;
+  logic   [NUM_LANES-1:0]                 lane_blk_valid;
+  block_t [NUM_LANES-1:0]                 lane_blk;
+  logic   [NUM_LANES-1:0][BLOCK_BITS-1:0] lane_blk_plain;
+  link_e  [NUM_LANES-1:0]                 lane_link;
   logic   [NUM_LANES-1:0] lane_locked;
   logic   [NUM_LANES-1:0] lane_code_err;
   logic   [NUM_LANES-1:0] lane_lock_lost;
@@ -104,10 +106,13 @@ module ppr_hstap
       .core_rst_n(core_rst_sync_n),
       .blk_valid (lane_blk_valid[lane]),
       .blk       (lane_blk[lane]),
+      .blk_plain (lane_blk_plain[lane]),
       .locked    (lane_locked[lane]),
       .code_err  (lane_code_err[lane]),
       .lock_lost (lane_lock_lost[lane])
     );
+
+    assign lane_link[lane] = lane_blk[lane].link;
   end
 
   // ---------------------------------------------------------------------------
@@ -117,6 +122,7 @@ module ppr_hstap
   logic     ws_break;
   logic     aligned;
   logic     align_lost;
+  logic     raw_active;
   frm_t     frm;
   logic     crc_error;
   logic     frame_error;
@@ -132,6 +138,7 @@ module ppr_hstap
     .blk       (lane_blk),
     .locked    (lane_locked),
     .lanes     (regs.lanes),
+    .hold      (raw_active),
     .ws        (ws),
     .ws_break  (ws_break),
     .aligned   (aligned),
@@ -196,9 +203,6 @@ module ppr_hstap
   logic       bridge_pay_ready;
   logic       bridge_idle;
 
-  // Driven later by the capture side of the scan engine
-  assign scan_abandon     = 1'b0;
-
   ppr_cmd #(
     .CFG          (CFG),
     .frame_t      (frm_t),
@@ -249,6 +253,7 @@ module ppr_hstap
     .error_word     (error_word),
     .tap_reset_valid(tap_reset_valid),
     .tap_reset_trst (tap_reset_trst),
+    .raw_active     (raw_active),
     .selected       (selected),
     .target_id      (target_id),
     .error_hold     (error_hold),
@@ -294,12 +299,21 @@ module ppr_hstap
   logic        pay_ready;
   logic [1:0]  pay_complete;
   logic        pay_released;
+  logic        capture_timeout;
+  logic [4:0]  timeout_tile;
 
   ppr_scan_dist #(
-    .CFG(CFG)
+    .CFG       (CFG),
+    .desc_t    (scan_desc_t),
+    .pay_t     (colword_t),
+    .job_t     (scan_job_t),
+    .table_wr_t(chsel_wr_t),
+    .count_t   (sel_count_t)
   ) u_scan_dist (
     .core_clk        (core_clk),
     .core_rst_n      (core_rst_sync_n),
+    .func_clk        (func_clk),
+    .func_rst_n      (func_rst_n),
     .regs            (regs),
     .chsel_valid     (chsel_valid),
     .chsel           (chsel),
@@ -318,6 +332,9 @@ module ppr_hstap
     .sample_expected (sample_expected),
     .sample_mask     (sample_mask),
     .collect_idle    (collect_idle),
+    .scan_abandon    (scan_abandon),
+    .capture_timeout (capture_timeout),
+    .timeout_tile    (timeout_tile),
     .chan_clk        (chan_clk),
     .chan_scan_in    (chan_scan_in),
     .tile_scan_en    (tile_scan_en),
@@ -423,6 +440,7 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Forwarding and transmit
   // ---------------------------------------------------------------------------
+  logic       tap_rst_core_n;
   logic       fwd_valid;
   fwd_out_t   fwd_out;
   logic       fwd_ready;
@@ -443,6 +461,13 @@ module ppr_hstap
     .out_ready (fwd_ready),
     .fifo_free (fwd_fifo_free),
     .discard   (fwd_discard)
+  );
+
+  // A TAP reset of any length ends the RAW loop
+  ppr_reset_sync u_tap_reset_in_core (
+    .clk   (core_clk),
+    .arst_n(tap_rst_n),
+    .rst_n (tap_rst_core_n)
   );
 
   ppr_tx #(
@@ -469,6 +494,11 @@ module ppr_hstap
     .desel_pending(desel_pending),
     .error_word   (error_word),
     .align_lost   (align_lost),
+    .rx_valid     (lane_blk_valid),
+    .rx_link      (lane_link),
+    .rx_plain     (lane_blk_plain),
+    .tap_reset    (!tap_rst_core_n),
+    .raw_active   (raw_active),
     .tx_data      (tx_data),
     .flow_xoff    (flow_xoff)
   );
@@ -498,9 +528,8 @@ module ppr_hstap
     status_evt.error_hold      = error_hold;
     status_evt.aligned         = aligned;
     status_evt.xoff            = flow_xoff;
-    // Capture timeouts come with the capture controllers
-    status_evt.capture_timeout = 1'b0;
-    status_evt.timeout_tile    = '0;
+    status_evt.capture_timeout = capture_timeout;
+    status_evt.timeout_tile    = timeout_tile;
     status_evt.locked          = lane_locked;
   end
 
