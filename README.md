@@ -117,10 +117,12 @@ a test fail.
   P half word after it, so its TX can start the next packet four columns after
   the previous one, and the next device acts on that packet. random_traffic
   seed 2 in the ring shows it and is listed in `dv/known_failures`.
-* The bonded tests (x2, x4, scan-clock duty, no stall at 256 channels, lane
-  corner cases) are listed with their known failures until x2 and x4 deskew
-  and bonding are merged. `tb_bond_selftest` runs the four-lane harness
-  against the behavioural stand-in meanwhile.
+* On four lanes the scan-clock duty at 512 channels is 92.6% against 97%,
+  because every boundary between shift-only SCANs leaves up to 8 scan cycles
+  without a shift, and at 256 channels the scan clock stalls up to 208 scan
+  cycles around XOFF and XON. scan_duty and scan_no_stall are listed in
+  `dv/known_failures`, as is bond_skew_past, where the link does not bond again
+  after one lane was 70 blocks late.
 * The ring tests still take 90 to 130 s of CPU time each, over the minute aimed
   at. One process per scan port vector instead of one per channel and waits
   between test steps sized to the path through the devices halved them
