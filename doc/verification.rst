@@ -388,8 +388,6 @@ capture_timeout, default build      written and in the lean list. It needs the c
 0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
                                     in ``tb_selftest``.
 interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
-x2 and x4 tests                     written and listed, with the known failures, until x2 and x4
-                                    deskew and bonding are merged
 RAW, bridge SCANs, broadcast        not modelled yet
 compare, registers, OpenOCD
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
