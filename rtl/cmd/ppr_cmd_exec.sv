@@ -247,7 +247,8 @@ module ppr_cmd_exec
       next.kind, next.s_col[15:8]
   ) && !is_bridge_scan(
       next.kind, next.s_col[23:8]
-  ) && !next_issued_q && !next_rejected_q && !apply_block && !bridge_busy_q;
+  ) && !next_issued_q && !next_rejected_q && !apply_block && !bridge_busy_q && !hold_q &&
+      !scan_abandon;
   assign check_s_col = check_head ? head.s_col[COL_BITS-1:16] : next.s_col[COL_BITS-1:16];
   assign check_col1 = check_head ? head.col1 : next.col1;
   assign check_col2 = check_head ? head.col2 : next.col2;
@@ -351,8 +352,10 @@ module ppr_cmd_exec
   // The bridge counts as part of the engine
   assign idle_ok      = scan_idle && bridge_idle && guard_q == '0;
   assign check_bridge = check_in.id == SCAN_ID_BRIDGE;
+  // An abandoned SCAN puts the executor in error hold under a streaming record,
+  // so nothing checked behind it may be issued
   assign issue        = check_done && check_pass && !scan_desc_valid && emit_free &&
-      (!check_bridge || (idle_ok && !bridge_job_valid));
+      !hold_q && !scan_abandon && (!check_bridge || (idle_ok && !bridge_job_valid));
   assign reject       = check_done && !check_pass;
 
   // The engine reports an abandoned SCAN before it goes idle
@@ -798,6 +801,7 @@ module ppr_cmd_exec
   assert property (state_q == ST_HEAD && head_valid |-> head_beat.kind == head.kind);
   // Handshakes hold until taken
   assert property (scan_desc_valid && !scan_desc_ready |=> scan_desc_valid && $stable(scan_desc));
+  assert property (issue |-> !hold_q);
   assert property (payload_valid && !payload_ready |=> payload_valid && $stable(payload));
   assert property (bridge_job_valid && !bridge_job_ready |=> bridge_job_valid && $stable(bridge_job));
   assert property (bridge_pay_valid && !bridge_pay_ready |=> bridge_pay_valid && $stable(bridge_pay));
