@@ -233,16 +233,28 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Each assertion of the TAP reset, from trst_n or a RESET of type TRST,
   // returns the test registers to reset once, at the next grant.
+  logic tap_rst_level_n;
   logic tap_rst_seen_n_q;
   logic tap_reset_pending_q;
+
+  // The synchronized reset falls asynchronously, so it is sampled as a level
+  // before its edge is taken.
+  ppr_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_tap_reset_level (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (tap_rst_core_n),
+      .q    (tap_rst_level_n)
+  );
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       tap_rst_seen_n_q    <= 1'b1;
       tap_reset_pending_q <= 1'b0;
     end else begin
-      tap_rst_seen_n_q <= tap_rst_core_n;
-      if (tap_rst_seen_n_q && !tap_rst_core_n) begin
+      tap_rst_seen_n_q <= tap_rst_level_n;
+      if (tap_rst_seen_n_q && !tap_rst_level_n) begin
         tap_reset_pending_q <= 1'b1;
       end else if (reg_apply_grant) begin
         tap_reset_pending_q <= 1'b0;
