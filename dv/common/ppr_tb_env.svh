@@ -181,11 +181,8 @@ class ppr_env extends ppr_item_sink;
       if (!noisy_links[l])
         ppr_log::check(mons[l].code_errors == 0, $sformatf(
                        "%s: %0d code errors on a clean link", mons[l].name, mons[l].code_errors));
-      // Behind another device a stream can lose IDLE blocks to an elastic
-      // buffer that deletes, and the device has no slot to put them back, so
-      // one deletion may join two gaps there.
       if (l >= 1)
-        ppr_log::check(mons[l].max_idle_gap <= DEVICE_IDLE_BLOCKS * (l == 1 ? 1 : 2), $sformatf(
+        ppr_log::check(mons[l].max_idle_gap <= DEVICE_IDLE_BLOCKS, $sformatf(
                        "%s: %0d blocks between IDLE blocks from D%0d",
                        mons[l].name,
                        mons[l].max_idle_gap,
