@@ -183,8 +183,6 @@ module ppr_hstap
   assign bridge_job_ready = 1'b0;
   assign bridge_pay_ready = 1'b0;
   assign bridge_idle      = 1'b1;
-  // Driven later by the register file
-  assign reg_apply_req    = 1'b0;
 
   ppr_cmd #(
     .CFG          (CFG),
@@ -401,8 +399,6 @@ module ppr_hstap
   logic                                       bridge_reg_wr_valid;
   reg_wr_t                                    bridge_reg_wr;
   logic                                       compare_clear;
-  logic                                       reg_apply_req;
-  logic                                       reg_apply_grant;
   status_evt_t                                status_evt;
   logic [STATUS_BITS-1:0]                     status_word;
   logic [STATUS_BITS-1:0]                     status_snap;
@@ -414,10 +410,6 @@ module ppr_hstap
   // Until the compare collector drives them, no channel has failed
   assign cmp_fail       = '0;
   assign cmp_first_fail = '1;
-
-  // Until the executor grants, pin writes apply whenever the scan engine and
-  // collector are idle
-  assign reg_apply_grant = reg_apply_req && scan_idle && collect_idle;
 
   // Until the bridge is built, only the pin TAP writes
   assign bridge_reg_wr_valid = 1'b0;
