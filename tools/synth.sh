@@ -17,7 +17,7 @@ gatesyn --top ppr_hstap \
   --lib "$lib/fakeram7_256x256.lib" \
   --lib "$lib/fakeregfile_64x64.lib" \
   --lib "$lib/fakeregfile_128x64.lib" \
-  --sdc syn/ppr_hstap.sdc --threads "$(nproc)" --same-polarity \
+  --sdc syn/ppr_hstap.sdc --threads 4 --same-polarity \
   --blackbox ppr_clock_gate \
   --stat "$out/$build.cells" -o "$out/$build.v" "$@" -f rtl/ppr_rtl.f > "$log" 2>&1 || { tail -20 "$log"; exit 1; }
 
