@@ -121,23 +121,21 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Stage 2 state
   // ---------------------------------------------------------------------------
-  logic  [PTR_W-1:0] wr_q;
-  logic  [PTR_W-1:0] commit_q;
-  logic              open_q;
-  logic              open_fail_q;
-  logic              fail_marked_q;
-  logic  [PTR_W-1:0] open_start_q;
-  cols_t             assembly_q;
-  cols_t             snapshot_q;
+  logic [PTR_W-1:0] wr_q;
+  logic [PTR_W-1:0] commit_q;
+  logic             open_q;
+  logic             open_fail_q;
+  logic             fail_marked_q;
+  logic [PTR_W-1:0] open_start_q;
 
   // ---------------------------------------------------------------------------
   // Space
   // ---------------------------------------------------------------------------
   // The writer may not touch the word that holds the oldest unread column, so
   // the limit is one buffer length past the start of that word.
-  logic  [PTR_W-1:0] limit_col;
-  logic  [PTR_W-1:0] space_wr;
-  logic  [PTR_W-1:0] space_start;
+  logic [PTR_W-1:0] limit_col;
+  logic [PTR_W-1:0] space_wr;
+  logic [PTR_W-1:0] space_start;
 
   assign limit_col   = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
   assign space_wr    = limit_col - wr_q;
@@ -223,57 +221,17 @@ module ppr_rx_buffer_write
   end
 
   // ---------------------------------------------------------------------------
-  // Column list of this cycle
+  // Word positions
   // ---------------------------------------------------------------------------
-  logic [LIST_COLS-1:0][COL_BITS-1:0] list_cols;
+  logic [COL_IDX_BITS-1:0] base_offset;
+  logic [COL_IDX_BITS+1:0] cat_end;
+  logic                    low_full;
+  logic                    high_full;
+  logic [       PTR_W-1:0] wr_next;
+  logic [       PTR_W-1:0] new_start;
+  logic                    new_start_high;
 
-  always_comb begin
-    for (int j = 0; j < LIST_COLS; j++) begin
-      list_cols[j] = '0;
-      if (count_t'(j) < old_len) begin
-        list_cols[j] = s1_cols[j%WORD_COLS];
-      end else if (count_t'(j) < old_len + mid_len) begin
-        list_cols[j] = (count_t'(j) == old_len && old_mark) ? FAIL_MARK_COL : CLEAR_MARK_COL;
-      end else if (count_t'(j) < old_len + mid_len + new_len) begin
-        list_cols[j] = s1_cols[(32'(j)-32'(mid_len)-32'(old_len)+32'(s1_old_count))%WORD_COLS];
-      end else if (new_mark) begin
-        list_cols[j] = FAIL_MARK_COL;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Append to the assembly word
-  // ---------------------------------------------------------------------------
-  logic  [COL_IDX_BITS-1:0]               base_offset;
-  cols_t                                  base_cols;
-  logic  [    CAT_COLS-1:0][COL_BITS-1:0] cat_cols;
-  cols_t                                  low_word;
-  cols_t                                  high_word;
-  logic  [COL_IDX_BITS+1:0]               cat_end;
-  logic                                   low_full;
-  logic                                   high_full;
-  logic  [       PTR_W-1:0]               wr_next;
-  logic  [       PTR_W-1:0]               new_start;
-  logic                                   new_start_high;
-
-  assign base_offset = base[COL_IDX_BITS-1:0];
-  assign base_cols   = old_bad ? snapshot_q : assembly_q;
-
-  always_comb begin
-    for (int p = 0; p < CAT_COLS; p++) begin
-      if (p < WORD_COLS && p < 32'(base_offset)) begin
-        cat_cols[p] = base_cols[p%WORD_COLS];
-      end else if (p - 32'(base_offset) < LIST_COLS) begin
-        cat_cols[p] = list_cols[(p-32'(base_offset))%LIST_COLS];
-      end else begin
-        cat_cols[p] = '0;
-      end
-    end
-  end
-
-  assign low_word       = cat_cols[WORD_COLS-1:0];
-  assign high_word      = cat_cols[CAT_COLS-1:WORD_COLS];
+  assign base_offset    = base[COL_IDX_BITS-1:0];
   assign cat_end        = (COL_IDX_BITS + 2)'(base_offset) + (COL_IDX_BITS + 2)'(list_len);
   assign low_full       = cat_end >= (COL_IDX_BITS + 2)'(WORD_COLS);
   assign high_full      = cat_end >= (COL_IDX_BITS + 2)'(CAT_COLS);
@@ -310,7 +268,7 @@ module ppr_rx_buffer_write
       commit_next[PTR_W-1:COL_IDX_BITS] == wr_next[PTR_W-1:COL_IDX_BITS];
 
   // ---------------------------------------------------------------------------
-  // Registers
+  // Stage 2 registers
   // ---------------------------------------------------------------------------
   logic [1:0] overflow_pending_q;
   logic [1:0] overflow_events;
@@ -325,33 +283,16 @@ module ppr_rx_buffer_write
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
       open_start_q       <= '0;
-      assembly_q         <= '0;
-      snapshot_q         <= '0;
-      ram_wr_valid       <= '0;
-      ram_wr_word        <= '0;
-      ram_wr_data        <= '0;
       overflow_pending_q <= '0;
       overflow           <= 1'b0;
       record_overflow    <= 1'b0;
     end else begin
-      wr_q          <= wr_next;
-      commit_q      <= commit_next;
-      open_q        <= open_next;
-      open_fail_q   <= open_fail_next;
-      fail_marked_q <= fail_marked_next;
-      open_start_q  <= open_start_next;
-      assembly_q    <= low_full ? high_word : low_word;
-      if (s1_has_first) begin
-        snapshot_q <= new_start_high ? high_word : low_word;
-      end
-
-      // Word writes
-      ram_wr_valid[0] <= low_full || partial_write;
-      ram_wr_valid[1] <= high_full || (partial_write && low_full);
-      ram_wr_word[0]  <= base[PTR_W-2:COL_IDX_BITS];
-      ram_wr_word[1]  <= base[PTR_W-2:COL_IDX_BITS] + 1'b1;
-      ram_wr_data[0]  <= low_word;
-      ram_wr_data[1]  <= high_word;
+      wr_q            <= wr_next;
+      commit_q        <= commit_next;
+      open_q          <= open_next;
+      open_fail_q     <= open_fail_next;
+      fail_marked_q   <= fail_marked_next;
+      open_start_q    <= open_start_next;
 
       // Dropped columns, two cycles after their record write
       record_overflow <= overflow_events != '0;
@@ -366,8 +307,152 @@ module ppr_rx_buffer_write
     end
   end
 
-  assign write_col  = wr_q;
-  assign commit_col = commit_q;
+  // The column list and word assembly run one cycle behind the record state,
+  // which keeps the space checks and the column steering in separate cycles.
+  // Both pointers leave with the words that they cover.
+  logic                      s2_old_bad;
+  logic                      s2_has_first;
+  logic                      s2_old_mark;
+  logic                      s2_new_mark;
+  logic                      s2_low_full;
+  logic                      s2_high_full;
+  logic                      s2_partial_write;
+  logic                      s2_new_start_high;
+  logic   [COL_IDX_BITS-1:0] s2_base_offset;
+  logic   [     WORD_AW-1:0] s2_base_word;
+  count_t                    s2_old_count;
+  count_t                    s2_old_len;
+  count_t                    s2_mid_len;
+  count_t                    s2_new_len;
+  cols_t                     s2_cols;
+  logic   [       PTR_W-1:0] write_col_q;
+  logic   [       PTR_W-1:0] commit_col_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s2_old_bad        <= 1'b0;
+      s2_has_first      <= 1'b0;
+      s2_old_mark       <= 1'b0;
+      s2_new_mark       <= 1'b0;
+      s2_low_full       <= 1'b0;
+      s2_high_full      <= 1'b0;
+      s2_partial_write  <= 1'b0;
+      s2_new_start_high <= 1'b0;
+      s2_base_offset    <= '0;
+      s2_base_word      <= '0;
+      s2_old_count      <= '0;
+      s2_old_len        <= '0;
+      s2_mid_len        <= '0;
+      s2_new_len        <= '0;
+      s2_cols           <= '0;
+      write_col_q       <= '0;
+      commit_col_q      <= '0;
+    end else begin
+      s2_old_bad        <= old_bad;
+      s2_has_first      <= s1_has_first;
+      s2_old_mark       <= old_mark;
+      s2_new_mark       <= new_mark;
+      s2_low_full       <= low_full;
+      s2_high_full      <= high_full;
+      s2_partial_write  <= partial_write;
+      s2_new_start_high <= new_start_high;
+      s2_base_offset    <= base_offset;
+      s2_base_word      <= base[PTR_W-2:COL_IDX_BITS];
+      s2_old_count      <= s1_old_count;
+      s2_old_len        <= old_len;
+      s2_mid_len        <= mid_len;
+      s2_new_len        <= new_len;
+      s2_cols           <= s1_cols;
+      write_col_q       <= wr_q;
+      commit_col_q      <= commit_q;
+    end
+  end
+
+  assign write_col  = write_col_q;
+  assign commit_col = commit_col_q;
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: column list
+  // ---------------------------------------------------------------------------
+  logic   [LIST_COLS-1:0][COL_BITS-1:0] list_cols;
+  count_t                               old_mid_len;
+  count_t                               kept_len;
+
+  assign old_mid_len = s2_old_len + s2_mid_len;
+  assign kept_len    = old_mid_len + s2_new_len;
+
+  always_comb begin
+    for (int j = 0; j < LIST_COLS; j++) begin
+      logic [COL_IDX_BITS-1:0] new_index;
+      new_index    = COL_IDX_BITS'(count_t'(j) - old_mid_len + s2_old_count);
+      list_cols[j] = '0;
+      if (count_t'(j) < s2_old_len) begin
+        list_cols[j] = s2_cols[j%WORD_COLS];
+      end else if (count_t'(j) < old_mid_len) begin
+        list_cols[j] = (count_t'(j) == s2_old_len && s2_old_mark) ? FAIL_MARK_COL : CLEAR_MARK_COL;
+      end else if (count_t'(j) < kept_len) begin
+        list_cols[j] = s2_cols[new_index];
+      end else if (s2_new_mark) begin
+        list_cols[j] = FAIL_MARK_COL;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Append to the assembly word
+  // ---------------------------------------------------------------------------
+  cols_t                              assembly_q;
+  cols_t                              snapshot_q;
+  cols_t                              base_cols;
+  logic  [CAT_COLS-1:0][COL_BITS-1:0] cat_cols;
+  cols_t                              low_word;
+  cols_t                              high_word;
+
+  assign base_cols = s2_old_bad ? snapshot_q : assembly_q;
+
+  always_comb begin
+    cat_cols = '0;
+    for (int offset = 0; offset < WORD_COLS; offset++) begin
+      if (s2_base_offset == COL_IDX_BITS'(offset)) begin
+        for (int p = 0; p < CAT_COLS; p++) begin
+          if (p < offset) begin
+            cat_cols[p] = base_cols[p%WORD_COLS];
+          end else if (p - offset < LIST_COLS) begin
+            cat_cols[p] = list_cols[p-offset];
+          end
+        end
+      end
+    end
+  end
+
+  assign low_word  = cat_cols[WORD_COLS-1:0];
+  assign high_word = cat_cols[CAT_COLS-1:WORD_COLS];
+
+  // ---------------------------------------------------------------------------
+  // Stage 3 registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      assembly_q   <= '0;
+      snapshot_q   <= '0;
+      ram_wr_valid <= '0;
+      ram_wr_word  <= '0;
+      ram_wr_data  <= '0;
+    end else begin
+      assembly_q <= s2_low_full ? high_word : low_word;
+      if (s2_has_first) begin
+        snapshot_q <= s2_new_start_high ? high_word : low_word;
+      end
+
+      // Word writes
+      ram_wr_valid[0] <= s2_low_full || s2_partial_write;
+      ram_wr_valid[1] <= s2_high_full || (s2_partial_write && s2_low_full);
+      ram_wr_word[0]  <= s2_base_word;
+      ram_wr_word[1]  <= s2_base_word + 1'b1;
+      ram_wr_data[0]  <= low_word;
+      ram_wr_data[1]  <= high_word;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
