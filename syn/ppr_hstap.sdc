@@ -62,6 +62,11 @@ foreach clock $func_clocks {
 # synchronizer in its own domain, so the reset ports are not timed as data.
 set_false_path -from [get_ports {core_rst_n rx_rst_n* func_rst_n*}]
 
+# trst_n is timed against TCK, which samples its release. It also resets the
+# register file, whose core_clk side takes it through a reset synchronizer, so
+# that path is not timed.
+set_false_path -from [get_ports trst_n] -to [get_clocks {core_clk scan_clk}]
+
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
