@@ -61,8 +61,7 @@ module ppr_bridge
   logic                          ir_scan_q;
   logic                          update_q;
   logic                          shift_q;
-  logic       [            31:0] cycles_q;
-  logic       [            31:0] shifted_q;
+  logic       [            31:0] shifts_left_q;
   logic       [             3:0] slot_bits_q;
   logic       [ROUND_BITS_W-1:0] round_bits_q;
   pos_t                          total_bits_q;
@@ -100,7 +99,7 @@ module ppr_bridge
   logic tdi_bit;
 
   assign at_capture = state == (ir_scan_q ? TAP_CAPTURE_IR : TAP_CAPTURE_DR);
-  assign last_shift = shifted_q == cycles_q - 1'b1;
+  assign last_shift = shifts_left_q == '0;
   assign shift_step = phase_q == PHASE_SHIFT && in_bit_ready && out_room;
 
   always_comb begin
@@ -163,27 +162,25 @@ module ppr_bridge
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      phase_q      <= PHASE_IDLE;
-      ir_scan_q    <= 1'b0;
-      update_q     <= 1'b0;
-      shift_q      <= 1'b0;
-      cycles_q     <= '0;
-      shifted_q    <= '0;
-      slot_bits_q  <= 4'd1;
-      round_bits_q <= '0;
-      total_bits_q <= '0;
+      phase_q       <= PHASE_IDLE;
+      ir_scan_q     <= 1'b0;
+      update_q      <= 1'b0;
+      shift_q       <= 1'b0;
+      shifts_left_q <= '0;
+      slot_bits_q   <= 4'd1;
+      round_bits_q  <= '0;
+      total_bits_q  <= '0;
     end else begin
       unique case (phase_q)
         PHASE_IDLE: begin
           if (job_take) begin
-            ir_scan_q    <= job_ir;
-            update_q     <= job.desc.icsu[ICSU_U];
-            shift_q      <= job.desc.icsu[ICSU_S];
-            cycles_q     <= job.desc.cycles;
-            shifted_q    <= '0;
-            slot_bits_q  <= job_slot_bits;
-            round_bits_q <= (job.round_bits == '0) ? ROUND_BITS_W'(job_slot_bits) : job.round_bits;
-            total_bits_q <= pos_t'(job.desc.frames) << $clog2(COL_BITS);
+            ir_scan_q     <= job_ir;
+            update_q      <= job.desc.icsu[ICSU_U];
+            shift_q       <= job.desc.icsu[ICSU_S];
+            shifts_left_q <= job.desc.cycles - 1'b1;
+            slot_bits_q   <= job_slot_bits;
+            round_bits_q  <= (job.round_bits == '0) ? ROUND_BITS_W'(job_slot_bits) : job.round_bits;
+            total_bits_q  <= pos_t'(job.desc.frames) << $clog2(COL_BITS);
             if (job.desc.icsu[ICSU_C:ICSU_U] == '0) begin
               phase_q <= PHASE_DRAIN;
             end else if (job.desc.icsu[ICSU_C] || !parked) begin
@@ -207,7 +204,7 @@ module ppr_bridge
         end
         PHASE_SHIFT: begin
           if (shift_step) begin
-            shifted_q <= shifted_q + 1'b1;
+            shifts_left_q <= shifts_left_q - 1'b1;
             if (last_shift) begin
               phase_q <= PHASE_FINISH;
             end
