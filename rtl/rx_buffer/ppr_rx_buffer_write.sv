@@ -246,7 +246,6 @@ module ppr_rx_buffer_write
   logic             open_fail_next;
   logic [PTR_W-1:0] open_start_next;
   logic [PTR_W-1:0] commit_next;
-  logic             partial_write;
 
   always_comb begin
     open_next       = open_q && !old_close;
@@ -260,12 +259,6 @@ module ppr_rx_buffer_write
   end
 
   assign commit_next = open_next ? open_start_next : wr_next;
-
-  // The word that holds a committed tail is written at once, so the reader can
-  // reach it, and written again when the next record fills it.
-  assign partial_write = commit_next != commit_q &&
-      commit_next[COL_IDX_BITS-1:0] != '0 &&
-      commit_next[PTR_W-1:COL_IDX_BITS] == wr_next[PTR_W-1:COL_IDX_BITS];
 
   // ---------------------------------------------------------------------------
   // Stage 2 registers
@@ -316,7 +309,6 @@ module ppr_rx_buffer_write
   logic                      s2_new_mark;
   logic                      s2_low_full;
   logic                      s2_high_full;
-  logic                      s2_partial_write;
   logic                      s2_new_start_high;
   logic   [COL_IDX_BITS-1:0] s2_base_offset;
   logic   [     WORD_AW-1:0] s2_base_word;
@@ -336,7 +328,6 @@ module ppr_rx_buffer_write
       s2_new_mark       <= 1'b0;
       s2_low_full       <= 1'b0;
       s2_high_full      <= 1'b0;
-      s2_partial_write  <= 1'b0;
       s2_new_start_high <= 1'b0;
       s2_base_offset    <= '0;
       s2_base_word      <= '0;
@@ -354,7 +345,6 @@ module ppr_rx_buffer_write
       s2_new_mark       <= new_mark;
       s2_low_full       <= low_full;
       s2_high_full      <= high_full;
-      s2_partial_write  <= partial_write;
       s2_new_start_high <= new_start_high;
       s2_base_offset    <= base_offset;
       s2_base_word      <= base[PTR_W-2:COL_IDX_BITS];
@@ -428,6 +418,16 @@ module ppr_rx_buffer_write
   assign low_word  = cat_cols[WORD_COLS-1:0];
   assign high_word = cat_cols[CAT_COLS-1:WORD_COLS];
 
+  // The word that holds a committed tail is written at once, so the reader can
+  // reach it, and written again when the next record fills it. The pointers of
+  // stage 2 are read from their registers here, which keeps the compare out of
+  // the pointer loop.
+  logic partial_write;
+
+  assign partial_write = commit_q != commit_col_q &&
+      commit_q[COL_IDX_BITS-1:0] != '0 &&
+      commit_q[PTR_W-1:COL_IDX_BITS] == wr_q[PTR_W-1:COL_IDX_BITS];
+
   // ---------------------------------------------------------------------------
   // Stage 3 registers
   // ---------------------------------------------------------------------------
@@ -445,8 +445,8 @@ module ppr_rx_buffer_write
       end
 
       // Word writes
-      ram_wr_valid[0] <= s2_low_full || s2_partial_write;
-      ram_wr_valid[1] <= s2_high_full || (s2_partial_write && s2_low_full);
+      ram_wr_valid[0] <= s2_low_full || partial_write;
+      ram_wr_valid[1] <= s2_high_full || (partial_write && s2_low_full);
       ram_wr_word[0]  <= s2_base_word;
       ram_wr_word[1]  <= s2_base_word + 1'b1;
       ram_wr_data[0]  <= low_word;
