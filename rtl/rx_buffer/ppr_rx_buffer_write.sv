@@ -131,15 +131,26 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Space
   // ---------------------------------------------------------------------------
+  // No request in a cycle exceeds the range of count_t, so the space is cut to
+  // one more than that before the checks, which then compare a few bits.
+  localparam int unsigned ROOM_W = COUNT_W + 1;
+  localparam int unsigned ROOM_MAX = 1 << COUNT_W;
+
+  typedef logic [ROOM_W-1:0] room_t;
+
+  function automatic room_t room(logic [PTR_W-1:0] space);
+    return space >= PTR_W'(ROOM_MAX) ? room_t'(ROOM_MAX) : room_t'(space);
+  endfunction
+
   // The writer may not touch the word that holds the oldest unread column, so
   // the limit is one buffer length past the start of that word.
-  logic [PTR_W-1:0] limit_col;
-  logic [PTR_W-1:0] space_wr;
-  logic [PTR_W-1:0] space_start;
+  logic  [PTR_W-1:0] limit_col;
+  room_t             space_wr;
+  room_t             space_start;
 
   assign limit_col   = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
-  assign space_wr    = limit_col - wr_q;
-  assign space_start = limit_col - open_start_q;
+  assign space_wr    = room(limit_col - wr_q);
+  assign space_start = room(limit_col - open_start_q);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -154,7 +165,7 @@ module ppr_rx_buffer_write
   logic                 keep_old;
   logic                 old_mark;
   logic     [PTR_W-1:0] base;
-  logic     [PTR_W-1:0] space_base;
+  room_t                space_base;
   logic                 clear_mark;
   logic                 new_keep_try;
   logic                 new_overflow;
@@ -169,8 +180,8 @@ module ppr_rx_buffer_write
   logic                 fail_marked_mid;
   logic                 fail_marked_next;
 
-  function automatic logic fits(count_t cols, logic [PTR_W-1:0] space);
-    return PTR_W'(cols) <= space;
+  function automatic logic fits(count_t cols, room_t space);
+    return ROOM_W'(cols) <= space;
   endfunction
 
   always_comb begin
