@@ -61,7 +61,8 @@ module ppr_bridge
   logic                          ir_scan_q;
   logic                          update_q;
   logic                          shift_q;
-  logic       [            31:0] shifts_left_q;
+  logic       [            15:0] shifts_low_q;
+  logic       [            15:0] shifts_high_q;
   logic       [             3:0] slot_bits_q;
   logic       [ROUND_BITS_W-1:0] round_bits_q;
   pos_t                          total_bits_q;
@@ -99,7 +100,9 @@ module ppr_bridge
   logic tdi_bit;
 
   assign at_capture = state == (ir_scan_q ? TAP_CAPTURE_IR : TAP_CAPTURE_DR);
-  assign last_shift = shifts_left_q == '0;
+  // The shifts left are counted down in two halves, so no carry runs through
+  // all 32 bits in one cycle.
+  assign last_shift = shifts_low_q == 16'd1 && shifts_high_q == '0;
   assign shift_step = phase_q == PHASE_SHIFT && in_bit_ready && out_room;
 
   always_comb begin
@@ -166,7 +169,8 @@ module ppr_bridge
       ir_scan_q     <= 1'b0;
       update_q      <= 1'b0;
       shift_q       <= 1'b0;
-      shifts_left_q <= '0;
+      shifts_low_q  <= '0;
+      shifts_high_q <= '0;
       slot_bits_q   <= 4'd1;
       round_bits_q  <= '0;
       total_bits_q  <= '0;
@@ -177,7 +181,8 @@ module ppr_bridge
             ir_scan_q     <= job_ir;
             update_q      <= job.desc.icsu[ICSU_U];
             shift_q       <= job.desc.icsu[ICSU_S];
-            shifts_left_q <= job.desc.cycles - 1'b1;
+            shifts_low_q  <= job.desc.cycles[15:0];
+            shifts_high_q <= job.desc.cycles[31:16];
             slot_bits_q   <= job_slot_bits;
             round_bits_q  <= (job.round_bits == '0) ? ROUND_BITS_W'(job_slot_bits) : job.round_bits;
             total_bits_q  <= pos_t'(job.desc.frames) << $clog2(COL_BITS);
@@ -204,7 +209,10 @@ module ppr_bridge
         end
         PHASE_SHIFT: begin
           if (shift_step) begin
-            shifts_left_q <= shifts_left_q - 1'b1;
+            shifts_low_q <= shifts_low_q - 1'b1;
+            if (shifts_low_q == '0) begin
+              shifts_high_q <= shifts_high_q - 1'b1;
+            end
             if (last_shift) begin
               phase_q <= PHASE_FINISH;
             end
