@@ -122,11 +122,15 @@ module ppr_rx_buffer_write
   // Stage 2 state
   // ---------------------------------------------------------------------------
   logic [PTR_W-1:0] wr_q;
-  logic [PTR_W-1:0] commit_q;
   logic             open_q;
   logic             open_fail_q;
   logic             fail_marked_q;
   logic [PTR_W-1:0] open_start_q;
+  logic [PTR_W-1:0] commit_now;
+
+  // Everything before an open record is committed, so the commit point is
+  // taken from the state registers and never closes the pointer loop.
+  assign commit_now = open_q ? open_start_q : wr_q;
 
   // ---------------------------------------------------------------------------
   // Space
@@ -256,7 +260,6 @@ module ppr_rx_buffer_write
   logic             open_next;
   logic             open_fail_next;
   logic [PTR_W-1:0] open_start_next;
-  logic [PTR_W-1:0] commit_next;
 
   always_comb begin
     open_next       = open_q && !old_close;
@@ -269,8 +272,6 @@ module ppr_rx_buffer_write
     end
   end
 
-  assign commit_next = open_next ? open_start_next : wr_next;
-
   // ---------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------
@@ -282,7 +283,6 @@ module ppr_rx_buffer_write
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       wr_q               <= '0;
-      commit_q           <= '0;
       open_q             <= 1'b0;
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
@@ -292,7 +292,6 @@ module ppr_rx_buffer_write
       record_overflow    <= 1'b0;
     end else begin
       wr_q            <= wr_next;
-      commit_q        <= commit_next;
       open_q          <= open_next;
       open_fail_q     <= open_fail_next;
       fail_marked_q   <= fail_marked_next;
@@ -365,7 +364,7 @@ module ppr_rx_buffer_write
       s2_new_len        <= new_len;
       s2_cols           <= s1_cols;
       write_col_q       <= wr_q;
-      commit_col_q      <= commit_q;
+      commit_col_q      <= commit_now;
     end
   end
 
@@ -435,9 +434,9 @@ module ppr_rx_buffer_write
   // the pointer loop.
   logic partial_write;
 
-  assign partial_write = commit_q != commit_col_q &&
-      commit_q[COL_IDX_BITS-1:0] != '0 &&
-      commit_q[PTR_W-1:COL_IDX_BITS] == wr_q[PTR_W-1:COL_IDX_BITS];
+  assign partial_write = commit_now != commit_col_q &&
+      commit_now[COL_IDX_BITS-1:0] != '0 &&
+      commit_now[PTR_W-1:COL_IDX_BITS] == wr_q[PTR_W-1:COL_IDX_BITS];
 
   // ---------------------------------------------------------------------------
   // Stage 3 registers
@@ -488,7 +487,7 @@ module ppr_rx_buffer_write
   assert property (32'(base_offset) + 32'(list_len) <= CAT_COLS);
   // The writer never passes the oldest unread column
   assert property (PTR_W'(wr_q - read_col) <= PTR_W'(BUFFER_COLS));
-  assert property (PTR_W'(commit_q - read_col) <= PTR_W'(wr_q - read_col));
+  assert property (PTR_W'(commit_now - read_col) <= PTR_W'(wr_q - read_col));
   assert property (overflow_pending_q != 2'b11);
 `endif
   // verilator lint_on SYNCASYNCNET
