@@ -9,47 +9,47 @@ import "DPI-C" function int ppr_bitbang_send(input int value);
 import "DPI-C" function void ppr_bitbang_close();
 
 typedef enum int {
-  TAP_RESET,
-  TAP_IDLE,
-  TAP_SELECT_DR,
-  TAP_CAPTURE_DR,
-  TAP_SHIFT_DR,
-  TAP_EXIT1_DR,
-  TAP_PAUSE_DR,
-  TAP_EXIT2_DR,
-  TAP_UPDATE_DR,
-  TAP_SELECT_IR,
-  TAP_CAPTURE_IR,
-  TAP_SHIFT_IR,
-  TAP_EXIT1_IR,
-  TAP_PAUSE_IR,
-  TAP_EXIT2_IR,
-  TAP_UPDATE_IR
-} tap_state_e;
+  JTAG_RESET,
+  JTAG_IDLE,
+  JTAG_SELECT_DR,
+  JTAG_CAPTURE_DR,
+  JTAG_SHIFT_DR,
+  JTAG_EXIT1_DR,
+  JTAG_PAUSE_DR,
+  JTAG_EXIT2_DR,
+  JTAG_UPDATE_DR,
+  JTAG_SELECT_IR,
+  JTAG_CAPTURE_IR,
+  JTAG_SHIFT_IR,
+  JTAG_EXIT1_IR,
+  JTAG_PAUSE_IR,
+  JTAG_EXIT2_IR,
+  JTAG_UPDATE_IR
+} jtag_state_e;
 
 // Room for COMPARE and a length marker behind it
 localparam int unsigned JTAG_MAX_BITS = 1600;
 
 typedef logic [JTAG_MAX_BITS-1:0] jtag_data_t;
 
-function automatic tap_state_e tap_next(tap_state_e state, bit tms);
+function automatic jtag_state_e jtag_next(jtag_state_e state, bit tms);
   case (state)
-    TAP_RESET:      return tms ? TAP_RESET : TAP_IDLE;
-    TAP_IDLE:       return tms ? TAP_SELECT_DR : TAP_IDLE;
-    TAP_SELECT_DR:  return tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
-    TAP_CAPTURE_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-    TAP_SHIFT_DR:   return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
-    TAP_EXIT1_DR:   return tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
-    TAP_PAUSE_DR:   return tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
-    TAP_EXIT2_DR:   return tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
-    TAP_UPDATE_DR:  return tms ? TAP_SELECT_DR : TAP_IDLE;
-    TAP_SELECT_IR:  return tms ? TAP_RESET : TAP_CAPTURE_IR;
-    TAP_CAPTURE_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-    TAP_SHIFT_IR:   return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
-    TAP_EXIT1_IR:   return tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
-    TAP_PAUSE_IR:   return tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
-    TAP_EXIT2_IR:   return tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
-    default:        return tms ? TAP_SELECT_DR : TAP_IDLE;
+    JTAG_RESET:      return tms ? JTAG_RESET : JTAG_IDLE;
+    JTAG_IDLE:       return tms ? JTAG_SELECT_DR : JTAG_IDLE;
+    JTAG_SELECT_DR:  return tms ? JTAG_SELECT_IR : JTAG_CAPTURE_DR;
+    JTAG_CAPTURE_DR: return tms ? JTAG_EXIT1_DR : JTAG_SHIFT_DR;
+    JTAG_SHIFT_DR:   return tms ? JTAG_EXIT1_DR : JTAG_SHIFT_DR;
+    JTAG_EXIT1_DR:   return tms ? JTAG_UPDATE_DR : JTAG_PAUSE_DR;
+    JTAG_PAUSE_DR:   return tms ? JTAG_EXIT2_DR : JTAG_PAUSE_DR;
+    JTAG_EXIT2_DR:   return tms ? JTAG_UPDATE_DR : JTAG_SHIFT_DR;
+    JTAG_UPDATE_DR:  return tms ? JTAG_SELECT_DR : JTAG_IDLE;
+    JTAG_SELECT_IR:  return tms ? JTAG_RESET : JTAG_CAPTURE_IR;
+    JTAG_CAPTURE_IR: return tms ? JTAG_EXIT1_IR : JTAG_SHIFT_IR;
+    JTAG_SHIFT_IR:   return tms ? JTAG_EXIT1_IR : JTAG_SHIFT_IR;
+    JTAG_EXIT1_IR:   return tms ? JTAG_UPDATE_IR : JTAG_PAUSE_IR;
+    JTAG_PAUSE_IR:   return tms ? JTAG_EXIT2_IR : JTAG_PAUSE_IR;
+    JTAG_EXIT2_IR:   return tms ? JTAG_UPDATE_IR : JTAG_SHIFT_IR;
+    default:        return tms ? JTAG_SELECT_DR : JTAG_IDLE;
   endcase
 endfunction
 
@@ -57,7 +57,7 @@ class ppr_tb_jtag;
   virtual ppr_tb_ctrl_if vif;
   int unsigned           device;
   int unsigned           period_ps = TCK_PERIOD_PS;
-  tap_state_e            state     = TAP_RESET;
+  jtag_state_e            state     = JTAG_RESET;
   logic [IR_BITS-1:0]    ir        = IR_IDCODE;
 
   // Counted by trst() so that a shift in another thread stops at its next cycle
@@ -79,7 +79,7 @@ class ppr_tb_jtag;
     vif.tms[device]    = 1'b1;
     vif.tdi[device]    = 1'b1;
     vif.trst_n[device] = 1'b0;
-    state              = TAP_RESET;
+    state              = JTAG_RESET;
     ir                 = IR_IDCODE;
   endfunction
 
@@ -90,7 +90,7 @@ class ppr_tb_jtag;
   // device has moved TDO. With follow set, TDI copies TDO, so a data register
   // is shifted back into itself.
   task clock(bit tms, bit tdi, output bit tdo, input bit follow = 1'b0);
-    bit shifting = state inside {TAP_SHIFT_DR, TAP_SHIFT_IR};
+    bit shifting = state inside {JTAG_SHIFT_DR, JTAG_SHIFT_IR};
     int unsigned start = resets;
     #(period_ps / 4 * 1ps);
     vif.tms[device] = tms;
@@ -102,7 +102,7 @@ class ppr_tb_jtag;
       tdo_en_errors++;
       if (check_tdo_en) ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
     end
-    if (resets == start) state = tap_next(state, tms);
+    if (resets == start) state = jtag_next(state, tms);
     cycles++;
     #((period_ps - period_ps / 2) * 1ps);
     vif.tck[device] = 1'b0;
@@ -129,7 +129,7 @@ class ppr_tb_jtag;
     if (low_ps == 0) low_ps = 2 * period_ps;
     resets++;
     vif.trst_n[device] = 1'b0;
-    state              = TAP_RESET;
+    state              = JTAG_RESET;
     ir                 = IR_IDCODE;
     #(low_ps * 1ps);
     vif.trst_n[device] = 1'b1;
@@ -145,9 +145,9 @@ class ppr_tb_jtag;
   // Run-Test/Idle from Test-Logic-Reset or an Update state
   task to_idle();
     int unsigned guard;
-    while (state != TAP_IDLE && guard < 8) begin
+    while (state != JTAG_IDLE && guard < 8) begin
       case (state)
-        TAP_RESET, TAP_UPDATE_DR, TAP_UPDATE_IR: clock_tms(1'b0);
+        JTAG_RESET, JTAG_UPDATE_DR, JTAG_UPDATE_IR: clock_tms(1'b0);
         default: begin
           repeat (5) clock_tms(1'b1);
         end

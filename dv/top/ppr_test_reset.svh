@@ -158,7 +158,7 @@ class ppr_test_reset_tck extends ppr_test_reset_base;
     end
     jtag.clock_tms(1'b1);
     jtag.clock_tms(1'b0);
-    ppr_log::check(jtag.state == TAP_IDLE && jtag.tdo_en_errors == 0, "tdo_en wrong in the IDCODE read");
+    ppr_log::check(jtag.state == JTAG_IDLE && jtag.tdo_en_errors == 0, "tdo_en wrong in the IDCODE read");
     ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
                    "IDCODE read %08h after trst_n, expected %08h", idcode, CFG_BUILD.idcode));
     quiet();

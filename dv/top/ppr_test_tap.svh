@@ -20,7 +20,7 @@ class ppr_test_openocd_walk extends ppr_test;
     int          command;
     bit          quit;
     bit          tck_seen;
-    tap_state_e  state = TAP_RESET;
+    jtag_state_e  state = JTAG_RESET;
     longint      edges;
     ppr_tb_jtag  jtag = env.jtag[0];
 
@@ -49,9 +49,9 @@ class ppr_test_openocd_walk extends ppr_test;
         "0", "1", "2", "3", "4", "5", "6", "7": begin
           bit [2:0] pins = 3'(command - "0");
           if (pins[2] && !tck_seen && vif.trst_n[0]) begin
-            ppr_log::check(vif.tdo_en[0] === (state inside {TAP_SHIFT_DR, TAP_SHIFT_IR}),
+            ppr_log::check(vif.tdo_en[0] === (state inside {JTAG_SHIFT_DR, JTAG_SHIFT_IR}),
                            $sformatf("tdo_en is %b in %s", vif.tdo_en[0], state.name()));
-            state = tap_next(state, pins[1]);
+            state = jtag_next(state, pins[1]);
             edges++;
           end
           tck_seen       = pins[2];
@@ -63,7 +63,7 @@ class ppr_test_openocd_walk extends ppr_test;
         "R": void'(ppr_bitbang_send(vif.tdo[0] === 1'b1 ? "1" : "0"));
         "r", "s", "t", "u": begin
           vif.trst_n[0] = !(command inside {"t", "u"});
-          if (!vif.trst_n[0]) state = TAP_RESET;
+          if (!vif.trst_n[0]) state = JTAG_RESET;
           #(jtag.period_ps / 2 * 1ps);
         end
         "B", "b": ;
@@ -535,7 +535,7 @@ class ppr_test_tap_trst extends ppr_test_tap_base;
       jtag.shift_dr(32, jtag_data_t'(32'h0000_0FFF), captured);
       begin
         #(12 * jtag.period_ps * 1ps);
-        ppr_log::check(jtag.state == TAP_SHIFT_DR, "trst_n missed Shift-DR");
+        ppr_log::check(jtag.state == JTAG_SHIFT_DR, "trst_n missed Shift-DR");
         jtag.trst();
         model(0).test_reset();
       end

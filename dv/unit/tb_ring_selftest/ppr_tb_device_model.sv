@@ -43,7 +43,7 @@ module ppr_tb_device_model
   // ---------------------------------------------------------------------------
   // Pin TAP over the stand-in's model registers
   // ---------------------------------------------------------------------------
-  tap_state_e         tap_state;
+  jtag_state_e         tap_state;
   logic [IR_BITS-1:0] tap_ir;
   logic [IR_BITS-1:0] ir_shift;
   jtag_data_t         dr_shift;
@@ -53,24 +53,24 @@ module ppr_tb_device_model
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n || (model != null && model.trst_packets != trst_seen)) begin
       if (model != null) trst_seen = model.trst_packets;
-      tap_state <= TAP_RESET;
+      tap_state <= JTAG_RESET;
       tap_ir    <= IR_IDCODE;
       if (model != null) model.test_reset();
     end else begin
       case (tap_state)
-        TAP_RESET:      tap_ir <= IR_IDCODE;
-        TAP_CAPTURE_IR: ir_shift <= 4'b0001;
-        TAP_SHIFT_IR:   ir_shift <= {tdi, ir_shift[IR_BITS-1:1]};
-        TAP_UPDATE_IR:  tap_ir <= ir_shift;
-        TAP_CAPTURE_DR: dr_shift <= model.reg_value(tap_ir);
-        TAP_SHIFT_DR: begin
+        JTAG_RESET:      tap_ir <= IR_IDCODE;
+        JTAG_CAPTURE_IR: ir_shift <= 4'b0001;
+        JTAG_SHIFT_IR:   ir_shift <= {tdi, ir_shift[IR_BITS-1:1]};
+        JTAG_UPDATE_IR:  tap_ir <= ir_shift;
+        JTAG_CAPTURE_DR: dr_shift <= model.reg_value(tap_ir);
+        JTAG_SHIFT_DR: begin
           dr_shift                            <= dr_shift >> 1;
           dr_shift[model.reg_width(tap_ir)-1] <= tdi;
         end
-        TAP_UPDATE_DR:  if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
+        JTAG_UPDATE_DR:  if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
         default: ;
       endcase
-      tap_state <= tap_next(tap_state, tms);
+      tap_state <= jtag_next(tap_state, tms);
     end
   end
 
@@ -79,8 +79,8 @@ module ppr_tb_device_model
       tdo    <= 1'b0;
       tdo_en <= 1'b0;
     end else begin
-      tdo    <= tap_state == TAP_SHIFT_IR ? ir_shift[0] : dr_shift[0];
-      tdo_en <= tap_state inside {TAP_SHIFT_IR, TAP_SHIFT_DR};
+      tdo    <= tap_state == JTAG_SHIFT_IR ? ir_shift[0] : dr_shift[0];
+      tdo_en <= tap_state inside {JTAG_SHIFT_IR, JTAG_SHIFT_DR};
     end
   end
 
