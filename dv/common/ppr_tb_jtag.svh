@@ -65,6 +65,9 @@ class ppr_tb_jtag;
   longint unsigned       cycles;
   int unsigned           tdo_en_errors;
   bit                    check_tdo_en = 1'b1;
+
+  // Run-Test/Idle cycles after every register write
+  int unsigned           post_idle    = 4;
   semaphore              lock;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
@@ -220,6 +223,7 @@ class ppr_tb_jtag;
     jtag_data_t captured;
     select(code);
     shift_dr(width, value, captured);
+    if (post_idle > 0) idle(post_idle);
   endtask
 
   // Update-DR cannot be skipped, so the captured bits are shifted back in and

@@ -246,9 +246,9 @@ class ppr_test_tap_idcode extends ppr_test_tap_base;
 endclass
 
 // -----------------------------------------------------------------------------
-// Every register written and read back through the pin and the bridge
+// Every register written and read back through the pin
 // -----------------------------------------------------------------------------
-class ppr_test_reg_access extends ppr_test_tap_base;
+class ppr_test_reg_pin extends ppr_test_tap_base;
   localparam bit [3:0] WRITABLE[5] = '{IR_LINK, IR_SCAN, IR_GROUP, IR_CAPTURE, IR_COMPARE};
 
   function new(string name);
@@ -257,24 +257,47 @@ class ppr_test_reg_access extends ppr_test_tap_base;
 
   virtual task body();
     env.models[0].status_care = STATUS_RESERVED;
-
-    // Reset values
     for (int code = 1; code <= 7; code++) pin_check(0, code, "after reset");
     pin_check(0, IR_BYPASS, "after reset");
-    bridge_enable(0);
-    for (int code = 1; code <= 7; code++) bridge_check(0, code);
-
-    // Pin writes, read back through the pin and the bridge
-    repeat (2) begin
+    repeat (3) begin
       foreach (WRITABLE[i]) pin_write(0, WRITABLE[i], random_value(WRITABLE[i]));
       quiet();
-      foreach (WRITABLE[i]) begin
-        pin_check(0, WRITABLE[i], "after a pin write");
-        bridge_check(0, WRITABLE[i]);
-      end
+      foreach (WRITABLE[i]) pin_check(0, WRITABLE[i], "after a pin write");
     end
 
-    // Bridge writes, read back through the bridge and the pin mirror
+    // Reserved bits written as ones read as zero
+    pin_write(0, IR_LINK, 16'hFFFC);
+    pin_write(0, IR_SCAN, 32'hFFF8_0002);
+    pin_write(0, IR_CAPTURE, 32'hFF40_0204);
+    pin_write(0, IR_COMPARE, jtag_data_t'(32'hFFFF_FFFC));
+    quiet();
+    foreach (WRITABLE[i]) pin_check(0, WRITABLE[i], "after writing reserved bits");
+    ppr_log::check(model(0).holds == 0, "error hold during register access");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Every register through the bridge, and the pin mirror of bridge writes
+// -----------------------------------------------------------------------------
+class ppr_test_reg_bridge extends ppr_test_tap_base;
+  localparam bit [3:0] WRITABLE[5] = '{IR_LINK, IR_SCAN, IR_GROUP, IR_CAPTURE, IR_COMPARE};
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual task body();
+    env.models[0].status_care = STATUS_RESERVED;
+    bridge_enable(0);
+    for (int code = 1; code <= 7; code++) bridge_check(0, code);
+    bridge_check(0, IR_BYPASS);
+
+    // Pin writes seen through the bridge
+    foreach (WRITABLE[i]) pin_write(0, WRITABLE[i], random_value(WRITABLE[i]));
+    quiet();
+    foreach (WRITABLE[i]) bridge_check(0, WRITABLE[i]);
+
+    // Bridge writes seen through the bridge and the pin mirror
     repeat (2) begin
       foreach (WRITABLE[i]) bridge_write(0, WRITABLE[i], random_value(WRITABLE[i]));
       foreach (WRITABLE[i]) begin
@@ -484,6 +507,20 @@ class ppr_test_interleave_regs extends ppr_test_tap_base;
 endclass
 
 // -----------------------------------------------------------------------------
+// The same examples with TCK stopped in Run-Test/Idle after each write
+// -----------------------------------------------------------------------------
+class ppr_test_write_tck_stopped extends ppr_test_interleave_regs;
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  virtual task body();
+    env.jtag[0].post_idle = 0;
+    super.body();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // TAP resets during a shift: trst_n and RESET TRST, then RESET TMS
 // -----------------------------------------------------------------------------
 class ppr_test_tap_trst extends ppr_test_tap_base;
@@ -572,8 +609,25 @@ class ppr_test_tap_trst extends ppr_test_tap_base;
     ppr_log::check(responses(0) == count + 2, "no RESETR and SCANR around the RESET TRST");
     check_idcode("after RESET TRST");
     check_registers("after RESET TRST");
+    pin_write(0, IR_LINK, 16'h0000);
+    quiet();
+    ppr_log::check(model(0).holds == 0, "error hold around the TAP resets");
+  endtask
+endclass
 
-    // RESET TMS: the bridge returns to IDCODE, GROUP and the pin TAP stay
+// -----------------------------------------------------------------------------
+// RESET TMS: the bridge returns to IDCODE, GROUP and the pin TAP stay
+// -----------------------------------------------------------------------------
+class ppr_test_bridge_reset_tms extends ppr_test_tap_trst;
+  function new(string name);
+    super.new(name);
+    min_checks = 30;
+  endfunction
+
+  virtual task body();
+    ppr_tb_jtag  jtag = env.jtag[0];
+    jtag_data_t  captured;
+    int unsigned count;
     pin_write(0, IR_GROUP, 32'hA5A5_0F0F);
     bridge_enable(0);
     count = responses(0);
@@ -586,9 +640,7 @@ class ppr_test_tap_trst extends ppr_test_tap_base;
     ppr_log::check(captured[31:0] == 32'hA5A5_0F0F, $sformatf(
                    "pin TAP read %08h after RESET TMS, not GROUP", captured[31:0]));
     pin_check(0, IR_GROUP, "after RESET TMS");
-    pin_write(0, IR_LINK, 16'h0000);
-    quiet();
-    ppr_log::check(model(0).holds == 0, "error hold around the TAP resets");
+    ppr_log::check(model(0).holds == 0, "error hold around RESET TMS");
   endtask
 endclass
 
@@ -851,23 +903,6 @@ class ppr_test_status_counters extends ppr_test_tap_base;
     lane_loss(1'b0);
     check_status("after two lane resets");
 
-    // Capture timeout on tile 5
-    if (CFG_BUILD.has_capture) begin
-      send(chsel(0, 5, '{16'h0003}));
-      quiet();
-      vif.func_stop[0] = 1'b1;
-      env.models[0].capture_timeouts++;
-      send(scan(0, 5, 4'b0111, 8));
-      quiet();
-      vif.func_stop[0] = 1'b0;
-      env.models[0].capture_timeouts = 0;
-      hold         = 1'b1;
-      timed_out    = 1'b1;
-      timeout_tile = 5'd4;
-      check_status("after a capture timeout");
-      clear();
-    end
-
     // Saturation at 255
     repeat (260) begin
       crc_error();
@@ -880,5 +915,35 @@ class ppr_test_status_counters extends ppr_test_tap_base;
     repeat (260) code_error();
     quiet();
     check_status("after 260 errors of each kind");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// CAPTURE_TIMEOUT and TIMEOUT_TILE after a starved capture on tile 5
+// -----------------------------------------------------------------------------
+class ppr_test_status_timeout extends ppr_test_status_counters;
+  function new(string name);
+    super.new(name);
+    min_checks = 40;
+  endfunction
+
+  virtual task body();
+    code_base = env.mons[0].code_errors;
+    send(chsel(0, 5, '{16'h0003}));
+    quiet();
+    vif.func_stop[0] = 1'b1;
+    if (CFG_BUILD.has_capture) env.models[0].capture_timeouts++;
+    send(scan(0, 5, 4'b0111, 8));
+    quiet();
+    vif.func_stop[0] = 1'b0;
+    env.models[0].capture_timeouts = 0;
+    hold         = CFG_BUILD.has_capture;
+    timed_out    = CFG_BUILD.has_capture;
+    timeout_tile = 5'd4;
+    check_status("after a starved capture");
+    clear();
+    send(scan(0, 5, 4'b0111, 8));
+    quiet();
+    check_status("after CLEAR and a good capture");
   endtask
 endclass

@@ -32,11 +32,15 @@ package ppr_top_tests_pkg;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_bridge_reset_tms             bridge_reset_tms;
+      ppr_test_status_timeout               status_timeout;
+      ppr_test_reg_bridge                   reg_bridge;
+      ppr_test_write_tck_stopped            write_tck_stopped;
       ppr_test_status_counters              status_counters;
       ppr_test_tap_trst                     tap_trst;
       ppr_test_tap_after_reset              tap_after_reset;
       ppr_test_tap_idcode                   tap_idcode;
-      ppr_test_reg_access                   reg_access;
+      ppr_test_reg_pin                   reg_pin;
       ppr_test_reg_same_cycle               reg_same_cycle;
       ppr_test_reg_scan_in_flight           reg_scan_in_flight;
       ppr_test_interleave_regs              interleave_regs;
@@ -106,9 +110,9 @@ package ppr_top_tests_pkg;
           tap_idcode = new(name);
           return tap_idcode;
         end
-        "reg_access": begin
-          reg_access = new(name);
-          return reg_access;
+        "reg_pin": begin
+          reg_pin = new(name);
+          return reg_pin;
         end
         "reg_same_cycle": begin
           reg_same_cycle = new(name);
@@ -133,6 +137,22 @@ package ppr_top_tests_pkg;
         "status_counters": begin
           status_counters = new(name);
           return status_counters;
+        end
+        "write_tck_stopped": begin
+          write_tck_stopped = new(name);
+          return write_tck_stopped;
+        end
+        "reg_bridge": begin
+          reg_bridge = new(name);
+          return reg_bridge;
+        end
+        "status_timeout": begin
+          status_timeout = new(name);
+          return status_timeout;
+        end
+        "bridge_reset_tms": begin
+          bridge_reset_tms = new(name);
+          return bridge_reset_tms;
         end
         default: return null;
       endcase
