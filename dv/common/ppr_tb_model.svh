@@ -227,6 +227,21 @@ class ppr_ref_device;
     sb.enabled = 1'b1;
   endfunction
 
+  // A stretch of traffic whose outcome the model cannot predict, such as an
+  // RX buffer overflow. It ends out of error hold, with the chains as they are.
+  function void ignore_begin();
+    core_reset_begin();
+  endfunction
+
+  function void ignore_end(ppr_chain_bank bank);
+    in_reset          = 1'b0;
+    hold              = 1'b0;
+    ignore_in_before  = $realtime;
+    ignore_out_before = $realtime;
+    sync_chains(bank);
+    sb.enabled = 1'b1;
+  endfunction
+
   function void lane_lost(realtime from_time, realtime to_time);
     lost_from = from_time;
     lost_to   = to_time;

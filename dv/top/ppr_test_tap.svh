@@ -947,3 +947,67 @@ class ppr_test_status_timeout extends ppr_test_status_counters;
     check_status("after CLEAR and a good capture");
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// RX buffer overflow: the ATE ignores XOFF while the device holds its responses
+// -----------------------------------------------------------------------------
+class ppr_test_status_overflow extends ppr_test_status_counters;
+  function new(string name);
+    super.new(name);
+    min_checks = 40;
+  endfunction
+
+  task wait_silent(int unsigned cycles);
+    int unsigned     still;
+    longint unsigned last = env.mons[1].packets;
+    for (int i = 0; i < 200000 && still < cycles; i++) begin
+      @(posedge vif.ate_clk);
+      if (env.mons[1].packets != last) begin
+        last  = env.mons[1].packets;
+        still = 0;
+      end else begin
+        still++;
+      end
+    end
+  endtask
+
+  virtual task body();
+    bit [15:0] entries[$];
+    bit [63:0] status;
+    code_base = env.mons[0].code_errors;
+    all_groups(NUM_GROUPS, entries);
+    send(chsel(0, 1, entries));
+    quiet();
+
+    // 1,024-frame SCANs behind an XOFF that the ATE itself ignores
+    env.ate.obey_xoff = 1'b0;
+    env.ate.inject_link(LINK_XOFF);
+    model(0).ignore_begin();
+    repeat (24) send(scan(0, SCAN_ID_ALL, 4'b0010, 64));
+    while (env.ate.busy()) @(posedge vif.ate_clk);
+    env.wait_cycles(2000);
+    read_status(0, status);
+    ppr_log::check(status[47:40] >= 1, "no RX buffer overflow counted");
+    ppr_log::check(status[50], "XOFF clear with the RX buffer full");
+
+    // Error hold starts once the executor reaches the FAIL marker
+    env.ate.inject_link(LINK_XON);
+    wait_silent(3000);
+    read_status(0, status);
+    ppr_log::check(status[48], "no error hold after the overflow");
+
+    // CLEAR, then the device answers again
+    env.ate.send_link(LINK_CLEAR);
+    wait_silent(1000);
+    model(0).ignore_end(env.banks[0]);
+    env.models[0].error_word_allowance += 1;
+    env.ate.obey_xoff = 1'b1;
+    send(scan(0, 1, 4'b0111, 8));
+    quiet();
+    ppr_log::check(model(0).responses_seen > 0, "no SCANR after the overflow and CLEAR");
+    read_status(0, status);
+    ppr_log::check(!status[48] && !status[50], $sformatf(
+                   "ERROR_HOLD %b and XOFF %b after CLEAR", status[48], status[50]));
+    ppr_log::note($sformatf("%0d RX buffer overflows counted", status[47:40]));
+  endtask
+endclass

@@ -32,6 +32,7 @@ package ppr_top_tests_pkg;
       ppr_test_target_rule_broken  target_rule_broken;
       ppr_test_capture_timeout     capture_timeout;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_status_overflow              status_overflow;
       ppr_test_bridge_reset_tms             bridge_reset_tms;
       ppr_test_status_timeout               status_timeout;
       ppr_test_reg_bridge                   reg_bridge;
@@ -153,6 +154,10 @@ package ppr_top_tests_pkg;
         "bridge_reset_tms": begin
           bridge_reset_tms = new(name);
           return bridge_reset_tms;
+        end
+        "status_overflow": begin
+          status_overflow = new(name);
+          return status_overflow;
         end
         default: return null;
       endcase
