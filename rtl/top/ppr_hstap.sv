@@ -63,7 +63,25 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  regs_t regs;
+  regs_t                                      regs;
+  logic                                       tap_rst_n;
+  logic                                       snap_hold;
+  logic                                       pin_wr_valid;
+  reg_wr_t                                    pin_wr;
+  reg_words_t                                 pin_words;
+  reg_words_t                                 reg_words;
+  logic                                       bridge_reg_wr_valid;
+  reg_wr_t                                    bridge_reg_wr;
+  logic                                       compare_clear;
+  logic                                       reg_apply_req;
+  logic                                       reg_apply_grant;
+  status_evt_t                                status_evt;
+  logic [STATUS_BITS-1:0]                     status_word;
+  logic [STATUS_BITS-1:0]                     status_snap;
+  cmp_snap_t                                  compare_snap;
+  logic [NUM_CHANS-1:0]                       cmp_fail;
+  logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
+  logic                                       format_err_pulse;
 
   // ---------------------------------------------------------------------------
   // Lane receive
@@ -164,18 +182,40 @@ module ppr_hstap
   logic       format_error;
   logic       own_xoff;
   logic       overflow;
+  logic       record_overflow;
   logic [10:0] free_words;
+  logic       scan_abandon;
+  logic       bridge_job_valid;
+  scan_job_t  bridge_job;
+  logic       bridge_job_ready;
+  logic       bridge_pay_valid;
+  colword_t   bridge_pay;
+  logic       bridge_pay_ready;
+  logic       bridge_idle;
+
+  // Driven later by the capture side of the scan engine
+  assign scan_abandon     = 1'b0;
 
   ppr_cmd #(
-    .CFG(CFG)
+    .CFG          (CFG),
+    .frame_t      (frm_t),
+    .forward_t    (fwd_word_t),
+    .record_wr_t  (rec_wr_t),
+    .record_t     (rec_beat_t),
+    .descriptor_t (scan_desc_t),
+    .column_word_t(colword_t),
+    .table_wr_t   (chsel_wr_t),
+    .job_t        (scan_job_t),
+    .response_t   (resp_col_t)
   ) u_cmd (
-    .core_clk       (core_clk),
-    .core_rst_n     (core_rst_sync_n),
-    .frm            (frm),
-    .fwd            (fwd_word),
-    .rec_wr_valid   (rec_wr_valid),
-    .rec_wr         (rec_wr),
-    .verdict        (verdict),
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .frm             (frm),
+    .fwd             (fwd_word),
+    .rec_wr_valid    (rec_wr_valid),
+    .rec_wr          (rec_wr),
+    .verdict         (verdict),
+    .buffer_overflow (record_overflow),
     .rec_valid      (rec_valid),
     .rec            (rec),
     .rec_ready      (rec_ready),
@@ -189,7 +229,17 @@ module ppr_hstap
     .chsel          (chsel),
     .sel_count      (sel_count),
     .scan_idle      (scan_idle),
+    .scan_abandon    (scan_abandon),
+    .bridge_job_valid(bridge_job_valid),
+    .bridge_job      (bridge_job),
+    .bridge_job_ready(bridge_job_ready),
+    .bridge_pay_valid(bridge_pay_valid),
+    .bridge_pay      (bridge_pay),
+    .bridge_pay_ready(bridge_pay_ready),
+    .bridge_idle     (bridge_idle),
     .regs           (regs),
+    .reg_apply_req   (reg_apply_req),
+    .reg_apply_grant (reg_apply_grant),
     .resp_valid     (resp_valid),
     .resp           (resp),
     .resp_ready     (resp_ready),
@@ -204,7 +254,9 @@ module ppr_hstap
   );
 
   ppr_rx_buffer #(
-    .CFG(CFG)
+    .CFG        (CFG),
+    .record_wr_t(rec_wr_t),
+    .record_t   (rec_beat_t)
   ) u_rx_buffer (
     .core_clk    (core_clk),
     .core_rst_n  (core_rst_sync_n),
@@ -215,8 +267,9 @@ module ppr_hstap
     .rec         (rec),
     .rec_ready   (rec_ready),
     .xoff        (own_xoff),
-    .overflow    (overflow),
-    .free_words  (free_words)
+    .overflow       (overflow),
+    .record_overflow(record_overflow),
+    .free_words     (free_words)
   );
 
   // ---------------------------------------------------------------------------
@@ -282,19 +335,73 @@ module ppr_hstap
     .released     (pay_released)
   );
 
+  // ---------------------------------------------------------------------------
+  // Bridge and response buffer
+  // ---------------------------------------------------------------------------
+  logic      bridge_wr_valid;
+  colword_t  bridge_wr;
+  logic      bridge_wr_ready;
+  logic      resp_wr_valid;
+  colword_t  resp_wr;
+  logic      resp_wr_ready;
+  logic      resp_released;
+
+  ppr_bridge #(
+    .CFG   (CFG),
+    .job_t (scan_job_t),
+    .beat_t(colword_t)
+  ) u_bridge (
+    .core_clk    (core_clk),
+    .core_rst_n  (core_rst_sync_n),
+    .job_valid   (bridge_job_valid),
+    .job         (bridge_job),
+    .job_ready   (bridge_job_ready),
+    .pay_valid   (bridge_pay_valid),
+    .pay         (bridge_pay),
+    .pay_ready   (bridge_pay_ready),
+    .wr_valid    (bridge_wr_valid),
+    .wr          (bridge_wr),
+    .wr_ready    (bridge_wr_ready),
+    .idle        (bridge_idle),
+    .tms_reset   (tap_reset_valid && !tap_reset_trst),
+    .words       (reg_words),
+    .status      (status_snap),
+    .compare     (compare_snap),
+    .reg_wr_valid(bridge_reg_wr_valid),
+    .reg_wr      (bridge_reg_wr)
+  );
+
+  ppr_resp_mux #(
+    .beat_t(colword_t)
+  ) u_resp_mux (
+    .core_clk        (core_clk),
+    .core_rst_n      (core_rst_sync_n),
+    .collect_valid   (collect_wr_valid),
+    .collect         (collect_wr),
+    .collect_ready   (collect_wr_ready),
+    .collect_released(pay_released),
+    .bridge_valid    (bridge_wr_valid),
+    .bridge          (bridge_wr),
+    .bridge_ready    (bridge_wr_ready),
+    .out_valid       (resp_wr_valid),
+    .out             (resp_wr),
+    .out_ready       (resp_wr_ready),
+    .released        (resp_released)
+  );
+
   ppr_resp_buffer #(
     .CFG(CFG)
   ) u_resp_buffer (
     .core_clk  (core_clk),
     .core_rst_n(core_rst_sync_n),
-    .wr_valid  (collect_wr_valid),
-    .wr        (collect_wr),
-    .wr_ready  (collect_wr_ready),
+    .wr_valid  (resp_wr_valid),
+    .wr        (resp_wr),
+    .wr_ready  (resp_wr_ready),
     .rd_valid  (pay_valid),
     .rd        (pay),
     .rd_ready  (pay_ready),
     .complete  (pay_complete),
-    .released  (pay_released)
+    .released  (resp_released)
   );
 
   // ---------------------------------------------------------------------------
@@ -349,36 +456,11 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Pin TAP, registers and status
   // ---------------------------------------------------------------------------
-  logic                                       tap_rst_n;
-  logic                                       snap_hold;
-  logic                                       pin_wr_valid;
-  reg_wr_t                                    pin_wr;
-  reg_words_t                                 pin_words;
-  reg_words_t                                 reg_words;
-  logic                                       bridge_reg_wr_valid;
-  reg_wr_t                                    bridge_reg_wr;
-  logic                                       compare_clear;
-  logic                                       reg_apply_req;
-  logic                                       reg_apply_grant;
-  status_evt_t                                status_evt;
-  logic [STATUS_BITS-1:0]                     status_word;
-  logic [STATUS_BITS-1:0]                     status_snap;
-  cmp_snap_t                                  compare_snap;
-  logic [NUM_CHANS-1:0]                       cmp_fail;
-  logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
-  logic                                       format_err_pulse;
 
   // Until the compare collector drives them, no channel has failed
   assign cmp_fail       = '0;
   assign cmp_first_fail = '1;
 
-  // Until the executor grants, pin writes apply whenever the scan engine and
-  // collector are idle
-  assign reg_apply_grant = reg_apply_req && scan_idle && collect_idle;
-
-  // Until the bridge is built, only the pin TAP writes
-  assign bridge_reg_wr_valid = 1'b0;
-  assign bridge_reg_wr       = '0;
 
   // Framing and format errors share one counter and may fall in one cycle
   ppr_pulse_queue #(
@@ -392,19 +474,19 @@ module ppr_hstap
   );
 
   always_comb begin
-    status_evt.code_err        =  lane_code_err;
-    status_evt.crc_err         =  crc_error;
-    status_evt.format_err      =  format_err_pulse;
-    status_evt.discard         =  fwd_discard;
-    status_evt.align_loss      =  align_lost;
-    status_evt.overflow        =  overflow;
-    status_evt.error_hold      =  error_hold;
-    status_evt.aligned         =  aligned;
-    status_evt.xoff            =  flow_xoff;
+    status_evt.code_err        = lane_code_err;
+    status_evt.crc_err         = crc_error;
+    status_evt.format_err      = format_err_pulse;
+    status_evt.discard         = fwd_discard;
+    status_evt.align_loss      = align_lost;
+    status_evt.overflow        = overflow;
+    status_evt.error_hold      = error_hold;
+    status_evt.aligned         = aligned;
+    status_evt.xoff            = flow_xoff;
     // Capture timeouts come with the capture controllers
-    status_evt.capture_timeout =  1'b0;
-    status_evt.timeout_tile    =  '0;
-    status_evt.locked          =  lane_locked;
+    status_evt.capture_timeout = 1'b0;
+    status_evt.timeout_tile    = '0;
+    status_evt.locked          = lane_locked;
   end
 
   ppr_tap #(
