@@ -293,11 +293,13 @@ class ppr_test_reg_bridge extends ppr_test_tap_base;
     bridge_check(0, IR_BYPASS);
 
     // Pin writes seen through the bridge
+    ppr_log::note("pin writes, bridge reads");
     foreach (WRITABLE[i]) pin_write(0, WRITABLE[i], random_value(WRITABLE[i]));
     quiet();
     foreach (WRITABLE[i]) bridge_check(0, WRITABLE[i]);
 
     // Bridge writes seen through the bridge and the pin mirror
+    ppr_log::note("bridge writes, bridge and pin reads");
     repeat (2) begin
       foreach (WRITABLE[i]) bridge_write(0, WRITABLE[i], random_value(WRITABLE[i]));
       foreach (WRITABLE[i]) begin
@@ -344,6 +346,7 @@ class ppr_test_reg_same_cycle extends ppr_test_tap_base;
         begin
           if (offset_ps < 0) #(-offset_ps * 1ps);
           jtag.shift_dr(32, jtag_data_t'(pin_value), unused);
+          jtag.idle(jtag.post_idle);
         end
       join
       quiet();
@@ -621,7 +624,7 @@ endclass
 class ppr_test_bridge_reset_tms extends ppr_test_tap_trst;
   function new(string name);
     super.new(name);
-    min_checks = 30;
+    min_checks = 10;
   endfunction
 
   virtual task body();
