@@ -57,7 +57,7 @@ class ppr_tb_jtag;
   virtual ppr_tb_ctrl_if vif;
   int unsigned           device;
   int unsigned           period_ps = TCK_PERIOD_PS;
-  jtag_state_e            state     = JTAG_RESET;
+  jtag_state_e           state     = JTAG_RESET;
   logic [IR_BITS-1:0]    ir        = IR_IDCODE;
 
   // Counted by trst() so that a shift in another thread stops at its next cycle
@@ -103,7 +103,9 @@ class ppr_tb_jtag;
     tdo = vif.tdo[device];
     if (resets == start && vif.trst_n[device] && vif.tdo_en[device] !== shifting) begin
       tdo_en_errors++;
-      if (check_tdo_en) ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
+      if (check_tdo_en)
+        ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device],
+                                 state.name()));
     end
     if (resets == start) state = jtag_next(state, tms);
     cycles++;

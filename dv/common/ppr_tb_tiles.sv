@@ -20,6 +20,9 @@ module ppr_tb_tiles
   localparam realtime TOLERANCE = 0.02ns;
   localparam realtime MIN_PULSE = CORE_PERIOD / 2 - TOLERANCE;
 
+  // Longest SE settle time, so that most edges skip the register look-up
+  localparam realtime SETTLE_MAX = 15 * 15 * CORE_PERIOD;
+
   function automatic ppr_chain_bank bank();
     return ppr_env::current == null ? null : ppr_env::current.banks[DEVICE];
   endfunction
@@ -123,14 +126,16 @@ module ppr_tb_tiles
                   $sformatf(
                   "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall
                   ));
-            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < settle() - TOLERANCE)
+            if (en_rise[G] >= 0.0 && $realtime - en_rise[G] < SETTLE_MAX
+                && $realtime - en_rise[G] < settle() - TOLERANCE)
               ppr_log::error($sformatf(
                              "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
                              DEVICE,
                              c,
                              $realtime - en_rise[G]
                              ));
-          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < settle() - TOLERANCE) begin
+          end else if (en_fall[G] >= 0.0 && $realtime - en_fall[G] < SETTLE_MAX
+                       && $realtime - en_fall[G] < settle() - TOLERANCE) begin
             ppr_log::error($sformatf(
                            "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
                            DEVICE,
