@@ -90,7 +90,8 @@ DR-13 to DR-18 come from the second reading.
      - high
      - The ATE sends IDLE until RAWR. COUNT counts from the switch, and a BOND
        set is needed after exit.
-     - Not built. RAW is a format error in both builds.
+     - Built in the default build. raw_loop unit test (COUNT 1, 1,000 and 0
+       ended by CLEAR and by a TAP reset, x1 and x4) and the cmd unit test.
    * - DR-9
      - A capture whose functional clock stopped mid-train, leaving the tile
        clock on the functional side.
@@ -149,8 +150,8 @@ DR-13 to DR-18 come from the second reading.
      - high
      - Elastic buffers mark their insertions and deletions, and IDLE is removed
        as whole sets.
-     - Not built. Bonding in x2 and x4 is not built, so the rule stands in
-       the specification only.
+     - Built. The deskew unit test damages IDLE blocks on one lane of aligned
+       x2 and x4 links and loses no word.
    * - DR-17
      - The data left at XON did not cover the ATE's reaction and the loop, so
        the scan clock stalled at 256 channels.

@@ -23,6 +23,7 @@ class ppr_tx_item;
   int              flip_col       = -1;
   bit       [31:0] flip_mask;
   col_t            raw       [$];
+  int unsigned     bond_numbers[$];
 
   function new(tx_kind_e kind = TX_PACKET);
     this.kind = kind;
@@ -31,10 +32,15 @@ endclass
 
 class ppr_ate_tx;
   int unsigned            lanes                              = 1;
+  int unsigned            lane_of           [NUM_LANES]      = '{0, 1, 2, 3};
   ppr_scrambler           scrambler         [NUM_LANES];
   ppr_tx_item             queue             [        $];
   link_e                  urgent            [        $];
   bit              [65:0] lane_q            [NUM_LANES] [$];
+  int unsigned            drift_max;
+
+  // The next IDLE set damages the block of one logical lane
+  int                     damage_idle_lane                   = -1;
 
   // Packet in flight
   col_t                   cur               [        $];
@@ -49,6 +55,8 @@ class ppr_ate_tx;
   // Flow control
   bit                     obey_xoff                          = 1'b1;
   int unsigned            reaction_cycles                    = ATE_REACTION_CYCLES;
+  int unsigned            xon_reaction_cycles;
+  int unsigned            xon_wait;
   link_e                  rx_flow                            = LINK_XON;
   realtime                t_flow;
   bit                     stopped;
@@ -92,9 +100,16 @@ class ppr_ate_tx;
     queue.push_back(item);
   endfunction
 
-  function void send_bond();
+  function void send_bond(int unsigned numbers[$] = {});
     ppr_tx_item item = new(TX_BOND);
+    item.bond_numbers = numbers;
     queue.push_back(item);
+  endfunction
+
+  // Width change between words, lanes 1 to 3 starting empty
+  function void set_lanes(int unsigned count);
+    lanes = count;
+    for (int l = 1; l < NUM_LANES; l++) lane_q[l].delete();
   endfunction
 
   // Link word at the next word boundary, inside a packet too
@@ -123,11 +138,9 @@ class ppr_ate_tx;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One ATE clock: one block per active lane
+  // One ATE clock of the word source and physical lane 0
   // ---------------------------------------------------------------------------
-  function bit [NUM_LANES-1:0][65:0] tick();
-    bit [NUM_LANES-1:0][65:0] out = '0;
-
+  function bit [65:0] tick();
     ticks++;
     if (rx_flow == LINK_XOFF && obey_xoff) begin
       if (!stopped) begin
@@ -138,23 +151,58 @@ class ppr_ate_tx;
           t_stops.push_back($realtime);
         end
       end
+    end else if (stopped && xon_wait < xon_reaction_cycles) begin
+      xon_wait++;
     end else begin
       stopped   = 1'b0;
       xoff_wait = 0;
+      xon_wait  = 0;
     end
 
-    if (lane_q[0].size() == 0) build_unit();
-    for (int l = 0; l < lanes; l++) out[l] = scrambler[l].scramble(lane_q[l].pop_front());
-    return out;
+    return pop_lane(0);
+  endfunction
+
+  // Lanes 1 to 3 run on clocks of their own. Every lane carries every block,
+  // so the word source keeps up with the fastest lane and a slower lane falls
+  // behind, its skew growing by the difference of the clocks (200 ppm at most).
+  function bit [65:0] lane_tick(int lane);
+    if (lane >= lanes) return scrambler[lane].scramble(block_encode(link_block(LINK_IDLE)));
+    return pop_lane(lane);
+  endfunction
+
+  function bit [65:0] pop_lane(int lane);
+    int unsigned longest = 0;
+    int unsigned shortest = '1;
+    if (lane_q[lane].size() == 0) build_unit();
+    for (int l = 0; l < lanes; l++) begin
+      if (lane_q[l].size() > longest) longest = lane_q[l].size();
+      if (lane_q[l].size() < shortest) shortest = lane_q[l].size();
+    end
+    if (longest - shortest > drift_max) drift_max = longest - shortest;
+    return scrambler[lane].scramble(lane_q[lane].pop_front());
+  endfunction
+
+  // Blocks go out on logical lanes, lane_of giving the physical lane once bonded
+  function int unsigned physical(int lane);
+    return lanes > 1 ? lane_of[lane] : lane;
   endfunction
 
   function void push_block(int lane, block_t blk);
-    lane_q[lane].push_back(block_encode(blk));
+    lane_q[physical(lane)].push_back(block_encode(blk));
   endfunction
 
   function void emit_link(link_e link);
-    for (int l = 0; l < lanes; l++) push_block(l, link_block(link));
+    for (int l = 0; l < lanes; l++) begin
+      if (link == LINK_IDLE && l == damage_idle_lane) begin
+        bit [65:0] raw = block_encode(link_block(LINK_IDLE));
+        raw[9:2] = 8'hB5;
+        lane_q[physical(l)].push_back(raw);
+        continue;
+      end
+      push_block(l, link_block(link));
+    end
     if (link == LINK_IDLE) begin
+      damage_idle_lane = -1;
       idles_sent++;
       if (blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
       blocks_since_idle = 0;
@@ -164,9 +212,10 @@ class ppr_ate_tx;
   endfunction
 
   // A BOND set sits between words and never reaches the framer
-  function void emit_bond();
+  function void emit_bond(int unsigned numbers[$]);
     for (int l = 0; l < lanes; l++) begin
-      ppr_pkt_bond bond = new(CMD_BOND, l[7:0]);
+      int unsigned number = numbers.size() > physical(l) ? numbers[physical(l)] : l;
+      ppr_pkt_bond bond = new(CMD_BOND, number[7:0]);
       col_t        cols                         [$];
       bond.link_columns(cols);
       push_block(l, column_block(cols[0], cols[1]));
@@ -178,6 +227,12 @@ class ppr_ate_tx;
   function void build_unit();
     ppr_tx_item item;
 
+    // The IDLE rate comes first, so that link words cannot stretch the gap
+    if (blocks_since_idle + WORD_COLS / BLOCK_COLS / lanes >= idle_period) begin
+      emit_link(LINK_IDLE);
+      return;
+    end
+
     if (urgent.size() > 0) begin
       emit_link(urgent.pop_front());
       return;
@@ -188,8 +243,8 @@ class ppr_ate_tx;
       return;
     end
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_BOND) begin
-      void'(queue.pop_front());
-      emit_bond();
+      item = queue.pop_front();
+      emit_bond(item.bond_numbers);
       return;
     end
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_ERROR_WORD) begin
@@ -197,10 +252,6 @@ class ppr_ate_tx;
       for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
       push_block(b % lanes, column_block(make_col(COL_E, COL_DATA_E), make_col(COL_E, COL_DATA_E)));
       blocks_since_idle += WORD_COLS / BLOCK_COLS / lanes;
-      return;
-    end
-    if (blocks_since_idle + WORD_COLS / BLOCK_COLS / lanes >= idle_period) begin
-      emit_link(LINK_IDLE);
       return;
     end
     if (stopped || paused || (!in_packet && (queue.size() == 0 || queue[0].kind != TX_PACKET))) begin

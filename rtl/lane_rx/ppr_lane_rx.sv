@@ -4,10 +4,8 @@
 module ppr_lane_rx
   import ppr_pkg::*;
 #(
-    // The lane has no build options of its own
-    // verilator lint_off UNUSEDPARAM
-    parameter ppr_cfg_t CFG = CFG_BUILD
-    // verilator lint_on UNUSEDPARAM
+    parameter ppr_cfg_t CFG   = CFG_BUILD,
+    parameter type      blk_t = block_t
 ) (
     // Lane side
     input logic                  rx_clk,
@@ -15,13 +13,14 @@ module ppr_lane_rx
     input logic [BLOCK_BITS-1:0] rx_data,
 
     // Core side
-    input  logic   core_clk,
-    input  logic   core_rst_n,
-    output logic   blk_valid,
-    output block_t blk,
-    output logic   locked,
-    output logic   code_err,
-    output logic   lock_lost
+    input  logic                  core_clk,
+    input  logic                  core_rst_n,
+    output logic                  blk_valid,
+    output blk_t                  blk,
+    output logic [BLOCK_BITS-1:0] blk_plain,
+    output logic                  locked,
+    output logic                  code_err,
+    output logic                  lock_lost
 );
 
   localparam int unsigned EB_DEPTH = 16;
@@ -33,18 +32,23 @@ module ppr_lane_rx
   localparam int unsigned HOLDOFF_BITS = $clog2(DELETE_HOLDOFF);
 
   localparam col_t COL_P_CHAR = '{kind: COL_P, data: COL_DATA_P};
-  localparam block_t IDLE_BLOCK = '{
+  localparam blk_t IDLE_BLOCK = '{
       link: LINK_IDLE,
       code_err: 1'b0,
+      eb_insert: 1'b1,
+      eb_delete: 1'b0,
       col: '{COL_P_CHAR, COL_P_CHAR}
   };
+  localparam logic [BLOCK_BITS-1:0] IDLE_PLAIN = {{8{CHAR_IDLE}}, SYNC_CTRL};
 
   typedef logic [EB_LEVEL_BITS-1:0] level_t;
 
-  // First block written after a gap, which restarts the read side
+  // First block written after a gap, which restarts the read side. The plain
+  // block is the descrambled line content for the RAW loop.
   typedef struct packed {
-    logic   first;
-    block_t blk;
+    logic                  first;
+    blk_t                  blk;
+    logic [BLOCK_BITS-1:0] plain;
   } eb_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -64,16 +68,20 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // Descramble and decode
   // ---------------------------------------------------------------------------
-  logic   decoded_valid;
-  block_t decoded_block;
+  logic                  decoded_valid;
+  blk_t                  decoded_block;
+  logic [BLOCK_BITS-1:0] decoded_plain;
 
-  ppr_lane_decode u_decode (
+  ppr_lane_decode #(
+      .blk_t(blk_t)
+  ) u_decode (
       .clk      (rx_clk),
       .rst_n    (rx_rst_n),
       .in_valid (rx_locked),
       .in_block (aligned_block),
       .out_valid(decoded_valid),
-      .out_block(decoded_block)
+      .out_block(decoded_block),
+      .out_plain(decoded_plain)
   );
 
   // ---------------------------------------------------------------------------
@@ -81,10 +89,12 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // The read side flags a fill above target. One IDLE is then dropped and the
   // next drop waits out the flag's round trip, so one excursion never costs
-  // more than one block.
+  // more than one block. The block written after a deleted IDLE carries the
+  // mark, so the deskew unit can restore the position.
   logic                         fill_high_rx;
   logic      [HOLDOFF_BITS-1:0] holdoff_q;
   logic                         first_pending_q;
+  logic                         deleted_q;
   logic                         delete;
   logic                         wr_valid;
   logic                         wr_ready;
@@ -94,17 +104,32 @@ module ppr_lane_rx
   assign delete   = decoded_valid & fill_high_rx & (holdoff_q == '0)
                   & (decoded_block.link == LINK_IDLE);
   assign wr_valid = decoded_valid & ~delete;
-  assign wr_entry = '{first: first_pending_q, blk: decoded_block};
+
+  // A build without RAW writes no plain blocks, so their storage is removed
+  always_comb begin
+    wr_entry               = '{first: first_pending_q, blk: decoded_block, plain: '0};
+    wr_entry.blk.eb_delete = deleted_q & ~first_pending_q;
+    if (CFG.has_raw) begin
+      wr_entry.plain = decoded_plain;
+    end
+  end
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       holdoff_q       <= '0;
       first_pending_q <= 1'b1;
+      deleted_q       <= 1'b0;
     end else begin
       if (delete) begin
         holdoff_q <= HOLDOFF_BITS'(DELETE_HOLDOFF - 1);
       end else if (holdoff_q != '0) begin
         holdoff_q <= holdoff_q - 1'b1;
+      end
+
+      if (delete) begin
+        deleted_q <= 1'b1;
+      end else if (wr_valid && wr_ready || !decoded_valid) begin
+        deleted_q <= 1'b0;
       end
 
       // A block lost to lock or to a buffer reset marks the next one first
@@ -187,6 +212,7 @@ module ppr_lane_rx
       fill_high_q   <= 1'b0;
       blk_valid     <= 1'b0;
       blk           <= IDLE_BLOCK;
+      blk_plain     <= IDLE_PLAIN;
       code_err      <= 1'b0;
       lock_lost     <= 1'b0;
     end else begin
@@ -204,9 +230,11 @@ module ppr_lane_rx
       blk_valid   <= start | take | insert;
       code_err    <= (start | take) & rd_entry.blk.code_err;
       if (start || take) begin
-        blk <= rd_entry.blk;
+        blk       <= rd_entry.blk;
+        blk_plain <= rd_entry.plain;
       end else if (insert) begin
-        blk <= IDLE_BLOCK;
+        blk       <= IDLE_BLOCK;
+        blk_plain <= IDLE_PLAIN;
       end
     end
   end
@@ -245,6 +273,14 @@ module ppr_lane_rx
 
   a_block_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) blk_valid |-> !$isunknown(blk));
+
+  a_insert_marks_idle :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   blk_valid && blk.eb_insert |-> blk.link == LINK_IDLE && !blk.eb_delete);
+
+  a_delete_only_idle :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
+                   delete |-> decoded_block.link == LINK_IDLE && !deleted_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

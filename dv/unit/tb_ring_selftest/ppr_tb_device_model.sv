@@ -48,6 +48,7 @@ module ppr_tb_device_model
   logic [IR_BITS-1:0] ir_shift;
   jtag_data_t         dr_shift;
   int unsigned        trst_seen;
+  int unsigned        link_lanes = 1;
 
   // A RESET TRST acts at the next TCK edge here, not at once
   always @(posedge tck or negedge trst_n) begin
@@ -67,7 +68,15 @@ module ppr_tb_device_model
           dr_shift                            <= dr_shift >> 1;
           dr_shift[model.reg_width(tap_ir)-1] <= tdi;
         end
-        JTAG_UPDATE_DR:  if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
+        JTAG_UPDATE_DR: begin
+          if (model.writable(tap_ir)) model.pin_write(tap_ir, dr_shift);
+          // LINK applies at once, lanes 1 to 3 starting empty
+          if (tap_ir == IR_LINK) begin
+            link_lanes = dr_shift[1:0] == LANES_X2 ? 2 : dr_shift[1:0] == LANES_X4 ? 4 : 1;
+            rx.set_lanes(link_lanes);
+            tx.set_lanes(link_lanes);
+          end
+        end
         default: ;
       endcase
       tap_state <= jtag_next(tap_state, tms);
@@ -102,12 +111,14 @@ module ppr_tb_device_model
   // ---------------------------------------------------------------------------
   // Receive
   // ---------------------------------------------------------------------------
-  always @(posedge rx_clk[0] or negedge rx_rst_n[0]) begin
-    if (!rx_rst_n[0]) begin
-      if (rx.locked) rx.lose_lock();
-      rx.have_prev = 1'b0;
-    end else begin
-      rx.push_word(rx_data[0]);
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_rx
+    always @(posedge rx_clk[l] or negedge rx_rst_n[l]) begin
+      if (!rx_rst_n[l]) begin
+        if (rx.lane_locked[l]) rx.lose_lock(l);
+        rx.have_prev[l] = 1'b0;
+      end else begin
+        rx.push_word(rx_data[l], l);
+      end
     end
   end
 
@@ -125,9 +136,9 @@ module ppr_tb_device_model
       engine.flush();
       tx = new();
       tx.reaction_cycles = 0;
+      tx.set_lanes(link_lanes);
       holds_sent = model.holds;
     end else begin
-      bit [NUM_LANES-1:0][65:0] blocks;
       if (!synced && ppr_env::current != null) begin
         model.sync_chains(ppr_env::current.banks[device]);
         synced = 1'b1;
@@ -155,9 +166,9 @@ module ppr_tb_device_model
         tx.inject_link(LINK_XON);
         xoff = 1'b0;
       end
-      blocks = tx.tick();
       tx_data <= '0;
-      tx_data[0] <= blocks[0];
+      tx_data[0] <= tx.tick();
+      for (int l = 1; l < link_lanes; l++) tx_data[l] <= tx.lane_tick(l);
     end
   end
 
