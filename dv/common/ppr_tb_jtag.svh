@@ -57,7 +57,7 @@ class ppr_tb_jtag;
   virtual ppr_tb_ctrl_if vif;
   int unsigned           device;
   int unsigned           period_ps = TCK_PERIOD_PS;
-  jtag_state_e            state     = JTAG_RESET;
+  jtag_state_e           state     = JTAG_RESET;
   logic [IR_BITS-1:0]    ir        = IR_IDCODE;
 
   // Counted by trst() so that a shift in another thread stops at its next cycle
@@ -65,6 +65,9 @@ class ppr_tb_jtag;
   longint unsigned       cycles;
   int unsigned           tdo_en_errors;
   bit                    check_tdo_en = 1'b1;
+
+  // Run-Test/Idle cycles after every register write
+  int unsigned           post_idle    = 4;
   semaphore              lock;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
@@ -100,7 +103,9 @@ class ppr_tb_jtag;
     tdo = vif.tdo[device];
     if (resets == start && vif.trst_n[device] && vif.tdo_en[device] !== shifting) begin
       tdo_en_errors++;
-      if (check_tdo_en) ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
+      if (check_tdo_en)
+        ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device],
+                                 state.name()));
     end
     if (resets == start) state = jtag_next(state, tms);
     cycles++;
@@ -220,6 +225,7 @@ class ppr_tb_jtag;
     jtag_data_t captured;
     select(code);
     shift_dr(width, value, captured);
+    if (post_idle > 0) idle(post_idle);
   endtask
 
   // Update-DR cannot be skipped, so the captured bits are shifted back in and
