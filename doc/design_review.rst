@@ -35,8 +35,11 @@ DR-13 to DR-18 come from the second reading.
      - Ingress checks only framing, field ranges and the packet's own length.
        The executor checks FRAMES against the layout in force at execution.
      - cmd unit test (CH-SELECT and SCAN pairs that change the channel
-       count), top-level interleave_examples. The bridge write of I and R
-       is not built.
+       count, a SCAN that fits only the interleave of a register write
+       granted while it waits), top-level interleave_examples and
+       interleave_regs (SCAN register set through the pin TAP). A bridge
+       write of I and R followed at once by SCANs is not run at the top
+       level.
    * - DR-2
      - A CH-SELECT applied while an earlier SCAN waits on its capture, so a
        channel gets the wrong shift count and SCANR the wrong map.
@@ -59,8 +62,10 @@ DR-13 to DR-18 come from the second reading.
        overflowed in a three-device ring.
      - high
      - XOFF below 16 KiB plus a loop allowance of 330 words.
-     - top-level xoff_level_single and xoff_level_ring, in x1 only. The
-       four-lane budget is not exercised.
+     - top-level xoff_level_single and xoff_level_ring in x1, and
+       xoff_level_ring in x4 with 64 blocks of skew on every link (no
+       overflow, peak 359 words from the XOFF level). Each device is not yet
+       targeted in turn with its engine stalled.
    * - DR-5
      - Responses of a deselected device delayed behind the next target's
        traffic and read as that target's.
@@ -98,25 +103,37 @@ DR-13 to DR-18 come from the second reading.
      - high
      - Timeout abandons the SCAN, enters error hold and returns the clock
        without a functional edge. Late acknowledges are discarded by tag.
-     - Not built. The capture controllers are not built, and the top-level
-       capture_timeout test runs on the lean build only.
+     - capture unit test (stopped functional clock before a request and
+       mid-train, late acknowledge discarded, functional reset mid-train),
+       scan_dist unit test (abandon of one tile's SCAN with no shift, update
+       or job), cmd unit test (no SCANR and error hold on an abandon),
+       top-level capture_timeout on both builds.
    * - DR-10
      - A pin TAP read straight after a write returned the old value.
      - medium
      - A TCK-side mirror of every writable register and a bounded snapshot age.
-     - Not built. The pin TAP and register file are not built.
+     - tap unit test (every register read straight after its write),
+       top-level reg_pin, reg_access and write_tck_stopped, and the OpenOCD
+       walk at 50 MHz TCK. reg_same_cycle still finds the mirror stale after
+       two bridge writes with TCK stopped (known issue).
    * - DR-11
      - Capture and update gaps that exceeded the duty budget.
      - medium
      - The scan enable change starts under the last shift, and update overlaps
        the next capture.
-     - scan_dist unit test, which measures the duty with a capture in every
-       SCAN and reports it.
+     - scan_dist unit test, which measures 89.04% with a capture controller
+       train in every 64-shift SCAN, and top-level scan_duty, which reports
+       the duty with C, S and U in every SCAN. The executor still waits for
+       a capturing SCAN to leave the engine before the next record, so the
+       update of one SCAN does not yet overlap the capture of the next at
+       the top level.
    * - DR-12
      - A TAP reset that returned LINK to x1 and took the link down.
      - high
      - LINK and the link state are reset by the core reset only.
-     - Not built. The register file and the TAP are not built.
+     - tap unit test (RESET TRST returns the test registers but not LINK),
+       top-level tap_trst and bridge_reset_tms in x1. The same resets during
+       bonded x4 traffic are not run.
    * - DR-13
      - Back-to-back SCANs of six frames each filled two buffer words per
        eleven link columns, so the buffer overflowed although the ATE obeyed
@@ -159,14 +176,14 @@ DR-13 to DR-18 come from the second reading.
      - A prefetch FIFO of 16 KiB for committed records behind the RX buffer.
      - The prefetch FIFO is built in the RX buffer. The scan_dist unit test
        shows no stall at 256 channels with payload at one word per cycle.
-       The top-level case needs four lanes and is not run.
+       The top-level scan_no_stall in x4 still stalls (known issue).
    * - DR-18
      - A release synchronizer on ``trst_n`` made the TAP miss its first TCK
        edges.
      - medium
      - ``trst_n`` resets the TAP controller directly.
-     - Not built. The pin TAP is not built, so the rule stands in the
-       specification only.
+     - tap unit test and top-level tap_idcode (IDCODE read after trst_n
+       rises with TMS 0, 1, 0, 0 and no TMS = 1 clocks before).
 
 3 Changes from the second reading
 =================================
