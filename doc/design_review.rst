@@ -64,8 +64,9 @@ DR-13 to DR-18 come from the second reading.
      - XOFF below 16 KiB plus a loop allowance of 330 words.
      - top-level xoff_level_single and xoff_level_ring in x1, and
        xoff_level_ring in x4 with 64 blocks of skew on every link (no
-       overflow, peak 359 words from the XOFF level). Each device is not yet
-       targeted in turn with its engine stalled.
+       overflow, peak 359 words from the XOFF level). Each device is
+       targeted in turn with its engine held busy by a long one-channel
+       SCAN, and OVERFLOWS is read through the pin TAP.
    * - DR-5
      - Responses of a deselected device delayed behind the next target's
        traffic and read as that target's.
