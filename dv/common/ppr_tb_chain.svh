@@ -80,8 +80,12 @@ class ppr_chain_bank;
   longint     updates;
 
   // Scan-out faults: shift indices, counted from arming, whose bit is inverted
-  int unsigned fault_at [NUM_CHANS][$];
+  int unsigned fault_at     [NUM_CHANS][$];
   int unsigned fault_shifts [NUM_CHANS];
+
+  // Shift edges of one channel, for the scan-clock duty
+  int          probe        = -1;
+  realtime     probe_times  [$];
 
   function new(int device);
     this.device = device;
@@ -111,6 +115,7 @@ class ppr_chain_bank;
             $sformatf("D%0d channel %0d: unknown scan input or enable at a clock edge", device, chan
             ));
       shifts++;
+      if (chan == probe) probe_times.push_back($realtime);
       chains[chan].shift(scan_in === 1'b1);
       if (sb != null) sb.on_shift(chan, scan_in === 1'b1);
       if (fault_at[chan].size() > 0) fault_shifts[chan]++;

@@ -9,7 +9,7 @@ class ppr_env extends ppr_item_sink;
   bit                                    ring;
   int unsigned                           ndev                        = 1;
   ppr_ate_tx                             ate;
-  ppr_lane                               lanes        [  NUM_LINKS];
+  ppr_lane                               lanes        [  NUM_LINKS] [NUM_LANES];
   ppr_link_rx                            mons         [  NUM_LINKS];
   ppr_chain_bank                         banks        [NUM_DEVICES];
   ppr_scan_sb                            sbs          [NUM_DEVICES];
@@ -28,9 +28,12 @@ class ppr_env extends ppr_item_sink;
     ate      = new();
     void'($value$plusargs("SEED=%d", seed));
     for (int l = 0; l < NUM_LINKS; l++) begin
-      lanes[l] = new($sformatf("lane%0d", l));
       mons[l] = new($sformatf("link%0d", l), l);
       mons[l].sink = this;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        lanes[l][k] = new($sformatf("link%0d lane%0d", l, k));
+        mons[l].channel[k] = lanes[l][k];
+      end
     end
     for (int d = 0; d < NUM_DEVICES; d++) begin
       sbs[d]           = new(d);
@@ -57,13 +60,20 @@ class ppr_env extends ppr_item_sink;
     for (int d = 0; d < NUM_DEVICES; d++) begin
       models[d].in_mon  = mons[d];
       models[d].out_mon = mons[d+1];
+      models[d].meter   = latency[d];
       models[d].sync_chains(banks[d]);
     end
     for (int d = 0; d < ndev; d++) latency[d].enabled = 1'b1;
     for (int l = 0; l < NUM_LINKS; l++) begin
-      lanes[l].rx_meter = l < ndev ? latency[l] : null;
-      lanes[l].tx_meter = (l >= 1 && l - 1 < ndev) ? latency[l-1] : null;
+      mons[l].rx_clock = l < ndev ? latency[l] : null;
+      mons[l].tx_clock = (l >= 1 && l - 1 < ndev) ? latency[l-1] : null;
     end
+  endfunction
+
+  // Width of every link of the run, the ATE transmitter included
+  function void set_lanes(int unsigned count);
+    ate.set_lanes(count);
+    for (int l = 0; l <= last_link(); l++) mons[l].set_lanes(count);
   endfunction
 
   function int unsigned last_link();
@@ -102,7 +112,22 @@ class ppr_env extends ppr_item_sink;
 
   // Waits until nothing is expected any more; gives up after stall_limit
   // cycles without progress, so that a hung device fails fast
-  task wait_quiet(int unsigned timeout = 1000000, int unsigned stall_limit = 30000);
+  // Cycles for a packet from the ATE to reach the last device's monitors:
+  // every link at its slowest lane, and a forwarding hop per device
+  function int unsigned path_cycles();
+    int unsigned cycles = 64;
+    for (int l = 0; l <= last_link(); l++) begin
+      int unsigned slowest = 0;
+      for (int k = 0; k < NUM_LANES; k++)
+        if (k < mons[l].lanes && lanes[l][k].latency_ticks() > slowest)
+          slowest = lanes[l][k].latency_ticks();
+      cycles += slowest + 8;
+    end
+    return cycles + ndev * FORWARD_LATENCY_MAX;
+  endfunction
+
+  task wait_quiet(int unsigned timeout = 1000000, int unsigned stall_limit = 30000,
+                  int unsigned settle = 0);
     int unsigned     stable;
     int unsigned     stalled;
     int unsigned     cap;
@@ -113,7 +138,7 @@ class ppr_env extends ppr_item_sink;
       @(posedge vif.ate_clk);
       if (!ate.busy() && quiet()) stable++;
       else stable = 0;
-      if (stable >= settle_cycles) begin
+      if (stable >= (settle > 0 ? settle : settle_cycles + path_cycles())) begin
         done = 1'b1;
         break;
       end
@@ -155,7 +180,9 @@ class ppr_env extends ppr_item_sink;
       int unsigned seen = mons[d+1].error_words;
       int unsigned upstream = mons[d].error_words;
       models[d].final_check();
-      ppr_log::check(seen >= own && seen <= own + upstream + models[d].error_word_allowance,
+      // One more for each loss of alignment that the input monitor saw
+      ppr_log::check(seen >= own && seen <= own + upstream + models[d].error_word_allowance
+                     + mons[d].align_losses,
                      $sformatf(
                      "D%0d sent %0d ERROR words for %0d entries into error hold", d, seen, own));
     end

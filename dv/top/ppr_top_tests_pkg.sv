@@ -10,6 +10,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_bond.svh"
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
 
@@ -40,12 +41,25 @@ package ppr_top_tests_pkg;
       ppr_test_lean_capture        lean_capture;
       ppr_test_scan_duty_csu       scan_duty_csu;
       ppr_test_hold_deselected     hold_deselected;
+      ppr_test_scan_duty           scan_duty;
+      ppr_test_scan_no_stall       scan_no_stall;
+      ppr_test_bond_lane_repeat    bond_lane_repeat;
+      ppr_test_bond_skew_past      bond_skew_past;
+      ppr_test_bond_idle_damage    bond_idle_damage;
+      ppr_test_bond_idle_deletion  bond_idle_deletion;
+      ppr_test_bond_lock_loss      bond_lock_loss;
+      ppr_test_bond_lane_reset     bond_lane_reset;
       ppr_test_openocd_walk        openocd_walk;
+      ppr_test_status_overflow              status_overflow;
+      ppr_test_bridge_reset_tms             bridge_reset_tms;
+      ppr_test_status_timeout               status_timeout;
+      ppr_test_reg_bridge                   reg_bridge;
+      ppr_test_write_tck_stopped            write_tck_stopped;
       ppr_test_status_counters              status_counters;
       ppr_test_tap_trst                     tap_trst;
       ppr_test_tap_after_reset              tap_after_reset;
       ppr_test_tap_idcode                   tap_idcode;
-      ppr_test_reg_access                   reg_access;
+      ppr_test_reg_pin                   reg_pin;
       ppr_test_reg_same_cycle               reg_same_cycle;
       ppr_test_reg_scan_in_flight           reg_scan_in_flight;
       ppr_test_interleave_regs              interleave_regs;
@@ -139,6 +153,38 @@ package ppr_top_tests_pkg;
           hold_deselected = new(name);
           return hold_deselected;
         end
+        "scan_duty": begin
+          scan_duty = new(name);
+          return scan_duty;
+        end
+        "scan_no_stall": begin
+          scan_no_stall = new(name);
+          return scan_no_stall;
+        end
+        "bond_lane_repeat": begin
+          bond_lane_repeat = new(name);
+          return bond_lane_repeat;
+        end
+        "bond_skew_past": begin
+          bond_skew_past = new(name);
+          return bond_skew_past;
+        end
+        "bond_idle_damage": begin
+          bond_idle_damage = new(name);
+          return bond_idle_damage;
+        end
+        "bond_idle_deletion": begin
+          bond_idle_deletion = new(name);
+          return bond_idle_deletion;
+        end
+        "bond_lock_loss": begin
+          bond_lock_loss = new(name);
+          return bond_lock_loss;
+        end
+        "bond_lane_reset": begin
+          bond_lane_reset = new(name);
+          return bond_lane_reset;
+        end
         "openocd_walk": begin
           openocd_walk = new(name);
           return openocd_walk;
@@ -147,9 +193,9 @@ package ppr_top_tests_pkg;
           tap_idcode = new(name);
           return tap_idcode;
         end
-        "reg_access": begin
-          reg_access = new(name);
-          return reg_access;
+        "reg_pin": begin
+          reg_pin = new(name);
+          return reg_pin;
         end
         "reg_same_cycle": begin
           reg_same_cycle = new(name);
@@ -174,6 +220,26 @@ package ppr_top_tests_pkg;
         "status_counters": begin
           status_counters = new(name);
           return status_counters;
+        end
+        "write_tck_stopped": begin
+          write_tck_stopped = new(name);
+          return write_tck_stopped;
+        end
+        "reg_bridge": begin
+          reg_bridge = new(name);
+          return reg_bridge;
+        end
+        "status_timeout": begin
+          status_timeout = new(name);
+          return status_timeout;
+        end
+        "bridge_reset_tms": begin
+          bridge_reset_tms = new(name);
+          return bridge_reset_tms;
+        end
+        "status_overflow": begin
+          status_overflow = new(name);
+          return status_overflow;
         end
         default: return null;
       endcase

@@ -113,12 +113,20 @@ a test fail.
 * The forward FIFO's room check for an own response never binds, because own
   responses start only with the forward path empty, so no test shows its
   removal.
-* The testbench matches forwarded blocks by content, so a device's own response
-  blocks can pair with earlier blocks of the same content. This shows as
-  latencies near 4,088 cycles in the XOFF level tests. The forward_latency test,
-  where no measured device has a response pending, is not affected.
-* The ring tests take 90 to 105 s each on a loaded machine, over the minute
-  aimed at.
+* A device that regenerates a CLEAR in the middle of a forwarded word drops the
+  P half word after it, so its TX can start the next packet four columns after
+  the previous one, and the next device acts on that packet. random_traffic
+  seed 2 in the ring shows it and is listed in `dv/known_failures`.
+* On four lanes the scan-clock duty at 512 channels is 92.6% against 97%,
+  because every boundary between shift-only SCANs leaves up to 8 scan cycles
+  without a shift, and at 256 channels the scan clock stalls up to 208 scan
+  cycles around XOFF and XON. scan_duty and scan_no_stall are listed in
+  `dv/known_failures`, as is bond_skew_past, where the link does not bond again
+  after one lane was 70 blocks late.
+* The ring tests still take 90 to 130 s of CPU time each, over the minute aimed
+  at. One process per scan port vector instead of one per channel and waits
+  between test steps sized to the path through the devices halved them
+  (forward_latency 207 s to 94 s, xoff_level_ring 255 s to 129 s, on one thread).
 * Line and branch coverage is not measured. The testbench builds under
   Verilator 5, but the build takes about half an hour.
 * The synthesis figures are the synthesis tool's layout estimate. The design has
