@@ -79,12 +79,6 @@ module ppr_tb_tiles
       end
     end
 
-    // Functional edges matter only inside a capture window
-    always @(posedge func_clk[g]) begin
-      automatic ppr_tile_clocks tiles = clocks();
-      if (tiles != null && tile_scan_en[g] === 1'b0) tiles.func_rise(g, $realtime);
-    end
-
     always @(posedge tile_scan_update[g]) begin
       automatic ppr_chain_bank chains = bank();
       if (primed) begin
@@ -106,6 +100,21 @@ module ppr_tb_tiles
                        ));
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Functional clocks
+  // ---------------------------------------------------------------------------
+  // One process for the vector, as for the channel clocks. Edges matter only
+  // inside a capture window.
+  logic [NUM_GROUPS-1:0] func_seen = '0;
+
+  always @(func_clk) begin
+    automatic ppr_tile_clocks tiles = clocks();
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (tiles != null && func_clk[g] === 1'b1 && func_seen[g] !== 1'b1 && tile_scan_en[g] === 1'b0)
+        tiles.func_rise(g, $realtime);
+    func_seen = func_clk;
   end
 
   // ---------------------------------------------------------------------------
