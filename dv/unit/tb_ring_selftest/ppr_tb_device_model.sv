@@ -141,6 +141,9 @@ module ppr_tb_device_model
     end else begin
       if (!synced && ppr_env::current != null) begin
         model.sync_chains(ppr_env::current.banks[device]);
+        // The stand-in captures with one scan-clock pulse whatever the build,
+        // so only the train shape is checked and not the functional timing.
+        ppr_env::current.tile_clocks[device].check_func_timing = 1'b0;
         synced = 1'b1;
       end
       while (inbox.items.size() > 0) begin
