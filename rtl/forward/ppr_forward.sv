@@ -44,11 +44,13 @@ module ppr_forward
     LINE_NEED_T
   } line_e;
 
-  // What goes out ahead of an item to close a forwarded packet
+  // What goes out ahead of an item: a close of a forwarded packet, or a fill
+  // word that spaces a start
   typedef enum logic [1:0] {
     CLOSE_NONE,
     CLOSE_E_T,
-    CLOSE_T
+    CLOSE_T,
+    CLOSE_FILL
   } close_e;
 
   typedef struct packed {
@@ -81,7 +83,10 @@ module ppr_forward
   logic                   push;
   logic                   keep_fill;
   logic                   sop_late;
-  logic                   sop_tail_q;
+  logic                   sop_early;
+  logic   [WORD_COLS-1:0] sop_cols;
+  logic   [WORD_COLS-1:0] sop_tail_q;
+  logic                   spacer;
   item_t                  in_item;
 
   assign fwd_cols = CFG.has_forward ? fwd_in.fwd : '0;
@@ -146,15 +151,28 @@ module ppr_forward
   // bring the next forwarded S closer than eight columns to that one, and the
   // next receiver would reject it.
   always_comb begin
-    sop_late = 1'b0;
-    for (int unsigned c = 1; c < WORD_COLS; c++) begin
-      sop_late = sop_late || out_word[c].kind == COL_S;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      sop_cols[c] = out_word[c].kind == COL_S;
     end
   end
 
-  assign keep_fill     = fwd_in.frm.valid && !any_col && sop_tail_q && close == CLOSE_NONE;
+  assign sop_late = |sop_cols[WORD_COLS-1:1];
+
+  // After a CLEAR or a restart the framer accepts an S in any column, and the
+  // fill between the two starts may have been lost with a partial word at the
+  // link word. An S that would come less than eight columns after the last one
+  // sent therefore gets a fill word of its own ahead of it.
+  always_comb begin
+    sop_early = 1'b0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      sop_early = sop_early || (sop_cols[c] && (sop_tail_q >> (c + 1)) != '0);
+    end
+  end
+
+  assign keep_fill     = fwd_in.frm.valid && !any_col && sop_tail_q != '0 && close == CLOSE_NONE;
+  assign spacer        = fwd_in.frm.valid && sop_early && close == CLOSE_NONE;
   assign push          = any_col || keep_fill || evt_pass || close != CLOSE_NONE;
-  assign in_item.close = close;
+  assign in_item.close = spacer ? CLOSE_FILL : close;
   assign in_item.valid = any_col || keep_fill;
   assign in_item.word  = out_word;
   assign in_item.evt   = evt_pass ? fwd_in.frm.evt : LINK_NONE;
@@ -163,13 +181,13 @@ module ppr_forward
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       line_q     <= LINE_CLOSED;
-      sop_tail_q <= 1'b0;
+      sop_tail_q <= '0;
     end else begin
       line_q <= line;
       if (push && in_item.valid) begin
-        sop_tail_q <= sop_late;
+        sop_tail_q <= sop_late ? sop_cols : '0;
       end else if (push && close != CLOSE_NONE) begin
-        sop_tail_q <= 1'b0;
+        sop_tail_q <= '0;
       end
     end
   end
@@ -237,7 +255,7 @@ module ppr_forward
       if (head.close == CLOSE_E_T) begin
         out.word[0] = ERROR_COL;
         out.word[1] = END_COL;
-      end else begin
+      end else if (head.close == CLOSE_T) begin
         out.word[0] = END_COL;
       end
     end

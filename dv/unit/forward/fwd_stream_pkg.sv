@@ -71,6 +71,7 @@ package fwd_stream_pkg;
     int unsigned break_permille      = 0;
     int unsigned cut_permille        = 0;
     int unsigned attach_permille     = 0;
+    int unsigned squeeze_permille    = 0;
     int unsigned long_permille       = 50;
     int unsigned fill_max            = 12;
     int unsigned cycles_per_word     = 1;
@@ -98,7 +99,10 @@ package fwd_stream_pkg;
     int unsigned since_start         = 8;
     bit          exp_open            = 0;
     bit          exp_sop_tail        = 0;
+    int          exp_sop_col         = 0;
     int unsigned kept_fill           = 0;
+    int unsigned spacing_fill        = 0;
+    int unsigned squeezed            = 0;
     int unsigned busy                = 0;
     fwd_word_t   pending;
     bit          pending_valid       = 0;
@@ -183,6 +187,15 @@ package fwd_stream_pkg;
       end
     endfunction
 
+    // The fill ahead of the next packet is lost with a partial word at the
+    // link word, so its S may follow the last one by fewer than eight columns
+    function void squeeze_fill();
+      if ($urandom_range(999) >= squeeze_permille) return;
+      if (cols.size() == 0 || cols[0].pkt >= 0) return;
+      while (cols.size() != 0 && cols[0].pkt < 0) void'(cols.pop_front());
+      squeezed++;
+    endfunction
+
     // Close word needed ahead of a restart: E and T, or T after a cut's E
     function bit close_needed(output bit t_only);
       t_only = 0;
@@ -247,9 +260,32 @@ package fwd_stream_pkg;
         any = 1;
         kept_fill++;
       end
+      // An S less than eight columns after the last one sent gets a fill word
+      // ahead of its item
+      if (any && exp_sop_tail) begin
+        bit early = 0;
+        for (int c = 0; c < exp_sop_col; c++) if (it.word[c].kind == COL_S) early = 1;
+        if (early) begin
+          exp_item_t f;
+          f.valid = 1;
+          foreach (f.word[c]) f.word[c] = fill_col();
+          f.evt      = LINK_NONE;
+          f.open     = 0;
+          f.close    = 1;
+          f.in_cycle = cycle + cycles_per_word - 1;
+          expected.push_back(f);
+          spacing_fill++;
+        end
+      end
       if (any) begin
         exp_sop_tail = 0;
-        for (int c = 1; c < WORD_COLS; c++) if (it.word[c].kind == COL_S) exp_sop_tail = 1;
+        exp_sop_col  = 0;
+        for (int c = 1; c < WORD_COLS; c++) begin
+          if (it.word[c].kind == COL_S) begin
+            exp_sop_tail = 1;
+            exp_sop_col  = c;
+          end
+        end
       end
       it.valid = any;
       words++;
@@ -312,6 +348,7 @@ package fwd_stream_pkg;
             push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
           end
           drop_open_packet();
+          squeeze_fill();
           if (attach && in.frm.abort) begin
             attached++;
             take_word(in, it, any);
@@ -337,6 +374,7 @@ package fwd_stream_pkg;
               push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
             end
             drop_open_packet();
+            squeeze_fill();
           end
           in.frm.evt = evt;
           if (attach) begin
@@ -392,6 +430,7 @@ package fwd_stream_pkg;
       expected.delete();
       exp_open      = 0;
       exp_sop_tail  = 0;
+      exp_sop_col   = 0;
       busy          = 0;
       pending_valid = 0;
       since_start   = 8;

@@ -322,7 +322,8 @@ module tb;
     src.gap_permille    = 350;
     src.clear_permille  = 15;
     src.break_permille  = 5;
-    src.attach_permille = 300;
+    src.attach_permille  = 300;
+    src.squeeze_permille = 600;
     run(40000, 750);
     reset_in_traffic();
     run(20000, 700);
@@ -348,6 +349,8 @@ module tb;
              latency_max, latency_words);
     $display("forwarder: %0d starts checked for spacing, %0d fill words kept", start_checks,
              src.kept_fill);
+    $display("forwarder: %0d fills lost at link words, %0d spacing words inserted", src.squeezed,
+             src.spacing_fill);
     $display("forwarder: lowest FIFO free %0d of %0d, lean events %0d, discards %0d", min_free,
              FIFO_WORDS, lean_events, discards);
     check(discards == fwd_starts, $sformatf(
@@ -356,6 +359,7 @@ module tb;
     check(close_words >= 20 && src.cut_t_only >= 1, "too few CLEAR or restart closes");
     check(latency_words > 20000, "too few latency samples");
     check(src.kept_fill >= 20, "too few fill words kept for spacing");
+    check(src.spacing_fill >= 5, "too few spacing words inserted after link words");
     if (errors == 0 && checks > MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
