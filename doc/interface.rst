@@ -162,7 +162,8 @@ A device has no spare output capacity, so it places its own link words into a
 forwarded stream only in the slots left by link words that it received and
 removed, and by IDLE blocks that its elastic buffer inserted. A received XOFF or
 XON gives its slot to the merged flow word of section 9. Inside its own responses
-a device inserts IDLE sets at the device rate.
+a device inserts IDLE sets at the ATE rate, because every later hop that deletes
+an IDLE block joins two gaps and has no slot to restore it.
 
 3.4 Lanes and bonding
 ---------------------

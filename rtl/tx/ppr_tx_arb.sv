@@ -63,6 +63,11 @@ module ppr_tx_arb
   localparam int unsigned IDLE_BLOCKS = 3000;
   localparam int unsigned IDLE_BITS = $clog2(IDLE_BLOCKS + 1);
 
+  // Own responses carry IDLE at the ATE spacing, because every later hop
+  // that deletes an IDLE joins two gaps and has no slot to restore it. The
+  // set waits up to one word for its boundary, so the gap stays under 1,024.
+  localparam int unsigned RESPONSE_IDLE_BLOCKS = 1016;
+
   // The merged flow state is re-sent after this many items
   localparam int unsigned FLOW_WORDS = 4096;
   localparam int unsigned FLOW_BITS = $clog2(FLOW_WORDS + 1);
@@ -219,6 +224,7 @@ module ppr_tx_arb
   logic merged;
   logic flow_change;
   logic idle_due;
+  logic response_idle_due;
   logic resend_due;
 
   assign hold        = desel_pending && !release_q;
@@ -226,6 +232,8 @@ module ppr_tx_arb
   assign flow_change = flow_xoff != flow_sent_q;
   assign idle_due    = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
   assign resend_due  = flow_count_q >= FLOW_BITS'(FLOW_WORDS);
+
+  assign response_idle_due = idle_count_q >= IDLE_BITS'(RESPONSE_IDLE_BLOCKS);
 
   // ---------------------------------------------------------------------------
   // Slot selection
@@ -241,7 +249,7 @@ module ppr_tx_arb
     if (frozen) begin
       src = SRC_IDLE;
     end else if (own_active_q) begin
-      if (idle_due) begin
+      if (response_idle_due) begin
         src = SRC_IDLE;
       end else if (flow_change) begin
         src = SRC_FLOW;
