@@ -152,8 +152,7 @@ two scan cycles of settling around a capture ``tile_scan_en``, ``chan_clk``
 idle during core reset                       ``tile_scan_en``, ``tile_scan_update``
 all zero during core reset                   ``tx_data``
 no code error on a clean link                ``tx_data``
-at most 4,096 blocks between IDLE blocks     ``tx_data`` of device 0, twice that behind
-                                             another device
+at most 4,096 blocks between IDLE blocks     ``tx_data`` of every device
 ============================================ =====================================
 
 1.7 Readings
@@ -182,9 +181,6 @@ alignment                               for the loss
 damaged IDLE block inside a packet      the packet may be lost, and its response with it
 BOND set with a repeated LANE number    not passed on; the device may keep or lose its
                                         alignment until the next good BOND set
-IDLE gap behind another device          up to two device gaps, because an elastic buffer
-                                        that deletes can join two gaps and the device has
-                                        no slot to refill
 ======================================= ==================================================
 
 The ATE sends a BOND set once every link has locked after power-up. Across a
