@@ -67,6 +67,9 @@ module ppr_cmd_exec
   localparam int unsigned ENTRY_W = $clog2(NUM_GROUPS + 1);
   localparam int unsigned RESP_LEN_W = $clog2(CHS_COLS + 1);
   localparam logic [WORD_COLS-1:0] PAYLOAD_FIRST_COLS = 8'b1111_1000;
+  localparam int unsigned RESP_DEPTH = 4;
+  localparam int unsigned RESP_AW = $clog2(RESP_DEPTH);
+  localparam int unsigned RESP_CW = RESP_AW + 1;
 
   typedef struct packed {
     rec_kind_e           kind;
@@ -85,7 +88,6 @@ module ppr_cmd_exec
   } state_e;
 
   typedef enum logic [1:0] {
-    EMIT_NONE,
     EMIT_ONE,
     EMIT_FIELDS,
     EMIT_CHS
@@ -303,35 +305,54 @@ module ppr_cmd_exec
   );
 
   // ---------------------------------------------------------------------------
-  // Response emitter
+  // Response queue
   // ---------------------------------------------------------------------------
-  emit_e                                  emit_mode_q;
-  logic  [ RESP_LEN_W-1:0]                emit_index_q;
-  logic  [ RESP_LEN_W-1:0]                emit_len_q;
-  logic  [   COL_BITS-1:0]                emit_col0_q;
-  logic  [   COL_BITS-1:0]                emit_col1_q;
-  logic  [   COL_BITS-1:0]                emit_col2_q;
-  logic  [FRAMES_BITS-1:0]                emit_frames_q;
-  logic  [  CHS_BEATS-1:0][WORD_BITS-1:0] chs_q;
-  logic  [   CHS_COLS-1:0][ COL_BITS-1:0] chs_cols;
-  logic                                   emit_last;
-  logic                                   emit_free;
+  // Response headers wait here in record order, so the next SCAN is handed
+  // over while the TX side still frames the SCANR payload before it.
+  typedef struct packed {
+    emit_e                  mode;
+    logic [RESP_LEN_W-1:0]  len;
+    logic [COL_BITS-1:0]    col0;
+    logic [COL_BITS-1:0]    col1;
+    logic [COL_BITS-1:0]    col2;
+    logic [FRAMES_BITS-1:0] frames;
+  } resp_entry_t;
+
+  resp_entry_t [RESP_DEPTH-1:0]                resp_q;
+  logic        [   RESP_AW-1:0]                resp_head_q;
+  logic        [   RESP_AW-1:0]                resp_tail_q;
+  logic        [   RESP_CW-1:0]                resp_count_q;
+  logic        [RESP_LEN_W-1:0]                emit_index_q;
+  logic                                        chs_queued_q;
+  logic        [ CHS_BEATS-1:0][WORD_BITS-1:0] chs_q;
+  logic        [  CHS_COLS-1:0][ COL_BITS-1:0] chs_cols;
+  resp_entry_t                                 emit;
+  resp_entry_t                                 resp_new;
+  logic                                        resp_push;
+  logic                                        resp_pop;
+  logic                                        resp_drop;
+  logic                                        resp_room;
+  logic                                        resp_empty;
+  logic                                        emit_last;
 
   assign chs_cols   = chs_q;
-  assign emit_last  = emit_index_q == emit_len_q - 1'b1;
-  assign emit_free  = emit_mode_q == EMIT_NONE || (resp_valid && resp_ready && emit_last);
+  assign emit       = resp_q[resp_head_q];
+  assign emit_last  = emit_index_q == emit.len - 1'b1;
+  assign resp_room  = resp_count_q != RESP_CW'(RESP_DEPTH);
+  assign resp_empty = resp_count_q == '0;
 
-  // The SCANR of a capturing SCAN waits until the capture can no longer be
-  // abandoned
-  assign resp_valid = emit_mode_q != EMIT_NONE && !capture_pending_q;
+  // The SCANR of a capturing SCAN is the newest entry, and it waits until the
+  // capture can no longer be abandoned.
+  assign resp_valid = !resp_empty && !(capture_pending_q && resp_count_q == RESP_CW'(1));
+  assign resp_pop   = resp_valid && resp_ready && emit_last;
 
   always_comb begin
     resp.last         = emit_last;
-    resp.payload_cols = (emit_index_q == '0 && emit_mode_q == EMIT_FIELDS) ? emit_frames_q : '0;
+    resp.payload_cols = (emit_index_q == '0 && emit.mode == EMIT_FIELDS) ? emit.frames : '0;
     if (emit_index_q == '0) begin
-      resp.data = emit_col0_q;
-    end else if (emit_mode_q == EMIT_FIELDS) begin
-      resp.data = (emit_index_q == RESP_LEN_W'(1)) ? emit_col1_q : emit_col2_q;
+      resp.data = emit.col0;
+    end else if (emit.mode == EMIT_FIELDS) begin
+      resp.data = (emit_index_q == RESP_LEN_W'(1)) ? emit.col1 : emit.col2;
     end else begin
       resp.data = chs_cols[32'(emit_index_q)%CHS_COLS];
     end
@@ -351,8 +372,8 @@ module ppr_cmd_exec
   // The bridge counts as part of the engine
   assign idle_ok      = scan_idle && bridge_idle && guard_q == '0;
   assign check_bridge = check_in.id == SCAN_ID_BRIDGE;
-  assign issue        = check_done && check_pass && !scan_desc_valid && emit_free &&
-      (!check_bridge || (idle_ok && !bridge_job_valid));
+  assign issue        = check_done && check_pass && !scan_desc_valid && resp_room &&
+      !capture_pending_q && (!check_bridge || (idle_ok && !bridge_job_valid));
   assign reject       = check_done && !check_pass;
 
   // The engine reports an abandoned SCAN before it goes idle
@@ -455,7 +476,7 @@ module ppr_cmd_exec
           end else begin
             unique case (head_code)
               CMD_CONFIG, CMD_TARGET: begin
-                if (head_quiet || emit_free) begin
+                if (head_quiet || resp_room) begin
                   emit_load      = !head_quiet;
                   emit_load_col0 = resp_s_col(head.s_col[31:16], head_code | RESP_FLAG);
                   beat_pop       = 1'b1;
@@ -464,7 +485,7 @@ module ppr_cmd_exec
                 end
               end
               CMD_RESET: begin
-                if (emit_free && idle_ok) begin
+                if (resp_room && idle_ok) begin
                   emit_load      = 1'b1;
                   emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RESETR);
                   tap_reset      = 1'b1;
@@ -475,7 +496,7 @@ module ppr_cmd_exec
               end
               // Ingress passes RAW only in a build with RAW mode
               CMD_RAW: begin
-                if (emit_free && idle_ok) begin
+                if (resp_room && idle_ok) begin
                   emit_load      = 1'b1;
                   emit_load_mode = EMIT_FIELDS;
                   emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RAWR);
@@ -487,7 +508,7 @@ module ppr_cmd_exec
                 end
               end
               CMD_CHSELECT: begin
-                if (emit_mode_q != EMIT_CHS) begin
+                if (!chs_queued_q) begin
                   gather     = 1'b1;
                   beat_pop   = 1'b1;
                   state_next = head_beat.beat.last ? ST_CHS_WAIT : ST_GATHER;
@@ -553,7 +574,7 @@ module ppr_cmd_exec
       end
 
       ST_CHS_WAIT: begin
-        if (idle_ok && emit_free) begin
+        if (idle_ok && resp_room) begin
           emit_load      = 1'b1;
           emit_load_mode = EMIT_CHS;
           emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_CHSELECTR);
@@ -573,6 +594,38 @@ module ppr_cmd_exec
   end
 
   assign header_pop  = done;
+
+  // Response entries
+  assign resp_push = issue || emit_load;
+  assign resp_drop = scan_abandon;
+
+  always_comb begin
+    if (issue) begin
+      resp_new = '{
+          mode: EMIT_FIELDS,
+          len: RESP_LEN_W'(3),
+          col0: resp_s_col(check_s_col[31:16], RSP_SCANR),
+          col1: be32(32'(check_resp_frames)),
+          col2: check_col2,
+          frames: check_resp_frames
+      };
+    end else begin
+      resp_new = '{
+          mode: emit_load_mode,
+          len: emit_load_len,
+          col0: emit_load_col0,
+          col1: head.col1,
+          col2: '0,
+          frames: '0
+      };
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (resp_push) begin
+      resp_q[resp_tail_q] <= resp_new;
+    end
+  end
 
   // Table writes, one entry per cycle
   assign chsel_valid = state_q == ST_CHS_WRITE;
@@ -614,13 +667,11 @@ module ppr_cmd_exec
       desc_next_q      <= 1'b0;
       scan_desc_valid  <= 1'b0;
       scan_desc        <= '0;
-      emit_mode_q      <= EMIT_NONE;
+      resp_head_q      <= '0;
+      resp_tail_q      <= '0;
+      resp_count_q     <= '0;
       emit_index_q     <= '0;
-      emit_len_q       <= '0;
-      emit_col0_q      <= '0;
-      emit_col1_q      <= '0;
-      emit_col2_q      <= '0;
-      emit_frames_q    <= '0;
+      chs_queued_q     <= 1'b0;
       entry_q          <= '0;
       gather_q         <= '0;
       chs_q            <= '0;
@@ -718,31 +769,23 @@ module ppr_cmd_exec
         tables_pending_q <= 1'b0;
       end
 
-      // Emitter
+      // Response queue, the newest entry dropped when its capture is abandoned
       if (resp_valid && resp_ready) begin
-        emit_index_q <= emit_index_q + 1'b1;
-        if (emit_last) begin
-          emit_mode_q <= EMIT_NONE;
-        end
+        emit_index_q <= emit_last ? '0 : emit_index_q + 1'b1;
       end
-      if (scan_abandon) begin
-        emit_mode_q <= EMIT_NONE;
+      if (resp_push) begin
+        resp_tail_q <= resp_tail_q + 1'b1;
+      end else if (resp_drop) begin
+        resp_tail_q <= resp_tail_q - 1'b1;
       end
-      if (issue) begin
-        emit_mode_q   <= EMIT_FIELDS;
-        emit_index_q  <= '0;
-        emit_len_q    <= RESP_LEN_W'(3);
-        emit_col0_q   <= resp_s_col(check_s_col[31:16], RSP_SCANR);
-        emit_col1_q   <= be32(32'(check_resp_frames));
-        emit_col2_q   <= check_col2;
-        emit_frames_q <= check_resp_frames;
-      end else if (emit_load) begin
-        emit_mode_q   <= emit_load_mode;
-        emit_index_q  <= '0;
-        emit_len_q    <= emit_load_len;
-        emit_col0_q   <= emit_load_col0;
-        emit_col1_q   <= head.col1;
-        emit_frames_q <= '0;
+      if (resp_pop) begin
+        resp_head_q <= resp_head_q + 1'b1;
+      end
+      resp_count_q <= resp_count_q + RESP_CW'(resp_push) - RESP_CW'(resp_drop) - RESP_CW'(resp_pop);
+      if (emit_load && emit_load_mode == EMIT_CHS) begin
+        chs_queued_q <= 1'b1;
+      end else if (resp_pop && emit.mode == EMIT_CHS) begin
+        chs_queued_q <= 1'b0;
       end
 
       // RAW waits for its loop to start and then to end
@@ -775,7 +818,7 @@ module ppr_cmd_exec
   end
 
   assign error_hold = hold_q;
-  assign busy       = header_count_q != '0 || beat_count_q != '0 || emit_mode_q != EMIT_NONE ||
+  assign busy       = header_count_q != '0 || beat_count_q != '0 || !resp_empty ||
       state_q != ST_HEAD || scan_desc_valid || bridge_job_valid || bridge_busy_q;
 
   // ---------------------------------------------------------------------------
@@ -819,6 +862,12 @@ module ppr_cmd_exec
   // One unresolved capture at a time, and an abandon only for it
   assert property (scan_abandon |-> capture_pending_q);
   assert property (capture_pending_q |-> !issue);
+  // Response queue
+  assert property (resp_count_q <= RESP_CW'(RESP_DEPTH));
+  assert property (resp_push |-> resp_room);
+  assert property (!(issue && emit_load));
+  assert property (resp_drop |-> !resp_empty && !resp_push);
+  assert property (resp_pop && emit.mode == EMIT_CHS |-> chs_queued_q);
   assert property (bridge_pay_valid |-> bridge_busy_q);
   assert property (chsel_valid |-> 32'(chsel.group) <= NUM_GROUPS || chsel.group == GROUP_BCAST);
 `endif
