@@ -198,6 +198,8 @@ module ppr_rx_buffer_prefetch
 
   assert property (32'(used) <= DEPTH);
   assert property (32'(out_count_q) <= OUT_DEPTH);
+  // One access per bank and cycle
+  assert property (!(wr_fire && rd_fire && rd_ptr_q[0] == wr_ptr_q[0]));
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_beat));
   // Valid columns of a beat are contiguous from column 0
   assert property (in_valid |-> (in_beat.beat.col_valid & (in_beat.beat.col_valid + 1'b1)) == '0);
