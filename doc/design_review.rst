@@ -157,9 +157,8 @@ DR-13 to DR-18 come from the second reading.
        the scan clock stalled at 256 channels.
      - high
      - A prefetch FIFO of 16 KiB for committed records behind the RX buffer.
-     - The prefetch FIFO is built in the RX buffer. The scan_dist unit test
-       shows no stall at 256 channels with payload at one word per cycle.
-       The top-level case needs four lanes and is not run.
+     - The prefetch FIFO is built in the RX buffer. The top-level
+       scan_no_stall test shows no stall at 256 channels on four lanes.
    * - DR-18
      - A release synchronizer on ``trst_n`` made the TAP miss its first TCK
        edges.
