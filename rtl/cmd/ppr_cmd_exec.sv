@@ -496,7 +496,7 @@ module ppr_cmd_exec
               end
               // Ingress passes RAW only in a build with RAW mode
               CMD_RAW: begin
-                if (resp_room && idle_ok) begin
+                if (resp_empty && idle_ok) begin
                   emit_load      = 1'b1;
                   emit_load_mode = EMIT_FIELDS;
                   emit_load_col0 = resp_s_col(head.s_col[31:16], RSP_RAWR);
