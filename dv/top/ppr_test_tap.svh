@@ -931,12 +931,19 @@ class ppr_test_status_timeout extends ppr_test_status_counters;
   endfunction
 
   virtual task body();
+    int unsigned words;
     code_base = env.mons[0].code_errors;
     send(chsel(0, 5, '{16'h0003}));
     quiet();
     vif.func_stop[0] = 1'b1;
     if (CFG_BUILD.has_capture) env.models[0].capture_timeouts++;
+    words = env.mons[1].error_words;
     send(scan(0, 5, 4'b0111, 8));
+
+    // Keep the clock stopped until the ERROR word. The output goes quiet long
+    // before TIMEOUT runs out, and a clock released earlier completes the capture.
+    if (CFG_BUILD.has_capture)
+      for (int i = 0; i < 20000 && env.mons[1].error_words == words; i++) @(posedge vif.ate_clk);
     quiet();
     vif.func_stop[0] = 1'b0;
     env.models[0].capture_timeouts = 0;
