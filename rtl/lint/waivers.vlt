@@ -9,11 +9,19 @@ lint_off -rule UNUSEDPARAM -file "rtl/pkg/ppr_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/rtl/pkg/ppr_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "rtl/pkg/ppr_pkg.sv"
 
-// Status pulses and the TAP pins wait for the register file and pin TAP,
-// which are not built, and the capture timeout report until the executor and
-// status register take it
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv"
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv"
+// Unit outputs that no other unit reads: the lock-loss pulse (STATUS takes
+// the lock level), the selection state, the RX buffer free count and the
+// shift activity flag, kept at the unit ports for observation
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv" -match "*'lane_lock_lost'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv" -match "*'lane_lock_lost'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv" -match "*'selected'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv" -match "*'selected'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv" -match "*'target_id'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv" -match "*'target_id'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv" -match "*'free_words'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv" -match "*'free_words'*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/ppr_hstap.sv" -match "*'shift_active'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/ppr_hstap.sv" -match "*'shift_active'*"
 
 // The reset synchronizers' assertions sample the raw lane resets as data
 lint_off -rule SYNCASYNCNET -file "*/rtl/top/ppr_hstap.sv"
