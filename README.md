@@ -1,26 +1,29 @@
 # Pipirima-HSTAP
 
 Pipirima-HSTAP is a packet-driven high-speed test access block in
-SystemVerilog. Test packets arrive on 64b/66b lanes, their scan stimulus is
-shifted into 512 scan channels in 32 tile groups, and the scan response returns
-as packets on the transmit lanes. A device that is not the target of a packet
-forwards it to the next device of a daisy chain. The interface is specified in
-[doc/interface.rst](doc/interface.rst).
+SystemVerilog. Test packets arrive on one, two or four bonded 64b/66b lanes,
+their scan stimulus is shifted into 512 scan channels in 32 tile groups, and the
+scan response returns as packets on the transmit lanes. A device that is not the
+target of a packet forwards it to the next device of a daisy chain. An IEEE
+1149.1 TAP and a packet bridge give access to the configuration registers. The
+interface is specified in [doc/interface.rst](doc/interface.rst).
 
 ## Block diagram
 
 ```
  rx_data[0..3] -> lane_rx x4 -> deskew -> framer/crc32 -> cmd ingress -> rx_buffer -> cmd executor -> scan_dist -> chan_clk, chan_scan_in
-                                                              |                                  |     |           tile_scan_en/update
-                                                              +-> forward --> tx <-- headers ----+     |
-                                                                               ^                        v
- tx_data[0..3] <---------------------------------------------------------------+-- resp_buffer <-- scan_collect <- chan_scan_out
+       |                           |                         |                            |   |     capture x32 <- func_clk[0..31]
+       |                           +-> forward --> tx <------+-- response headers --------+   |        |
+       |                                           ^  ^                                       |        v
+       +---------------- RAW loop -----------------+  +-- resp_buffer <-- resp_mux <-- scan_collect (compare) <- chan_scan_out
+ tx_data[0..3] <-------------------------------------+                        ^
+                                                                             bridge <-- SCAN to ID 0
+ tck, tms, tdi, trst_n -> pin TAP -> regs (tck mirror, core master copy, STATUS) -> every unit
 ```
 
-## Status
+## Features
 
-The block is built end to end on one lane. The features below work today and are
-exercised by the tests that `make test` runs.
+The features below are built and exercised by the tests that `make test` runs.
 
 * Lane receive on four lanes: block lock with bit slip, the x^58 + x^39 + 1
   descrambler, block decode with code errors, and an elastic buffer into the core
@@ -28,132 +31,175 @@ exercised by the tests that `make test` runs.
   insertion.
 * Deskew in x1, x2 and x4: alignment on BOND sets with up to 64 blocks of skew
   and a lane map from their LANE fields, IDLE removed as whole sets by the
-  elastic buffers' marks, XOFF, XON and CLEAR as events, loss of alignment with
-  an ERROR word on TX, BOND packets checked by their own CRC and passed on as
-  BOND tokens, word assembly. x2 and x4 are reached only through the LINK
-  register, so they are tested at unit level so far.
+  elastic buffers' marks, XOFF, XON and CLEAR taken as all-lane sets, loss of
+  alignment with an ERROR word on TX, BOND sets passed on as BOND tokens.
 * Framer with two parallel CRC-32 engines (a word can close two packets) and
   every framing error of the specification.
 * Command control: CONFIG enumeration, TARGET selection honoured for a packet
   that starts in the word where a TARGET ends, forward decisions, field and
-  length checks, the executor's order and drain rules, FRAMES checked against
-  the layout in force at execution, error hold with FAIL and CLEAR markers, one
-  ERROR word per entry into error hold.
+  length checks, in-order execution with a queue of response headers, FRAMES
+  checked against the layout in force at execution, error hold with FAIL and
+  CLEAR markers, one ERROR word per entry into error hold (RX buffer overflow
+  included), RESET of type TMS and TRST, RAW, and the register apply grant at
+  record boundaries with the scan engine empty.
 * RX buffer of 32 KiB with records packed at column granularity, reclaim of
   failed records, XOFF at 842 and XON at 874 free words, and a 16 KiB prefetch
   FIFO of committed records.
-* Scan distribution for groups 1 to 32, all groups (0xFF) and broadcast (0xFE):
-  round extraction, interleave 1, 2, 4 and 8, round size padding, a butterfly
-  expand network, shift FIFOs, exact Cycle-Count shifts with gated channel
-  clocks, capture as one scan-clock pulse with scan enable low in the lean build
-  and as a functional-clock train from a capture controller per tile in the
-  default build (request and acknowledge, timeout and abandon), update.
-* Response collection into SCANR in the layout of its SCAN, and a response
-  buffer of three payloads that holds the scan engine back when it is full.
-* Broadcast compare, tile against tile and against expected data under mask,
-  with a sticky fail flag per channel and the first failing shift of each tile.
+* Scan distribution for the bridge, groups 1 to 32, all groups (0xFF) and
+  broadcast (0xFE): round extraction, interleave 1, 2, 4 and 8, round size
+  padding, a butterfly expand network, shift FIFOs, exact Cycle-Count shifts
+  with gated channel clocks, capture and update.
+* Capture controllers (default build), one per tile in its functional clock:
+  a glitch-free switch of the tile's channel clocks to the functional clock,
+  trains of one to four pulses at the programmed spacing, a four-phase handshake
+  with a tag, a timeout that abandons the SCAN and returns the tile clock without
+  a functional edge, and `func_rst_n` per tile. The lean build captures with one
+  scan-clock pulse.
+* Response collection into SCANR in the layout of its SCAN, and broadcast
+  compare (default build), tile against tile and against expected data under
+  mask, with a sticky fail flag per channel and the first failing shift of each
+  tile.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
   encoding, scrambling and striping over one, two or four lanes.
+* RAW mode (default build): RAWR, then each lane's blocks looped back to the
+  same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset.
+* Pin TAP with the IEEE 1149.1 state machine, IDCODE and BYPASS without the core
+  clock, `trst_n` acting directly; register file with a core master copy and a
+  TCK mirror, STATUS counters and flags, the COMPARE register; the packet bridge,
+  a second TAP controller run by SCAN packets to ID 0.
 * The lean build (no compare, capture controllers, RAW or forwarding), which
-  discards the packets that it would forward and signals each discard. The
-  counter behind that signal waits for the register file.
+  discards and counts the packets that it would forward.
 
 ## Measured results
 
-The figures below come from the make targets named with them.
+The figures below come from the make targets named with them. "Unit" marks a
+figure measured by a unit testbench and "top" one measured at the ports of
+`ppr_hstap`.
 
 | Quantity | Target | Measured | Make target (test) |
 |----------|--------|----------|--------------------|
-| Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 20 to 21 cycles on every block (about 6,160 blocks per device) | `make test` (forward_latency) |
-| RX buffer peak with the ATE reacting at 1.2 us, x1, single device | no overflow (1,024 words) | 315 words from the XOFF level, 350 words from words received less words used | `make test` (xoff_level_single) |
-| RX buffer peak, three-device ring, x1 | no overflow | 358 and 393 words by the same two estimates | `make test` (xoff_level_ring) |
-| Scan-clock duty, 512 channels, D = 2, 1,024-frame SCANs, payload at one word per cycle | at least 97% | 99.32% to 99.42% over the three seeds | `make test` (scan_dist unit test) |
-| Scan clock at 256 channels | never stalls | no stall over 12 SCANs | `make test` (scan_dist unit test) |
-| Scan-clock duty with C, S and U in every SCAN, 512 channels, D = 2, 64 shifts, capture controllers | reported against 97% | 89.04% on each of the three seeds | `make test` (scan_dist unit test) |
-| Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (scan unit test) |
-| Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none, with the sample FIFO at most 30 of 128 entries full | `make test` (scan_collect and scan unit tests) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns | met with 11 ps of slack by the synthesis layout estimate, 222,011 cells | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | met with 9 ps of slack, 223,121 cells | `make synth` |
-| Mutants of the enabled units (29 rows) | every one killed, proved equivalent or waived (at most two) | 26 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 17 to 18 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
+| Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 20 to 22 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
+| Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
+| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 78.14% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
+| Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
+| Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
+| RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
+| RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
+| Largest gap between IDLE blocks on a device's output, ring | at most 4,096 blocks | 2,040 blocks | `make test` (top: forward_latency) |
+| Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
+| Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed by 103 ps by the synthesis layout estimate, 445,231 cells, 123,188 registers | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 144 ps, 407,230 cells, 112,836 registers | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -431 ps, scan_clk +388 ps, rx_clk +407 ps, func_clk +400 ps, tck +1,966 ps | the path report in `tools/` (synth_paths.tcl) |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -680 ps, scan_clk +393 ps, rx_clk +117 ps, tck +1,930 ps | the path report in `tools/` (synth_paths.tcl) |
+| Mutants of the enabled units (33 rows) | every one killed, proved equivalent or waived (at most two) | 30 killed, 3 waived (one over the limit, see Known issues) | `make mutants` |
 
-The duty and 256-channel figures are unit-level. At the top level one lane
-carries a quarter of a word per cycle, so neither can be reached until four-lane
-bonding is built. The RX buffer level is not visible at the ports and is
-inferred by the testbench, which reads about 45 words low at XON.
+The largest consumers of the default build are the ten flop RAMs behind the RAM
+wrapper, eight of them the deskew FIFO banks (84,748 cells, 31,291 registers),
+the SCANR packer (33,392 cells, 9,051 registers), the compress network setup
+(20,067 cells), the plane unit (19,764 cells, 5,212 registers) and the four
+elastic buffers (18,657 cells, 9,164 registers). The figures are by module from
+a hierarchical synthesis run of the path report, before the last changes of the
+command and transmit units. The RX buffer level is not visible at the ports and
+is inferred by the testbench.
 
 ## Not built
 
-The units and features below are not built. Their ports hold their inactive
-values, and configuration runs at the specified reset values (x1, D = 2,
-interleave 1, round size N x I, compare off).
+The features and checks below are not built or not run.
 
-* Pin TAP, register file and the packet bridge: `tdo` and `tdo_en` are held low,
-  and a SCAN to ID 0 is treated as a layout error (error hold, no SCANR).
-* RAW mode: a RAW packet is a format error in both builds.
-* STATUS counters and the register header's fields have no hardware behind them.
-* Coverage, formal proofs and place and route (`make pnr`) targets.
+* Top-level tests of the capture trains and of broadcast compare. The
+  controllers and the compare are checked by unit testbenches (capture, scan,
+  scan_collect, scan_dist), and at the top level only by capture_timeout,
+  status_timeout, scan_duty and the random and end-to-end tests. The tile
+  models of the testbench share one functional clock and inject no faults.
+* A top-level test of RAW mode. RAW is checked by the raw_loop unit testbench
+  (four lane receivers and TX, COUNT 1, 1,000 and 0 ended by CLEAR and by a TAP
+  reset, x1 and x4) and the cmd unit testbench.
+* A "capture done" signal from the scan engine to the executor. The executor
+  holds the records behind a capturing SCAN until that SCAN has left the engine,
+  so at the top level the update of one SCAN does not overlap the capture of
+  the next, which is why the duty with C, S and U in every SCAN is lower at the
+  top than in the scan_dist unit test.
+* Line and branch coverage, formal proofs and place and route (`make pnr`), and
+  an equivalence proof of a netlist.
 
 ## Known issues
 
-The issues below are open. The first makes two listed tests fail (they run in
-CI and are counted apart, see `dv/known_failures`), and none of the others makes
-a test fail.
+The issues below are open. The tests they make fail still run in CI and are
+counted apart (see `dv/known_failures`).
 
-* random_traffic with seeds 8 and 10 fails: the device sends one ERROR word more
-  than the reference model's entries into error hold. It is not yet traced to
-  the design or to the model.
-
-* An RX buffer overflow puts the device into error hold without an ERROR word,
-  because the buffer's overflow pulse is not yet wired to command control.
-* A layout error found by the executor in a CLEAR interval older than the one at
-  ingress sends its ERROR word only when the executor reaches that interval's
-  CLEAR marker.
-* The forward FIFO's room check for an own response never binds, because own
-  responses start only with the forward path empty, so no test shows its
-  removal.
-* A device that regenerates a CLEAR in the middle of a forwarded word drops the
-  P half word after it, so its TX can start the next packet four columns after
-  the previous one, and the next device acts on that packet. random_traffic
-  seed 2 in the ring shows it and is listed in `dv/known_failures`.
-* On four lanes the scan-clock duty at 512 channels is 92.6% against 97%,
-  because every boundary between shift-only SCANs leaves up to 8 scan cycles
-  without a shift, and at 256 channels the scan clock stalls up to 208 scan
-  cycles around XOFF and XON. scan_duty and scan_no_stall are listed in
-  `dv/known_failures`, as is bond_skew_past, where the link does not bond again
-  after one lane was 70 blocks late.
-* The ring tests still take 90 to 130 s of CPU time each, over the minute aimed
-  at. One process per scan port vector instead of one per channel and waits
-  between test steps sized to the path through the devices halved them
-  (forward_latency 207 s to 94 s, xoff_level_ring 255 s to 129 s, on one thread).
-* Line and branch coverage is not measured. The testbench builds under
-  Verilator 5, but the build takes about half an hour.
-* The synthesis figures are the synthesis tool's layout estimate. The design has
-  not been placed and routed, and no equivalence proof of a netlist has run.
+* reg_same_cycle: after a bridge read that writes GROUP and a bridge write-back
+  in the next SCAN, both with TCK stopped, a pin read of GROUP captures the
+  earlier value 0 instead of the master copy. A copy-back to the TCK mirror is
+  lost when two core writes land while TCK is stopped.
+* bond_skew_past: after one lane was 70 blocks late the link does not bond
+  again on the next BOND set at 64 blocks of skew. It is not yet told apart from
+  the run-time slip of the lane model.
+* random_traffic seed 1: a damaged IDLE block in x1 becomes a block of two E
+  columns that shifts the word framing until the next link word, so a CLEAR
+  drops the block that holds the T of a forwarded packet and the packet is
+  closed with E and T. The design follows the specification here and the
+  reference model does not follow the shifted framing. Treating every link word
+  as a word boundary in x1 would avoid the loss and is a change of section 3.4.
+* Timing at the ASAP7 slow corner is not met (see the table above). The worst
+  paths are the scan collector's sample FIFO read address into the RAM wrapper's
+  bypass compare, the command layout check (round size into a 16 x 13 multiply
+  in one stage), the collector's job countdown, the framer-to-ingress field
+  checks and the RX buffer write space loop. The estimate also times the clock
+  path through each tile's clock mux into its clock gate as data, because the
+  constraints do not yet declare the mux outputs as clocks.
+* The deskew FIFOs are built from flops (eight banks of 48 x 77 bits), about a
+  quarter of the registers of the block, and the elastic buffers carry the
+  descrambled block for RAW mode. Both need a register file macro before layout.
+* Three mutants are waived (m012, m033, m040), one over the limit of two. m033
+  and m040 change the reset value of a flop whose value is overwritten or
+  unused before any port can see it, and the register-matching equivalence
+  proof cannot show that because the reset values differ. The proof needs an
+  output-only form that starts from reset.
+* The mutants of the capture controller are not enabled. Of its two rows, m036
+  survives. It changes the reset value of a flop that a reset-held synchronizer
+  overwrites before the flop is read, so no port can see it, but the
+  register-matching equivalence proof cannot show that either.
+* A stale functional-side train enable can let one extra pulse through on the
+  first capture after a timeout if the functional clock restarts at that
+  moment. The TCK mirror is released from reset without a synchronizer, so a
+  copy-back landing in that cycle can leave a mixed word. A pin write made while
+  the previous one still waits for its grant stays in the TCK domain until TCK
+  runs again.
+* In a chain of three devices on four lanes, the flow state that each device
+  re-sends every 4,096 words takes IDLE slots, and the third device can fall
+  below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
+  the place of an IDLE set.
+* The suite runs longer than the ten minutes aimed at (see Running).
 
 ## Running
 
-| Command        | What it does |
-|----------------|--------------|
-| `make lint`    | Verilator -Wall and slang on the default and lean builds |
-| `make test`    | every unit testbench and the top-level tests on both builds, on fixed seeds |
-| `make elab`    | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | the planted one-line RTL faults of the enabled units, each against its test |
-| `make synth`   | synthesis of both builds at the ASAP7 slow corner with a timing estimate (outside CI) |
-| `make model`   | the two protocol models (outside CI) |
+| Command             | What it does |
+|---------------------|--------------|
+| `make lint`         | Verilator -Wall and slang on the default and lean builds |
+| `make test`         | every unit testbench, the top-level tests on both builds and the OpenOCD walk, on fixed seeds |
+| `make top-NAME`     | one top-level test (`SEED=n`, `LEAN=1`, `ARGS="+RING=1 ..."`) |
+| `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
+| `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
+| `make model`        | the two protocol models (outside CI) |
 
 CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make mutants` and the test command `make test`. The commands of
-the simulator and the synthesis tool are kept in [tools/](tools/README.rst).
+`make elab`, `make mutants` and the test command `make test`. TEST_TIME. The
+commands of the simulator and the synthesis tool are kept in
+[tools/](tools/README.rst).
 
 ## Layout
 
 | Folder      | Contents |
 |-------------|----------|
 | `rtl/`      | the design, one folder per unit, with `ppr_default.f` and `ppr_lean.f` |
-| `dv/`       | unit testbenches, the top-level testbench, the mutant table |
+| `dv/`       | unit testbenches, the top-level testbench, test inputs in `dv/tests/cases`, the mutant table |
 | `doc/`      | specification, verification plan, design review record, model report |
+| `syn/`      | timing constraints of the block |
 | `model/`    | Murphi models of the link protocol |
 | `sw/`       | register header |
 | `tools/`    | tool commands and versions |
