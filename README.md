@@ -187,10 +187,11 @@ counted apart (see `dv/known_failures`).
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
 
-CI runs `bash .ci/run`, which installs its packages and calls `make lint`,
-`make elab`, `make mutants` and the test command `make test`. `make test` took 21.5 minutes of wall time with six jobs on eight cores that other work shared, and 102 minutes of processor time, so two cores need about an hour. The
-commands of the simulator and the synthesis tool are kept in
-[tools/](tools/README.rst).
+CI runs `bash .ci/run`, which installs its packages and calls `make lint`, `make
+elab`, `make mutants` and the test command `make test`. `make test` took 21.5
+minutes of wall time with six jobs on eight cores that other work shared, and
+102 minutes of processor time, so two cores need about an hour. The commands of
+the simulator and the synthesis tool are kept in [tools/](tools/README.rst).
 
 ## Layout
 
