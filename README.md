@@ -188,10 +188,11 @@ counted apart (see `dv/known_failures`).
 | `make model`        | the two protocol models (outside CI) |
 
 CI runs `bash .ci/run`, which installs its packages and calls `make lint`, `make
-elab`, `make mutants` and the test command `make test`. `make test` took 21.5
-minutes of wall time with six jobs on eight cores that other work shared, and
-102 minutes of processor time, so two cores need about an hour. The commands of
-the simulator and the synthesis tool are kept in [tools/](tools/README.rst).
+elab`, `make mutants` and the test command `make test`. On eight cores the whole
+run took 23 minutes, of which `make test` took about 11 and `make mutants` about
+11, and 132 minutes of processor time, so two cores need a little over an hour.
+The commands of the simulator and the synthesis tool are kept in
+[tools/](tools/README.rst).
 
 ## Layout
 
