@@ -106,7 +106,16 @@ registers. Every shift, capture and update goes to the scoreboard.
 Each tile has a functional clock of its own, with a period between 1,667 ps
 (600 MHz) and 3,333 ps and a phase drawn from the seed, so that no two tiles are
 related. A test can stop the clock of a tile (it stays low from its next falling
-edge) and hold its ``func_rst_n`` low. The tile model records every ``chan_clk``
+edge) and hold its ``func_rst_n`` low.
+
+The capture tests (capture_timeout, capture_trains, capture_many_tiles,
+capture_stopped_clock and capture_func_reset) keep every functional clock running,
+so that the switch between the scan clock and the functional clock meets the
+functional clock at any phase. In every other test a clock runs only while its
+tile's ``tile_scan_en`` is low and for 128 functional periods after it rises, and
+for 64 periods after a release of ``func_rst_n`` or ``core_rst_n``. Each start
+takes a phase drawn from the seed, unrelated to the core clock. Idle clocks are
+stopped because every edge wakes the functional logic of the tile in simulation. The tile model records every ``chan_clk``
 pulse while ``tile_scan_en`` is low as one capture train and checks it against the
 functional clock of its tile and the CAPTURE register in force. The checks are
 given below.

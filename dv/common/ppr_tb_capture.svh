@@ -38,6 +38,11 @@ class ppr_tile_clocks;
   localparam int unsigned MAX_PERIOD_PS = 3333;
   localparam int unsigned FUNC_HISTORY = 300;
 
+  // Functional periods a gated clock keeps running after scan enable rises
+  // and after a reset release
+  localparam int unsigned TAIL_PERIODS  = 128;
+  localparam int unsigned RESET_PERIODS = 64;
+
   int unsigned           device;
   virtual ppr_tb_ctrl_if vif;
   bit                    has_capture;
@@ -48,6 +53,13 @@ class ppr_tile_clocks;
   bit                    stopped        [NUM_GROUPS];
   bit                    count_waived   [NUM_GROUPS];
   bit                    running;
+
+  // Gating of each clock outside capture windows
+  bit                    free_running;
+  bit                    en_low         [NUM_GROUPS];
+  realtime               run_until      [NUM_GROUPS];
+  int unsigned           restart_state  [NUM_GROUPS];
+  event                  wake           [NUM_GROUPS];
 
   // The model holds the applied CAPTURE register
   ppr_ref_device         model;
@@ -77,6 +89,7 @@ class ppr_tile_clocks;
       int unsigned h = hash(seed, device, g);
       period_ps[g] = MIN_PERIOD_PS + h % (MAX_PERIOD_PS - MIN_PERIOD_PS + 1);
       phase_ps[g]  = (h / 4099) % period_ps[g];
+      restart_state[g] = h ^ 32'h5BD1_E995;
     end
   endfunction
 
@@ -92,27 +105,61 @@ class ppr_tile_clocks;
   // Clock generation
   // ---------------------------------------------------------------------------
   // Each fork draws a seed from the caller's generator, which is restored so
-  // that the test's random sequence does not depend on the tile clocks.
+  // that the test's random sequence does not depend on the tile clocks. The
+  // clock processes are grandchildren of the caller, so that a wait fork in
+  // the test does not wait for them.
   task start();
     string state = process::self().get_randstate();
     if (running) return;
     running = 1'b1;
     vif.tile_clk[device]   = '0;
     vif.tile_rst_n[device] = '1;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      fork
-        automatic int tile = g;
-        run_tile(tile);
-      join_none
-    end
+    foreach (run_until[g]) keep_alive(g, RESET_PERIODS);
+    fork
+      begin
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          fork
+            automatic int tile = g;
+            run_tile(tile);
+          join_none
+        end
+        fork
+          watch_resets();
+        join_none
+      end
+    join
     process::self().set_randstate(state);
   endtask
+
+  // Unless free-running, a clock runs only while its tile's scan enable is
+  // low and for a tail after it rises or a reset is released. Every edge of
+  // a running clock wakes the functional logic of the tile, which made idle
+  // clocks the largest cost of tests without captures.
+  function bit wanted(int unsigned tile);
+    return free_running || en_low[tile] || $realtime < run_until[tile];
+  endfunction
+
+  function void keep_alive(int unsigned tile, int unsigned periods);
+    realtime limit = $realtime + periods * period_ps[tile] * 1ps;
+    if (limit > run_until[tile]) run_until[tile] = limit;
+    ->wake[tile];
+  endfunction
+
+  // A restarted clock takes a phase of its own, unrelated to the core clock
+  function int unsigned restart_delay_ps(int unsigned tile);
+    restart_state[tile] = restart_state[tile] * 32'd1664525 + 32'd1013904223;
+    return (restart_state[tile] >> 8) % period_ps[tile];
+  endfunction
 
   // A stopped clock stays low from its next falling edge
   task run_tile(int unsigned tile);
     #(phase_ps[tile] * 1ps);
     forever begin
       int unsigned period = period_ps[tile];
+      if (!wanted(tile)) begin
+        while (!wanted(tile)) @(wake[tile]);
+        #(restart_delay_ps(tile) * 1ps);
+      end
       if (stopped[tile]) begin
         #(period * 1ps);
         continue;
@@ -123,6 +170,29 @@ class ppr_tile_clocks;
       #((period - period / 2) * 1ps);
     end
   endtask
+
+  // Reset releases of the capture controllers and of the core
+  task watch_resets();
+    bit [NUM_GROUPS-1:0] held = '1;
+    bit                  core_held = 1'b1;
+    forever begin
+      bit [NUM_GROUPS-1:0] now_held;
+      @(vif.func_rst_n[device] or vif.tile_rst_n[device] or vif.core_rst_n[device]);
+      now_held = ~(vif.tile_rst_n[device] & {NUM_GROUPS{vif.func_rst_n[device]}});
+      for (int g = 0; g < NUM_GROUPS; g++)
+        if (held[g] && !now_held[g] || core_held && vif.core_rst_n[device] === 1'b1)
+          keep_alive(g, RESET_PERIODS);
+      held      = now_held;
+      core_held = vif.core_rst_n[device] !== 1'b1;
+    end
+  endtask
+
+  // Scan enable of a tile, at every change
+  function void scan_enable(int unsigned tile, logic level);
+    en_low[tile] = level !== 1'b1;
+    if (en_low[tile]) ->wake[tile];
+    else keep_alive(tile, TAIL_PERIODS);
+  endfunction
 
   function void stop(int unsigned tile, bit value = 1'b1);
     stopped[tile] = value;

@@ -74,6 +74,7 @@ module ppr_tb_tiles
         if (tile_scan_en[g] === 1'b1) en_rise[g] = $realtime;
         else if (tile_scan_en[g] === 1'b0) en_fall[g] = $realtime;
         en_seen = tile_scan_en[g];
+        if (tiles != null) tiles.scan_enable(g, tile_scan_en[g]);
         if (tiles != null && primed && core_rst_n === 1'b1)
           tiles.en_change(g, tile_scan_en[g], $realtime);
       end
@@ -107,14 +108,15 @@ module ppr_tb_tiles
   // ---------------------------------------------------------------------------
   // One process for the vector, as for the channel clocks. Edges matter only
   // inside a capture window.
-  logic [NUM_GROUPS-1:0] func_seen = '0;
+  bit [NUM_GROUPS-1:0] func_seen = '0;
 
   always @(func_clk) begin
     automatic ppr_tile_clocks tiles = clocks();
-    for (int g = 0; g < NUM_GROUPS; g++)
-      if (tiles != null && func_clk[g] === 1'b1 && func_seen[g] !== 1'b1 && tile_scan_en[g] === 1'b0)
-        tiles.func_rise(g, $realtime);
+    bit [NUM_GROUPS-1:0] rose;
+    rose      = func_clk & ~func_seen & ~tile_scan_en;
     func_seen = func_clk;
+    if (rose != 0 && tiles != null)
+      for (int g = 0; g < NUM_GROUPS; g++) if (rose[g]) tiles.func_rise(g, $realtime);
   end
 
   // ---------------------------------------------------------------------------

@@ -20,6 +20,9 @@ class ppr_test;
   int unsigned                  lane_skew                              = 0;
   bit                           lane_offsets                           = 1'b0;
 
+  // Tile functional clocks run all the time, not only around captures
+  bit                           free_tile_clocks                       = 1'b0;
+
   // Channel-select entries as the test expects each device to hold them
   bit                    [15:0] shadow    [NUM_DEVICES][NUM_GROUPS+1];
 
@@ -134,7 +137,10 @@ class ppr_test;
     foreach (env.jtag[d]) env.jtag[d].init();
     vif.clock_on[0] = 1'b1;
     for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;
-    for (int d = 0; d < env.ndev; d++) env.tile_clocks[d].start();
+    for (int d = 0; d < env.ndev; d++) begin
+      env.tile_clocks[d].free_running = free_tile_clocks;
+      env.tile_clocks[d].start();
+    end
 
     // Releases land between clock edges
     repeat (16) @(posedge vif.ate_clk);

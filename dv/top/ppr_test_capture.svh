@@ -69,6 +69,7 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
 
   function new(string name);
     super.new(name);
+    free_tile_clocks = 1'b1;
     min_checks = 150;
   endfunction
 
@@ -138,6 +139,7 @@ endclass
 class ppr_test_capture_many_tiles extends ppr_test_capture_base;
   function new(string name);
     super.new(name);
+    free_tile_clocks = 1'b1;
     min_checks = 2000;
   endfunction
 
@@ -172,6 +174,7 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
 
   function new(string name);
     super.new(name);
+    free_tile_clocks = 1'b1;
     min_checks = 80;
   endfunction
 
@@ -242,6 +245,7 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
 
   function new(string name);
     super.new(name);
+    free_tile_clocks = 1'b1;
     min_checks = 60;
   endfunction
 

@@ -322,6 +322,7 @@ endclass
 class ppr_test_capture_timeout extends ppr_test;
   function new(string name);
     super.new(name);
+    free_tile_clocks = 1'b1;
     min_checks = 80;
   endfunction
 
