@@ -440,15 +440,15 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
                    "model flags after the reference fault differ from the hand-worked values");
     check_compare("mode 1, two SCANs");
 
-    // MODE rewritten with the value it holds clears the results
+    // MODE rewritten with the value it holds clears the results, and one read
+    // after a clean SCAN shows both
     fault(8, slot_chan(4), 2);
     send(bcast_scan(4'b0010, 6, 2'd1));
     write_compare(0, 2'd1);
     ppr_log::check(env.models[0].cmp_fail == '0, "model kept flags after MODE was written");
-    check_compare("mode 1 rewritten");
     send(bcast_scan(4'b0010, 10, 2'd1));
     quiet();
-    check_compare("mode 1, clean SCAN");
+    check_compare("mode 1 rewritten, clean SCAN");
 
     // Expected and mask: a compared fault flags, a masked one does not
     write_compare(0, 2'd2);
