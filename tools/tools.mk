@@ -13,8 +13,11 @@ SIM_DEF_OPT  = +define+
 # Elaboration check by the synthesis tool
 ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ppr_clock_gate
 
+# Equivalence of a surviving mutant from a common reset
+EQUIV_RESET_CMD = tools/equiv_reset.sh
+
 # Presence of the tools
-TOOLS_USED   = poppy gatesyn
+TOOLS_USED   = poppy gatesyn eqcheck
 
 # Synthesis at the slow corner, with the timing estimate
 SYNTH_CMD    = tools/synth.sh
