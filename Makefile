@@ -11,7 +11,7 @@ TOP         = ppr_hstap
 UNIT_TESTS  = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 CFLAGS_DPI  = -O2 -fPIC -shared
 
-export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT
+export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
 .PHONY: openocd synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
