@@ -43,6 +43,7 @@ module ppr_capture
   // Core side
   // ---------------------------------------------------------------------------
   logic                req_q;
+  logic                flush_q;
   logic [   TAG_W-1:0] tag_q;
   logic                armed_q;
   logic                acked_q;
@@ -99,6 +100,19 @@ module ppr_capture
     end
   end
 
+  // Functional side flush. A cancel or a core reset holds the functional side
+  // in reset until the forced return has ended. Without it a train stopped
+  // with its enable set, by a functional clock that halted, would keep that
+  // enable and its stale request, and the next request would pass core clock
+  // pulses or resume the old train as soon as the functional clock ran again.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_q <= 1'b1;
+    end else begin
+      flush_q <= drop || (return_q != '0 && return_q != RETURN_W'(RETURN_CYCLES));
+    end
+  end
+
   // Forced return. The mux is held in reset for a few cycles after a grace
   // period, so it comes back to the core clock even when the functional clock
   // has stopped. Its reset state passes the core clock, so the reset asserted
@@ -136,6 +150,7 @@ module ppr_capture
   // ---------------------------------------------------------------------------
   // Functional side
   // ---------------------------------------------------------------------------
+  logic                func_arst_n;
   logic                func_rst_sync_n;
   logic                req_synced;
   logic [   TAG_W-1:0] tag_synced;
@@ -152,9 +167,11 @@ module ppr_capture
   logic [         5:0] spacing_q;
   logic                train_done_q;
 
+  assign func_arst_n = func_rst_n && !flush_q;
+
   ppr_reset_sync u_func_reset_sync (
       .clk   (func_clk),
-      .arst_n(func_rst_n),
+      .arst_n(func_arst_n),
       .rst_n (func_rst_sync_n)
   );
 
@@ -315,7 +332,7 @@ module ppr_capture
   // The checks read resets as data, which lint reports as mixed use
   // verilator lint_off SYNCASYNCNET
   a_start_when_idle :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) start |-> idle);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) start |-> idle && !flush_q);
 
   a_no_scan_pulse_in_capture :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

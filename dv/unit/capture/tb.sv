@@ -51,6 +51,7 @@ module tb;
   logic [TILES-1:0][1:0] pulses;
   logic [TILES-1:0][5:0] spacing;
   logic [TILES-1:0]      ack_raised;
+  bit   [TILES-1:0]      enable_at_stop;
 
   for (genvar tile = 0; tile < TILES; tile++) begin : g_dut
     ppr_capture u_dut (
@@ -70,6 +71,7 @@ module tb;
 
     // The acknowledge in the functional domain, to cross it with a cancel
     assign ack_raised[tile] = u_dut.ack_q;
+    always @(posedge func_stop[tile]) enable_at_stop[tile] = u_dut.func_en_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -295,6 +297,45 @@ module tb;
     scan_pulses_flow(tile);
   endtask
 
+  // A train stopped by its clock with the enable for its next pulse set is
+  // cancelled. The next request, issued with the clock still stopped, must
+  // see no pulse, and a request during which the clock starts again must get
+  // one whole train of its own.
+  task automatic stale_enable(int tile);
+    bit ok;
+    pulses[tile]  = 2'd3;
+    spacing[tile] = 6'd1;
+    fork
+      begin
+        wait (train_len[tile] == 1);
+        @(negedge func_clk[tile]);
+        func_stop[tile] = 1'b1;
+      end
+      request(tile, 150, ok);
+    join
+    check(!ok && trains[tile].size() == 1 && trains[tile][0] == 1, $sformatf(
+          "tile %0d: stopped train gave %p, acknowledged %0b", tile, trains[tile], ok));
+    check(enable_at_stop[tile], $sformatf("tile %0d: train enable not set at the stop", tile));
+
+    request(tile, 100, ok);
+    check(!ok && trains[tile].size() == 0, $sformatf(
+          "tile %0d: %p pulses with the clock still stopped", tile, trains[tile]));
+    scan_pulses_flow(tile);
+
+    pulses[tile]  = 2'd2;
+    spacing[tile] = 6'd2;
+    fork
+      begin
+        repeat ($urandom_range(5, 40)) @(posedge core_clk);
+        func_stop[tile] = 1'b0;
+      end
+      request(tile, TIMEOUT_CYCLES, ok);
+    join
+    check(ok, $sformatf("tile %0d: capture not acknowledged after the restart", tile));
+    expect_train(tile, 3);
+    scan_pulses_flow(tile);
+  endtask
+
   // An acknowledge that crosses a cancel is discarded, and the next request
   // gets its own train.
   task automatic late_acknowledge(int tile);
@@ -417,6 +458,7 @@ module tb;
       fork
         begin
           stopped_clock(t);
+          stale_enable(t);
           late_acknowledge(t);
           reset_mid_train(t);
         end
