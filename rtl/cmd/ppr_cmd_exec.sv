@@ -21,6 +21,7 @@ module ppr_cmd_exec
     output chsel_wr_t                     chsel,
     input  sel_count_t                    sel_count,
     input  logic                          scan_idle,
+    input  logic                          capture_done,
     input  logic                          scan_abandon,
     output logic                          bridge_job_valid,
     output scan_job_t                     bridge_job,
@@ -343,7 +344,7 @@ module ppr_cmd_exec
   assign resp_empty = resp_count_q == '0;
 
   // The SCANR of a capturing SCAN is the newest entry, and it waits until the
-  // capture can no longer be abandoned.
+  // engine reports the capture done or abandoned.
   assign resp_valid = !resp_empty && !(capture_pending_q && resp_count_q == RESP_CW'(1));
   assign resp_pop   = resp_valid && resp_ready && emit_last;
 
@@ -380,8 +381,9 @@ module ppr_cmd_exec
       (!check_bridge || (idle_ok && !bridge_job_valid));
   assign reject       = check_done && !check_pass;
 
-  // The engine reports an abandoned SCAN before it goes idle
-  assign capture_resolved = capture_pending_q && !head_issued_q && idle_ok && !scan_abandon;
+  // The engine reports exactly one outcome per capturing SCAN, in SCAN order,
+  // and only one such SCAN is unresolved at a time.
+  assign capture_resolved = capture_pending_q && capture_done;
 
   // Register writes wait for a record boundary with the engine empty
   assign reg_apply_grant = reg_apply_req && state_q == ST_HEAD && !head_issued_q &&
@@ -473,7 +475,9 @@ module ppr_cmd_exec
             beat_pop    = 1'b1;
             done        = 1'b1;
             clear_taken = 1'b1;
-          end else if (hold_q) begin
+          end else if (hold_q && !head_issued_q) begin
+            // Dropped in hold, except a SCAN already handed over, whose
+            // payload the engine drains
             beat_pop   = 1'b1;
             done       = head_beat.beat.last;
             state_next = head_beat.beat.last ? ST_HEAD : ST_DROP;
@@ -864,8 +868,9 @@ module ppr_cmd_exec
   assert property (issue && check_bridge |-> idle_ok && check_head);
   assert property (reg_apply_grant |-> !payload_valid && !bridge_pay_valid && !scan_desc_valid);
   assert property (reg_apply_grant |-> !chs_start && !tap_reset && !issue && beat_pop == 1'b0);
-  // One unresolved capture at a time, and an abandon only for it
+  // One unresolved capture at a time, and an outcome only for it
   assert property (scan_abandon |-> capture_pending_q);
+  assert property (capture_done |-> capture_pending_q && !scan_abandon);
   assert property (capture_pending_q |-> !issue);
   // Response queue
   assert property (resp_count_q <= RESP_CW'(RESP_DEPTH));

@@ -47,7 +47,8 @@ module ppr_scan_dist
     output logic [GROUP_CHANS-1:0]        sample_mask,
     input  logic                          collect_idle,
 
-    // Capture timeouts
+    // Capture outcome of every SCAN with C
+    output logic                          capture_done,
     output logic                          scan_abandon,
     output logic                          capture_timeout,
     output logic [$clog2(NUM_GROUPS)-1:0] timeout_tile,
@@ -435,6 +436,7 @@ module ppr_scan_dist
       .scan_done       (seq_done),
       .capture_ok       (capture_ok),
       .capture_abandoned(capture_abandoned),
+      .capture_done     (capture_done),
       .scan_abandon     (scan_abandon),
       .capture_timeout  (capture_timeout),
       .timeout_tile     (timeout_tile),
@@ -543,6 +545,10 @@ module ppr_scan_dist
   a_abandon_before_idle :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       scan_abandon |-> ctx_count != '0 && !scan_idle);
+
+  a_done_in_flight :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      capture_done |-> ctx_count != '0 && !scan_idle);
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

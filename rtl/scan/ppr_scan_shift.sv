@@ -46,6 +46,7 @@ module ppr_scan_shift
     // Capture outcome of the SCAN at the head
     output logic                          capture_ok,
     output logic                          capture_abandoned,
+    output logic                          capture_done,
     output logic                          scan_abandon,
     output logic                          capture_timeout,
     output logic [$clog2(NUM_GROUPS)-1:0] timeout_tile,
@@ -401,21 +402,26 @@ module ppr_scan_shift
   // The acknowledges are watched in every core cycle, so the job can go to
   // the collector before the plan that raises SE, and the first shift is
   // not held back by it. Until the requests are out the acknowledges still
-  // show the previous capture.
+  // show the previous capture. They stay up until the next request, so once
+  // all are in, the capture can no longer time out and its done is final.
   logic issued_q;
   logic acked_all_q;
+  logic done_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       issued_q    <= 1'b0;
       acked_all_q <= 1'b0;
+      done_q      <= 1'b0;
     end else begin
       issued_q    <= state_q == SEQ_WAIT && (issued_q || (apply_tick && plan_start_q != '0));
       acked_all_q <= state_q == SEQ_WAIT && issued_q && cap_missing == '0;
+      done_q      <= state_q == SEQ_WAIT && issued_q && cap_missing == '0 && !acked_all_q;
     end
   end
 
   assign capture_ok        = ok_q || acked_all_q;
+  assign capture_done      = done_q;
   assign capture_abandoned = abandoned_q;
   assign scan_abandon      = abandon_q;
   assign capture_timeout   = abandon_q;
@@ -667,6 +673,16 @@ module ppr_scan_shift
   a_no_scan_edge_in_capture :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       chan_any_q |-> cap_idle == '1);
+
+  // One capture outcome per capturing SCAN, and a done is never followed by
+  // an abandon of the same SCAN
+  a_done_or_abandon :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !(done_q && abandon_q));
+
+  a_no_abandon_after_done :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      plan_tick && acked_all_q |-> !abandon_d);
 
   a_drain_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) drain_q |-> !pop);

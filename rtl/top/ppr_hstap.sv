@@ -194,6 +194,7 @@ module ppr_hstap
   logic       overflow;
   logic       record_overflow;
   logic [10:0] free_words;
+  logic       capture_done;
   logic       scan_abandon;
   logic       bridge_job_valid;
   scan_job_t  bridge_job;
@@ -236,6 +237,7 @@ module ppr_hstap
     .chsel          (chsel),
     .sel_count      (sel_count),
     .scan_idle      (scan_idle),
+    .capture_done    (capture_done),
     .scan_abandon    (scan_abandon),
     .bridge_job_valid(bridge_job_valid),
     .bridge_job      (bridge_job),
@@ -332,6 +334,7 @@ module ppr_hstap
     .sample_expected (sample_expected),
     .sample_mask     (sample_mask),
     .collect_idle    (collect_idle),
+    .capture_done    (capture_done),
     .scan_abandon    (scan_abandon),
     .capture_timeout (capture_timeout),
     .timeout_tile    (timeout_tile),

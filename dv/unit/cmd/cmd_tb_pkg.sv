@@ -89,9 +89,13 @@ package cmd_tb_pkg;
   // ---------------------------------------------------------------------------
   // Expected outputs
   // ---------------------------------------------------------------------------
+  // A response may start only after the engine has reported captures_before
+  // captures, which counts every SCAN with C up to its own record.
   class exp_resp;
     logic [31:0] cols[$];
     int unsigned payload_cols;
+    int unsigned captures_before;
+    bit          capture_scan;
   endclass
 
   class exp_record;
@@ -144,6 +148,7 @@ package cmd_tb_pkg;
     regs_t              regs;
     // The next SCAN with C is abandoned by the engine
     bit                 abandon_next;
+    int unsigned        captures;
 
     // Expected outputs
     exp_record          recs          [ $];
@@ -175,6 +180,7 @@ package cmd_tb_pkg;
       bridge_entry  = 0;
       abandon_next  = 0;
       abandons      = 0;
+      captures      = 0;
       regs          = REGS_RESET;
       format_errors = 0;
       layout_errors = 0;
@@ -319,6 +325,16 @@ package cmd_tb_pkg;
     endfunction
 
     function void execute(logic [31:0] cols[$], bit respond);
+      int unsigned first = resps.size();
+      int unsigned taken = captures;
+      execute_record(cols, respond);
+      for (int unsigned i = first; i < resps.size(); i++) begin
+        resps[i].captures_before = captures;
+        resps[i].capture_scan    = captures != taken;
+      end
+    endfunction
+
+    function void execute_record(logic [31:0] cols[$], bit respond);
       logic [ 7:0] code = cols[0][15:8];
       logic [15:0] field = {cols[0][23:16], cols[0][31:24]};
       if (hold) return;
@@ -382,6 +398,7 @@ package cmd_tb_pkg;
               scans.push_back(s);
             end
             // An abandoned SCAN reaches the engine but returns no SCANR
+            if (id != SCAN_ID_BRIDGE && s.desc.icsu[ICSU_C] && cfg.has_capture) captures++;
             if (id != SCAN_ID_BRIDGE && abandon_next && s.desc.icsu[ICSU_C] && cfg.has_capture) begin
               s.abandon    = 1;
               abandon_next = 0;

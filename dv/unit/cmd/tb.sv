@@ -19,6 +19,22 @@ module tb;
     READY_STALL
   } ready_e;
 
+  // When the engine stand-in reports the capture of a SCAN with C: soon
+  // after the SCANs before it have streamed, long after its own payload, or
+  // either at random
+  typedef enum {
+    CAPTURE_EARLY,
+    CAPTURE_LATE,
+    CAPTURE_RANDOM
+  } capture_e;
+
+  typedef struct {
+    int unsigned scan;
+    bit          abandon;
+    bit          late;
+    int unsigned delay;
+  } capture_t;
+
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
   // ---------------------------------------------------------------------------
@@ -58,6 +74,7 @@ module tb;
   logic              overflow;
   logic              record_overflow;
   logic       [10:0] free_words;
+  logic              capture_done;
   logic              scan_abandon;
   logic              bridge_job_valid;
   scan_job_t         bridge_job;
@@ -99,6 +116,7 @@ module tb;
       .chsel          (chsel),
       .sel_count      (sel_count),
       .scan_idle      (scan_idle),
+      .capture_done   (capture_done),
       .scan_abandon   (scan_abandon),
       .bridge_job_valid(bridge_job_valid),
       .bridge_job     (bridge_job),
@@ -168,9 +186,16 @@ module tb;
   exp_scan                         open_scan;
   logic        [             31:0] payload_cols       [         $];
   int unsigned                     scans_seen;
-  int unsigned                     abandon_delay;
   int unsigned                     abandons_seen;
-  bit                              abandon_owed;
+  capture_e                        capture_mode;
+  capture_t                        capture_q          [         $];
+  int unsigned                     scans_taken;
+  int unsigned                     scans_streamed;
+  int unsigned                     captures_taken;
+  int unsigned                     captures_fired;
+  int unsigned                     early_scanrs;
+  int unsigned                     overlaps;
+  bit                              last_capture;
 
   // Bridge responder
   bit                              bridge_active;
@@ -242,7 +267,37 @@ module tb;
         check(scan_desc == model.scans[scans_seen].desc, $sformatf(
               "descriptor %p, expected %p", scan_desc, model.scans[scans_seen].desc));
       end
+      // Every capturing SCAN gets one outcome, in SCAN order
+      if (CFG.has_capture && scan_desc.icsu[ICSU_C]) begin
+        capture_t event_new;
+        event_new.scan    = scans_taken;
+        event_new.abandon = scans_seen < model.scans.size() && model.scans[scans_seen].abandon;
+        case (capture_mode)
+          CAPTURE_EARLY: begin
+            event_new.late  = 0;
+            event_new.delay = $urandom_range(0, 3);
+          end
+          CAPTURE_LATE: begin
+            event_new.late  = 1;
+            event_new.delay = $urandom_range(20, 150);
+          end
+          default: begin
+            event_new.late  = $urandom_range(0, 1);
+            event_new.delay = $urandom_range(0, 40);
+          end
+        endcase
+        capture_q.push_back(event_new);
+      end
+
+      // A SCAN is handed over only when every capture before it has been
+      // reported
+      check(captures_fired == captures_taken, $sformatf(
+            "SCAN handed over with %0d captures unreported", captures_taken - captures_fired));
+      if (inflight != 0 && last_capture) overlaps++;
+      last_capture = CFG.has_capture && scan_desc.icsu[ICSU_C];
+      if (last_capture) captures_taken++;
       scans_seen++;
+      scans_taken++;
       inflight++;
     end
 
@@ -269,12 +324,8 @@ module tb;
           end
         end
         payload_cols.delete();
-        if (open_scan.abandon) begin
-          abandon_owed  = 1;
-          abandon_delay = $urandom_range(0, 30);
-        end else begin
-          inflight--;
-        end
+        inflight--;
+        scans_streamed++;
         drain = $urandom_range(0, 12);
       end
     end
@@ -283,21 +334,18 @@ module tb;
 
     // Zero-frame SCANs have no payload beat
     if (inflight != 0 && model.scans.size() != 0 && scans_seen != 0 && model.scans[0].payload.size() == 0 &&
-        !payload_valid && !abandon_owed) begin
+        !payload_valid) begin
       open_scan = model.scans.pop_front();
       scans_seen--;
-      if (open_scan.abandon) begin
-        abandon_owed  = 1;
-        abandon_delay = $urandom_range(0, 30);
-      end else begin
-        inflight--;
-      end
+      inflight--;
+      scans_streamed++;
     end
 
     // Table writes, only with the engine empty
     if (chsel_valid) begin
       chsel_seen++;
-      check(inflight == 0 && !bridge_active, "CH-SELECT applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active && capture_q.size() == 0,
+            "CH-SELECT applied while a SCAN is in the engine");
       if (model.chsels.size() == 0) begin
         check(1'b0, "table write with nothing expected");
       end else begin
@@ -312,7 +360,8 @@ module tb;
     // RESET requests
     if (tap_reset_valid) begin
       taps_seen++;
-      check(inflight == 0 && !bridge_active, "RESET applied while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active && capture_q.size() == 0,
+            "RESET applied while a SCAN is in the engine");
       if (model.taps.size() == 0) begin
         check(1'b0, "TAP reset with nothing expected");
       end else begin
@@ -326,7 +375,8 @@ module tb;
   task automatic monitor_bridge();
     if (bridge_job_valid && bridge_job_ready) begin
       bridge_jobs_seen++;
-      check(inflight == 0 && !bridge_active, "bridge job while the engine or bridge is busy");
+      check(inflight == 0 && !bridge_active && capture_q.size() == 0,
+            "bridge job while the engine or bridge is busy");
       if (model.bridge_scans.size() == 0) begin
         check(1'b0, "bridge job with nothing expected");
       end else begin
@@ -365,7 +415,8 @@ module tb;
     if (reg_apply_grant) begin
       grants_seen++;
       check(reg_apply_req, "grant without a request");
-      check(inflight == 0 && !bridge_active && !abandon_owed, "grant while a SCAN is in the engine");
+      check(inflight == 0 && !bridge_active && capture_q.size() == 0,
+            "grant while a SCAN is in the engine");
       check(!payload_valid && !scan_desc_valid && !bridge_job_valid && !chsel_valid,
             "grant during a hand-over");
       if (cycle - request_cycle > longest_wait) longest_wait = cycle - request_cycle;
@@ -439,6 +490,15 @@ module tb;
 
   task automatic monitor_resp();
     if (!(resp_valid && resp_ready)) return;
+
+    // A response starts only once every capture of its own and earlier
+    // records has been reported
+    if (resp_cols.size() == 0 && model.resps.size() != 0) begin
+      check(captures_fired >= model.resps[0].captures_before, $sformatf(
+            "response %h started with %0d of %0d captures reported", resp.data, captures_fired,
+            model.resps[0].captures_before));
+      if (model.resps[0].capture_scan && !scan_idle) early_scanrs++;
+    end
     if (resp_cols.size() == 0) resp_payload_cols = resp.payload_cols;
     else check(resp.payload_cols == '0, "payload_cols off the first column");
     resp_cols.push_back(resp.data);
@@ -484,6 +544,7 @@ module tb;
       resp_ready      <= 1'b0;
       scan_idle       <= 1'b1;
       sel_count       <= '0;
+      capture_done    <= 1'b0;
       scan_abandon    <= 1'b0;
       bridge_job_ready <= 1'b0;
       bridge_pay_ready <= 1'b0;
@@ -534,16 +595,24 @@ module tb;
       if (drain != 0) drain--;
       if (settle != 0) settle--;
 
-      // Abandon pulse of a capturing SCAN, ahead of the engine going idle
+      // Capture outcome of the oldest capturing SCAN, once the SCANs before
+      // it have streamed (and its own too when late), ahead of the engine
+      // going idle
+      if (capture_done || scan_abandon) captures_fired++;
+      capture_done <= 1'b0;
       scan_abandon <= 1'b0;
-      if (abandon_owed) begin
-        if (abandon_delay != 0) begin
-          abandon_delay--;
+      if (capture_q.size() != 0 &&
+          scans_streamed >= capture_q[0].scan + (capture_q[0].late ? 1 : 0)) begin
+        if (capture_q[0].delay != 0) begin
+          capture_q[0].delay--;
         end else begin
-          scan_abandon  <= 1'b1;
-          abandon_owed  = 0;
-          abandons_seen++;
-          inflight--;
+          if (capture_q[0].abandon) begin
+            scan_abandon <= 1'b1;
+            abandons_seen++;
+          end else begin
+            capture_done <= 1'b1;
+          end
+          void'(capture_q.pop_front());
         end
       end
 
@@ -573,7 +642,7 @@ module tb;
         request_cycle = cycle;
       end
 
-      scan_idle       <= inflight == 0 && drain == 0 && settle == 0 && !abandon_owed;
+      scan_idle       <= inflight == 0 && drain == 0 && settle == 0 && capture_q.size() == 0;
       scan_desc_ready <= ready_value(desc_mode);
       payload_ready   <= ready_value(payload_mode);
       resp_ready      <= ready_value(resp_mode);
@@ -591,7 +660,7 @@ module tb;
     while (quiet < 60) begin
       @(posedge core_clk);
       quiet = (rec_valid || resp_valid || scan_desc_valid || payload_valid || chsel_valid ||
-               bridge_active || bridge_job_valid || abandon_owed || model.bridge_scans.size() != 0 ||
+               bridge_active || bridge_job_valid || capture_q.size() != 0 || model.bridge_scans.size() != 0 ||
                model.resps.size() != 0 || model.scans.size() != 0 || model.chsels.size() != 0) ? 0 : quiet + 1;
       if (cycle - start > 150000) begin
         $display("stuck: resps %0d scans %0d chsels %0d taps %0d", model.resps.size(),
@@ -700,8 +769,14 @@ module tb;
     overflow_phase     = 0;
     lost_records       = 0;
     abandons_seen      = 0;
-    abandon_owed       = 0;
-    abandon_delay      = 0;
+    capture_mode       = CAPTURE_RANDOM;
+    scans_taken        = 0;
+    scans_streamed     = 0;
+    captures_taken     = 0;
+    captures_fired     = 0;
+    early_scanrs       = 0;
+    overlaps           = 0;
+    last_capture       = 0;
     bridge_active      = 0;
     bridge_drain       = 0;
     bridge_jobs_seen   = 0;
@@ -1046,6 +1121,60 @@ module tb;
       check(model.abandons == (CFG.has_capture ? 8 : 0), $sformatf(
             "%0d SCANs abandoned, expected 8", model.abandons));
       check(model.layout_errors == layout_count, "layout errors in the abandon phase");
+    end
+
+    // Capture outcomes against the SCANR and the records behind it: reported
+    // while the SCAN still streams, long after its payload has gone, and an
+    // abandon right after the done of the SCAN before
+    begin
+      automatic int unsigned abandons_before = model.abandons;
+      automatic int unsigned early_before = early_scanrs;
+      automatic int unsigned overlaps_before = overlaps;
+      gap_percent  = 0;
+      capture_mode = CAPTURE_EARLY;
+      model.add_packet(pkt_chselect(16'd9, '{16'h0FF3}));
+      for (int i = 0; i < 16; i++) begin
+        model.add_packet(fitting_scan(8'd9, $urandom_range(40, 300), 4'b0111));
+        if (i % 4 == 1) model.add_packet(pkt_scan(8'd9, 4'b0100, 0, 0));
+        if (i % 4 == 2) model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+        if (i % 4 == 3) model.add_packet(fitting_scan(8'd9, $urandom_range(1, 40)));
+      end
+      run_phase("capture_early");
+
+      capture_mode = CAPTURE_LATE;
+      resp_mode    = READY_ALWAYS;
+      for (int i = 0; i < 10; i++) begin
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 60), (i % 2 == 0) ? 4'b0110 : 4'b0111));
+        model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+        if (i % 3 == 0) model.add_packet(fitting_scan(8'd9, $urandom_range(1, 20)));
+      end
+      run_phase("capture_late");
+
+      capture_mode = CAPTURE_EARLY;
+      resp_mode    = READY_RANDOM;
+      for (int i = 0; i < 8; i++) begin
+        model.add_packet(fitting_scan(8'd9, $urandom_range(100, 300), 4'b0111));
+        if (i % 2 == 1) model.add_packet(fitting_scan(8'd9, $urandom_range(1, 30)));
+        model.abandon_next = 1;
+        if (i % 4 == 0) p = pkt_scan(8'd9, 4'b0100, 0, 0);
+        else p = fitting_scan(8'd9, $urandom_range(1, 80), 4'b0111);
+        model.add_packet(p);
+        model.abandon_next = 0;
+        model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 40), 4'b0110));
+        model.add_clear(null, i % 2 == 0);
+      end
+      run_phase("abandon_after_done");
+      capture_mode = CAPTURE_RANDOM;
+      gap_percent  = 20;
+      check(model.abandons - abandons_before == (CFG.has_capture ? 8 : 0), $sformatf(
+            "%0d SCANs abandoned after a done, expected 8", model.abandons - abandons_before));
+      if (CFG.has_capture) begin
+        check(early_scanrs > early_before, "no SCANR of a capturing SCAN left before the engine emptied");
+        check(overlaps > overlaps_before, "no SCAN handed over behind a capturing SCAN in flight");
+      end
+      $display("capture order: %0d early SCANRs, %0d hand-overs behind a capturing SCAN",
+               early_scanrs - early_before, overlaps - overlaps_before);
     end
 
     // RX buffer overflow with the executor stalled by its responses

@@ -60,6 +60,7 @@ module tb;
   // Unrelated periods from 600 MHz down and unrelated phases, one per tile
   logic [NUM_GROUPS-1:0] func_clk;
   logic [NUM_GROUPS-1:0] func_rst_n;
+  logic                  capture_done;
   logic                  scan_abandon;
   logic                  capture_timeout;
   logic [           4:0] timeout_tile;
@@ -103,6 +104,7 @@ module tb;
       .sample_expected (sample_expected),
       .sample_mask     (sample_mask),
       .collect_idle    (collect_idle),
+      .capture_done    (capture_done),
       .scan_abandon    (scan_abandon),
       .capture_timeout (capture_timeout),
       .timeout_tile    (timeout_tile),

@@ -48,6 +48,7 @@ module tb;
   // Unrelated periods from 600 MHz down and unrelated phases, one per tile
   logic [NUM_GROUPS-1:0] func_clk;
   logic [NUM_GROUPS-1:0] func_rst_n;
+  logic                  capture_done;
   logic                  scan_abandon;
   logic                  capture_timeout;
   logic [           4:0] timeout_tile;
@@ -90,6 +91,7 @@ module tb;
       .sample_expected (sample_expected),
       .sample_mask     (sample_mask),
       .collect_idle    (collect_idle),
+      .capture_done    (capture_done),
       .scan_abandon    (scan_abandon),
       .capture_timeout (capture_timeout),
       .timeout_tile    (timeout_tile),
@@ -249,8 +251,55 @@ module tb;
     return txn;
   endfunction
 
+  // Capture outcomes of the SCANs with C, in SCAN order. A done must follow
+  // every train edge of its SCAN, and the lost SCAN of the timeout phase
+  // must be abandoned.
+  typedef struct {
+    bit     lost;
+    longint edges;
+  } outcome_t;
+
+  outcome_t    outcome_q[$];
+  longint      train_edges;
+  longint      train_edges_due;
+  int unsigned capture_dones;
+  int unsigned captures_taken;
+  int unsigned outcomes_seen;
+
+  function automatic void expect_outcome(scan_txn txn, bit lost);
+    if (!CFG_BUILD.has_capture || !txn.desc.icsu[ICSU_C]) return;
+    if (!lost) train_edges_due += longint'($countones(txn.sel)) * (longint'(regs.pulses) + 1);
+    outcome_q.push_back('{lost: lost, edges: train_edges_due});
+  endfunction
+
+  always @(posedge core_clk) begin
+    if (core_rst_n && !in_reset && (capture_done || scan_abandon)) begin
+      check(!(capture_done && scan_abandon), "capture done and abandon together");
+      outcomes_seen++;
+      if (outcome_q.size() == 0) begin
+        fail("capture outcome with no SCAN with C outstanding");
+      end else begin
+        outcome_t head;
+        head = outcome_q.pop_front();
+        if (capture_done) begin
+          capture_dones++;
+          check(!head.lost, "capture done for the SCAN that must time out");
+          check(train_edges == head.edges, $sformatf(
+                "capture done after %0d train edges, want %0d", train_edges, head.edges));
+        end else begin
+          check(head.lost, "abandon of a SCAN whose tiles all run");
+        end
+      end
+    end
+    if (core_rst_n && !in_reset && scan_idle) begin
+      check(outcomes_seen == captures_taken, $sformatf(
+            "scan_idle with %0d capture outcomes outstanding", captures_taken - outcomes_seen));
+    end
+  end
+
   task automatic send_scan(scan_txn txn);
     scan_job_t expected;
+    expect_outcome(txn, 1'b0);
     expect_scan(txn);
     expected.desc       = txn.desc;
     expected.sel        = txn.sel;
@@ -271,6 +320,7 @@ module tb;
       desc_txn = null;
     end else begin
       if (scan_desc_valid && scan_desc_ready) begin
+        if (CFG_BUILD.has_capture && scan_desc.icsu[ICSU_C]) captures_taken++;
         for (int unsigned index = 0;; index++) begin
           logic done;
           if (desc_txn.cols.size() == 0) break;
@@ -425,7 +475,10 @@ module tb;
       check((now - grid_ps) % scan_ps() == 0, $sformatf("chan %0d: edge off the scan clock grid",
                                                         chan));
     end
-    if (!tile_scan_en[group] && CFG_BUILD.has_capture) capture_edges++;
+    if (!tile_scan_en[group] && CFG_BUILD.has_capture) begin
+      capture_edges++;
+      train_edges++;
+    end
     if (tile_scan_en[group]) begin
       token = chan_scan_in[chan] ? TOKEN_ONE : TOKEN_ZERO;
       if (se_rise_ps[group] >= 0) begin
@@ -572,6 +625,11 @@ module tb;
     exp_jobs.delete();
     desc_q.delete();
     beat_q.delete();
+    outcome_q.delete();
+    captures_taken  = 0;
+    outcomes_seen   = 0;
+    train_edges     = 0;
+    train_edges_due = 0;
     grid_ps = -1;
   endtask
 
@@ -929,6 +987,7 @@ module tb;
     wait_idle();
     func_stop[5] = 1'b1;
     lost         = make_scan(8'd6, 4'b0111, 300, 2, 1'b0);
+    expect_outcome(lost, 1'b1);
     desc_q.push_back(lost);
     send_scan(make_scan(8'd7, 4'b0111, 25, 1, 1'b0));
     send_scan(make_scan(8'd6, 4'b0011, 20, 5, 1'b0));
@@ -1021,7 +1080,9 @@ module tb;
     capture_stream(8);
     if (CFG_BUILD.has_capture) capture_timeout_phase();
 
-    $display("%0d shift edges, %0d capture edges", shift_edges, capture_edges);
+    $display("%0d shift edges, %0d capture edges, %0d capture dones", shift_edges, capture_edges,
+             capture_dones);
+    if (CFG_BUILD.has_capture) check(capture_dones > 20, "too few capture dones");
     if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
       $finish;
