@@ -412,6 +412,8 @@ The executor takes committed records and markers in order.
   and the collector. The tables and modes therefore never change under a SCAN in
   flight.
 * A SCAN acts on the chains only after its whole packet has passed CRC.
+* In a build with capture controllers the records after a SCAN with C start once
+  its capture has been acknowledged at every participating tile (section 7.3).
 * A FAIL marker starts error hold and a CLEAR marker ends it. Every record between
   them is discarded with no response.
 
@@ -558,16 +560,35 @@ tile has switched back. A request not acknowledged within TIMEOUT scan cycles of
 its issue times out (section 8.1), and TIMEOUT 0 acts as 1. When several tiles of
 one SCAN time out, TIMEOUT_TILE names the lowest of them. The return to the scan
 clock after a timeout needs no functional clock edge, and it can cut short a pulse
-of a functional clock that still runs but is too slow for the timeout.
+of a functional clock that still runs but is too slow for the timeout. The
+controller drops the train that timed out, also when its functional clock has
+stopped, so it gives no further pulse of that train and the next request of the
+tile gets exactly one whole train of its own.
 
 Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
 overlap the capture of the next.
 
-In a build with capture controllers a capture can still be abandoned after the
-SCAN has been handed to the engine. The SCANR of a SCAN with C is therefore
-issued only when the SCAN has left the engine and the collector, and the records
-behind it wait until then.
+In a build with capture controllers a capture can time out after its SCAN has
+been handed to the engine. The engine reports one outcome for every SCAN with C,
+in SCAN order. Either every participating controller has acknowledged, or the
+SCAN is abandoned (section 8.1). An acknowledged capture can no longer be
+abandoned. The executor holds back the SCANR of a SCAN with C, and every record
+after it, until that outcome is reported, and then proceeds as follows.
+
+=========================== =====================================================================
+Outcome                     Executor action
+=========================== =====================================================================
+acknowledged by every       the SCANR is released and the following records start while the SCAN
+participating tile          still shifts, so the next SCAN can be handed to the engine before this
+                            one has left it
+timed out                   no SCANR, the following records are discarded up to the next CLEAR
+                            marker, and the responses of earlier records are sent
+=========================== =====================================================================
+
+Responses leave in record order in both cases. CH-SELECT, RESET, RAW, a SCAN to
+the bridge and a register write still wait until every earlier SCAN has left the
+engine and the collector (section 6.2).
 
 A SCAN to the bridge starts when every earlier SCAN has left the engine and the
 collector, and the records behind it wait until the bridge has written its SCANR
@@ -923,7 +944,8 @@ core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected matc
                 counters cleared. tx_data is all zero while it is low. After release the TX sends
                 IDLE blocks until there is something to send. The channel clocks stay on the
                 scan clock through the reset and take no partial pulse, except that a capture
-                train in progress is cut and its tile returns to the scan clock at once.
+                train in progress is cut and its tile returns to the scan clock at once. The
+                controller drops the cut train as after a timeout (section 7.3).
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.
@@ -953,6 +975,8 @@ Requests                                                Outcome
 ======================================================= ==========================================================
 pin TAP and bridge write one register in one cycle      both apply in order, pin first, so the bridge value stays
 register write against a SCAN in flight                 applied at the first record boundary with the engine empty
+records behind a SCAN with C                            start once every participating tile has acknowledged the
+                                                        capture, discarded up to CLEAR after a timeout, section 7.3
 TARGET against records already queued                   queued records execute and respond in order, section 5.3
 TARGET ending and a packet starting in one word         the new packet uses the state after the TARGET
 CLEAR against a forwarded packet in progress            the packet is closed with E and T, then CLEAR is sent
