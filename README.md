@@ -83,7 +83,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 17 to 18 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
 | Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 20 to 22 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
 | Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
-| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 78.14% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
+| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 87.13% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
@@ -118,11 +118,6 @@ The features and checks below are not built or not run.
 * A top-level test of RAW mode. RAW is checked by the raw_loop unit testbench
   (four lane receivers and TX, COUNT 1, 1,000 and 0 ended by CLEAR and by a TAP
   reset, x1 and x4) and the cmd unit testbench.
-* A "capture done" signal from the scan engine to the executor. The executor
-  holds the records behind a capturing SCAN until that SCAN has left the engine,
-  so at the top level the update of one SCAN does not overlap the capture of
-  the next, which is why the duty with C, S and U in every SCAN is lower at the
-  top than in the scan_dist unit test.
 * Line and branch coverage, formal proofs and place and route (`make pnr`), and
   an equivalence proof of a netlist.
 
