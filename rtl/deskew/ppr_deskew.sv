@@ -208,13 +208,19 @@ module ppr_deskew
   logic [NUM_LANES-1:0] virt_used_d;
   logic [NUM_LANES-1:0] virt;
   logic [NUM_LANES-1:0] pos0_idle;
+  logic [NUM_LANES-1:0] pos0_control;
   logic [NUM_LANES-1:0] pos1_valid;
   logic [NUM_LANES-1:0] pos1_idle;
   logic [NUM_LANES-1:0] pos1_bond;
+  logic [NUM_LANES-1:0] pos1_control;
   logic [NUM_LANES-1:0] is_bond;
   logic [NUM_LANES-1:0] bond_wait;
   logic [NUM_LANES-1:0] bond_good;
   logic [NUM_LANES-1:0] lane_ok;
+
+  function automatic logic is_control(link_e link, logic bond_head);
+    return bond_head || link inside {LINK_XOFF, LINK_XON, LINK_CLEAR};
+  endfunction
 
   always_comb begin
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
@@ -224,6 +230,9 @@ module ppr_deskew
       pos1_idle[l]  = virt[l] ? head[l].link == LINK_IDLE
                               : next[l].idle_before || next[l].link == LINK_IDLE;
       pos1_bond[l] = virt[l] ? head[l].bond_head : next[l].bond_head && !next[l].idle_before;
+      pos0_control[l] = !virt[l] && is_control(head[l].link, head[l].bond_head);
+      pos1_control[l] = virt[l] ? is_control(head[l].link, head[l].bond_head) :
+          is_control(next[l].link, next[l].bond_head) && !next[l].idle_before;
       is_bond[l] = head_valid[l] && head[l].bond_head && next_valid[l] && next[l].bond_tail;
       bond_wait[l] = head_valid[l] && head[l].bond_head && !next_valid[l];
       bond_good[l] = head[l].bond_good;
@@ -335,12 +344,15 @@ module ppr_deskew
 
   // A bonded IDLE set (any IDLE in the set, so a damaged member goes too) is
   // removed in the same cycle as the set behind it, unless that one is a BOND
-  // set, so removal never costs a cycle.
+  // set, so removal never costs a cycle. IDLE beside a BOND packet or another
+  // link word is a split set, which only a lane out of place produces.
   logic heads_ready;
   logic set0_idle;
+  logic set0_mixed;
   logic set1_ready;
   logic set1_idle;
   logic set1_bond;
+  logic set1_mixed;
   logic bonded_read;
 
   assign heads_ready = &lane_ok;
@@ -348,8 +360,11 @@ module ppr_deskew
   assign set1_ready  = (pos1_valid | ~lane_active) == '1;
   assign set1_idle   = (pos1_idle & lane_active) != '0;
   assign set1_bond   = (pos1_bond & lane_active) != '0;
+  assign set0_mixed  = set0_idle && (pos0_control & lane_active) != '0;
+  assign set1_mixed  = set1_idle && (pos1_control & lane_active) != '0;
   assign bonded_read = !mode_x1 && !restart && aligned_q && !lane_loss && heads_ready;
-  assign use_pos1    = bonded_read && set0_idle && set1_ready && (set1_idle || !set1_bond);
+  assign use_pos1    = bonded_read && set0_idle && !set0_mixed && set1_ready && !set1_mixed
+                       && (set1_idle || !set1_bond);
 
   // The entry of each lane that the data set uses
   always_comb begin
@@ -422,7 +437,9 @@ module ppr_deskew
       virt_used_d = '0;
     end else if (bonded_read) begin
       // Bonded and aligned
-      if (set0_idle) begin
+      if (set0_mixed) begin
+        set_loss = 1'b1;
+      end else if (set0_idle) begin
         if (use_pos1) begin
           data_set = !set1_idle;
           for (int unsigned l = 0; l < NUM_LANES; l++) begin

@@ -398,6 +398,8 @@ package deskew_tb_pkg;
     word_t       word;
     bit          good;
     int unsigned odd_lane;
+    bit          slipped;
+    bit          relaxed;
     int unsigned first_set;
     int unsigned last_set;
   } item_t;
@@ -413,7 +415,9 @@ package deskew_tb_pkg;
   typedef enum {
     LANE_NONE,
     LANE_UNLOCK,
-    LANE_STALL
+    LANE_STALL,
+    LANE_REPEAT,
+    LANE_SKIP
   } lane_event_e;
 
   typedef struct {
@@ -453,6 +457,8 @@ package deskew_tb_pkg;
     int unsigned   partial_bonds      = 0;
     int unsigned   lock_events        = 0;
     int unsigned   stalls             = 0;
+    int unsigned   slips              = 0;
+    int unsigned   slip_losses        = 0;
     int unsigned   max_skew_aligned   = 0;
 
     // Phase, following an x1 link
@@ -466,6 +472,8 @@ package deskew_tb_pkg;
     int unsigned   ins_permille       = 0;
     int unsigned   del_permille       = 0;
     bit            aligned_at_end     = 0;
+    bit            slip_pending       = 0;
+    bit            relax_pending      = 0;
 
     // Logical lane of every set block goes to physical lane perm[k]
     function void start_phase(lanes_e value, int unsigned max_skew, bit zero_and_max = 1);
@@ -475,6 +483,8 @@ package deskew_tb_pkg;
       sets.delete();
       items.delete();
       events.delete();
+      slip_pending  = 0;
+      relax_pending = 0;
       for (int unsigned k = 0; k < NUM_LANES; k++) order[k] = k;
       if (n == 4) order.shuffle();
       else if ($urandom_range(1)) begin
@@ -508,6 +518,13 @@ package deskew_tb_pkg;
       it.word      = word;
       it.good      = good;
       it.odd_lane  = NUM_LANES;
+      it.slipped   = 0;
+      it.relaxed   = relax_pending;
+      // The first BOND or link-word set after a slip finds the lane out of place
+      if (kind inside {ITEM_BOND, ITEM_LINK}) begin
+        it.slipped   = slip_pending;
+        slip_pending = 0;
+      end
       it.first_set = first;
       it.last_set  = sets.size() - 1;
       items.push_back(it);
@@ -645,7 +662,24 @@ package deskew_tb_pkg;
       e.cycles     = cycles_held;
       events.push_back(e);
       if (kind == LANE_UNLOCK) lock_events++;
-      else stalls++;
+      else if (kind == LANE_STALL) stalls++;
+      else begin
+        slips++;
+        slip_pending  = 1;
+        relax_pending = 1;
+      end
+    endfunction
+
+    // One lane repeats or skips whole IDLE blocks inside a run of IDLE sets,
+    // as a lane does whose delay changes by that many blocks. After the loss
+    // the lane that is now ahead drops the difference at two blocks a cycle,
+    // which can start only when the latest lane reaches the broken set, so
+    // items may come late until a run of IDLE sets has drained the excess.
+    function void add_slip(lane_event_e kind, int unsigned logical, int unsigned blocks);
+      relax_pending = 0;
+      repeat (2) add_idle();
+      lane_event(kind, logical, blocks);
+      repeat (2 * blocks + 4) add_idle();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -681,9 +715,26 @@ package deskew_tb_pkg;
         for (int unsigned s = 0; s < sets.size(); s++) begin
           block_t b = sets[s].blk[k];
 
-          // Lock and stall events just ahead of this set
+          // Lane events just ahead of this set
           foreach (events[e]) begin
-            if (events[e].lane == p && events[e].before_set == s) begin
+            if (events[e].lane == p && events[e].before_set == s
+                && events[e].kind inside {LANE_REPEAT, LANE_SKIP}) begin
+              // Repeated blocks are sent IDLE without a mark, skipped sets are lost
+              if (events[e].kind == LANE_REPEAT) begin
+                repeat (events[e].cycles) begin
+                  cycle_t c = '0;
+                  c.valid[p] = 1'b1;
+                  c.blk[p]   = link_block(LINK_IDLE);
+                  lane_cycles[p].push_back(c);
+                  lane_locked[p].push_back(1);
+                end
+              end else begin
+                for (int unsigned j = 0; j < events[e].cycles && s < sets.size(); j++) begin
+                  drive[p].push_back(-1);
+                  s++;
+                end
+              end
+            end else if (events[e].lane == p && events[e].before_set == s) begin
               int unsigned skip = 0;
               // A stall is felt once the blocks ahead of it are out
               disrupt_at.push_back(start + lane_cycles[p].size()
@@ -845,12 +896,21 @@ package deskew_tb_pkg;
         case (items[evs[i].item].kind)
           ITEM_WORD: begin
             if (aligned) begin
-              push_token(TOKEN_WORD, LINK_NONE, items[evs[i].item].word, cycle, 1);
+              push_token(TOKEN_WORD, LINK_NONE, items[evs[i].item].word, cycle,
+                         !items[evs[i].item].relaxed);
               words++;
             end
           end
           ITEM_LINK: begin
-            if (aligned) push_token(TOKEN_EVENT, items[evs[i].item].link, '0, cycle, 1);
+            if (aligned && items[evs[i].item].slipped) begin
+              push_token(TOKEN_BREAK, LINK_NONE, '0, cycle, 0);
+              losses++;
+              slip_losses++;
+              aligned = 0;
+            end else if (aligned) begin
+              push_token(TOKEN_EVENT, items[evs[i].item].link, '0, cycle,
+                         !items[evs[i].item].relaxed);
+            end
           end
           ITEM_SPLIT: begin
             if (aligned) begin
@@ -860,8 +920,14 @@ package deskew_tb_pkg;
             end
           end
           ITEM_BOND: begin
+            if (aligned && items[evs[i].item].slipped) begin
+              push_token(TOKEN_BREAK, LINK_NONE, '0, cycle, 0);
+              losses++;
+              slip_losses++;
+              aligned = 0;
+            end
             if (items[evs[i].item].good && feasible) begin
-              push_token(TOKEN_EVENT, LINK_BOND, '0, cycle, 1);
+              push_token(TOKEN_EVENT, LINK_BOND, '0, cycle, !items[evs[i].item].relaxed);
               if (!aligned && spread > max_skew_aligned) max_skew_aligned = spread;
               aligned = 1;
               bonds_aligned++;

@@ -189,6 +189,8 @@ module tb;
     check_cover(bstim.partial_bonds, 2, "BOND sets missing a lane");
     check_cover(bstim.lock_events, 3, "lock losses on one lane");
     check_cover(bstim.stalls, 1, "lane stalls to overflow");
+    check_cover(bstim.slips, 6, "lane slips while aligned");
+    check_cover(bstim.slip_losses, 6, "losses after a slip");
     check_cover(bstim.losses, 8, "bonded losses of alignment");
     check_cover(late_btokens, 0, "inexact items");
 
@@ -363,6 +365,44 @@ module tb;
     bstim.add_random(60);
     bstim.add_bond();
     bstim.add_random(150, 10);
+    bstim.finish_phase();
+
+    // One lane slips by whole IDLE blocks while aligned. The next BOND set or
+    // link-word set meets IDLE on that lane, a loss, and BOND realigns.
+    bstim.transition(LANES_X4, 1);
+    bstim.start_phase(LANES_X4, 40);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_REPEAT, $urandom_range(3), 20);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_SKIP, $urandom_range(3), 20);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_SKIP, $urandom_range(3), 6);
+    bstim.add_link();
+    bstim.add_random(20);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_REPEAT, $urandom_range(3), 6);
+    bstim.add_link();
+    bstim.add_random(20);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.finish_phase();
+
+    bstim.transition(LANES_X2, 0);
+    bstim.start_phase(LANES_X2, 30);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_SKIP, $urandom_range(1), 12);
+    bstim.add_bond();
+    bstim.add_random(100);
+    bstim.add_slip(LANE_REPEAT, $urandom_range(1), 3);
+    bstim.add_link();
+    bstim.add_random(20);
+    bstim.add_bond();
+    bstim.add_random(100);
     bstim.finish_phase();
 
     // Random skews and lane orders
