@@ -219,11 +219,17 @@ the deskew unit keeps the lanes aligned by position, and a damaged block inside
 an IDLE set is removed with its set. A set in which any active lane holds an IDLE
 block or a deletion mark is an IDLE set, and the blocks of the other lanes in that
 position are dropped with it. A damaged IDLE block therefore costs at most the
-packet in progress. In x1 every IDLE block is removed on its own and the marks
-are not used.
+packet in progress. The exception is a set in which another lane holds the first
+block of a BOND packet or an XOFF, XON or CLEAR block. Only a lane that has
+slipped out of place produces such a set, and it is a loss of alignment as a BOND
+set that is not simultaneous or a split link-word set. In x1 every IDLE block is
+removed on its own and the marks are not used.
 
 In x2 and x4 the deskew unit passes a word on two core cycles after its last
-block has arrived on the latest lane. Removing an IDLE set costs no cycle.
+block has arrived on the latest lane. Removing an IDLE set costs no cycle. After
+a loss of alignment each lane drops the blocks ahead of its BOND packet at two a
+cycle, so the words after the realigning BOND set can come later than this until
+IDLE sets have made up the difference.
 
 3.5 Packets
 -----------
