@@ -362,6 +362,12 @@ class ppr_link_rx;
         else if (blk.code_err) damaged++;
       end
 
+      // IDLE beside a BOND packet or another link word is a split set
+      if (idle_heads > 0 && link_heads + bond_heads > 0) begin
+        lose_alignment("IDLE beside a BOND packet or link word");
+        continue;
+      end
+
       // A position with IDLE on any lane is an IDLE set, a damaged block with it
       if (idle_heads > 0) begin
         if (idle_heads + damaged < lanes) broken_idle_sets++;
