@@ -52,6 +52,10 @@ class ppr_ate_tx;
   int unsigned            blocks_since_idle;
   int unsigned            idle_period                        = ATE_IDLE_BLOCKS;
 
+  // With nothing to send, words of P columns in place of IDLE sets, so that
+  // IDLE comes only at the IDLE rate and where a test asks for it
+  bit                     fill_words;
+
   // Flow control
   bit                     obey_xoff                          = 1'b1;
   int unsigned            reaction_cycles                    = ATE_REACTION_CYCLES;
@@ -255,7 +259,8 @@ class ppr_ate_tx;
       return;
     end
     if (stopped || paused || (!in_packet && (queue.size() == 0 || queue[0].kind != TX_PACKET))) begin
-      emit_link(LINK_IDLE);
+      if (fill_words && !stopped && !paused) build_word();
+      else emit_link(LINK_IDLE);
       return;
     end
     build_word();
