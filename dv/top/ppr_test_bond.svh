@@ -313,12 +313,14 @@ endclass
 // -----------------------------------------------------------------------------
 // BOND sets while the elastic buffer of one lane deletes IDLE
 // -----------------------------------------------------------------------------
-// Lane 1 of the ATE runs 200 ppm faster than the device, so its buffer deletes
-// an IDLE block about every 5,000 blocks while the others do not. IDLE comes
-// every sixth block, so deletions fall close to the BOND sets, which stay 300
-// blocks apart.
+// ATE lane 1 runs 200 ppm faster than the device and the other lanes at its
+// rate, so lane 1 alone deletes, an IDLE block about every 5,000 blocks. The
+// ATE fills idle time with P words, and its IDLE sets come beside the BOND
+// sets, before or after them in turn, and at the IDLE rate. Most deletions
+// therefore fall at a BOND set. Every tenth set first follows a set with a
+// repeated LANE, so that it aligns the link from the search.
 class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
-  int unsigned rounds = 120;
+  int unsigned rounds = 160;
 
   function new(string name);
     super.new(name);
@@ -332,21 +334,29 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
 
   virtual function void configure_lanes();
     super.configure_lanes();
-    vif.ppm[0] = 0.0;
+    vif.ppm[0] = -100.0;
     vif.ppm[1] = -100.0;
-    for (int k = 1; k < NUM_LANES; k++) vif.lane_ppm[k] = k == 1 ? 100.0 : 0.0;
+    for (int k = 1; k < NUM_LANES; k++) vif.lane_ppm[k] = k == 1 ? 100.0 : -100.0;
   endfunction
 
   virtual task corner();
     int unsigned base_count = responses(0);
-    env.ate.idle_period = 6;
+    int unsigned repeated[$] = '{0, 1, 1, 3};
+    env.ate.fill_words = 1'b1;
     for (int i = 0; i < rounds; i++) begin
+      if (i % 10 == 5) begin
+        env.models[0].error_word_allowance += 1;
+        env.ate.send_bond(repeated);
+        env.wait_cycles(300);
+      end
+      if (i % 2 == 0) env.ate.send_link(LINK_IDLE);
       env.ate.send_bond();
+      if (i % 2 == 1) env.ate.send_link(LINK_IDLE);
       send(reset_pkt(RESET_TYPE_TMS));
       env.wait_cycles(300);
     end
     quiet();
-    env.ate.idle_period = ATE_IDLE_BLOCKS;
+    env.ate.fill_words = 1'b0;
     ppr_log::check(responses(0) == base_count + rounds, $sformatf(
                    "%0d of %0d RESETRs with BOND sets among IDLE deletions",
                    responses(0) - base_count, rounds));
