@@ -69,8 +69,8 @@ on 64 good sync headers, descrambles and decodes the block table. In x2 and x4 i
 deskews the lanes on BOND sets as the device must: it waits for a good BOND set at
 the head of every lane, takes the lane map from the LANE fields, removes IDLE sets
 (a position with IDLE on any lane is an IDLE set, and a damaged block goes with
-it), and treats a split link-word set, a BOND set on some lanes only
-or a lost lane lock as a loss of alignment. It then applies the framing rules of
+it), and treats a split link-word set, a BOND set on some lanes only, IDLE beside
+a BOND packet or another link word, or a lost lane lock as a loss of alignment. It then applies the framing rules of
 the specification, so that it sees each packet with the verdict that
 the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
 sets, counts code errors and ERROR words, and measures the largest gap between
@@ -233,9 +233,11 @@ one_lane_e2e, x2                x2 alignment and traffic through the ring, ATE  
 target_two_packets_one_word, x4 TARGET and the next packet in one bonded word     corner case
 random_traffic, x4              random traffic in the ring with bit errors on     random
                                 the ATE lanes, a BOND set before every CLEAR
-bond_idle_deletion              120 BOND sets 300 blocks apart with IDLE every    bonding
-                                sixth block, ATE lane 1 fast and the device slow,
-                                so one buffer deletes IDLE near the BOND sets
+bond_idle_deletion              160 BOND sets 300 blocks apart, ATE lane 1        bonding
+                                200 ppm faster than the device and the other
+                                lanes at its rate, IDLE only beside the BOND
+                                sets and at the IDLE rate, so one buffer
+                                deletes IDLE at the BOND sets
 bond_idle_damage                a damaged IDLE block on each lane inside a        bonding
                                 packet: at most that packet is lost
 bond_lane_repeat                BOND set with LANE 1 twice is not passed on, the  bonding

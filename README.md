@@ -135,9 +135,6 @@ counted apart (see `dv/known_failures`).
   in the next SCAN, both with TCK stopped, a pin read of GROUP captures the
   earlier value 0 instead of the master copy. A copy-back to the TCK mirror is
   lost when two core writes land while TCK is stopped.
-* bond_skew_past: after one lane was 70 blocks late the link does not bond
-  again on the next BOND set at 64 blocks of skew. It is not yet told apart from
-  the run-time slip of the lane model.
 * random_traffic seed 1: a damaged IDLE block in x1 becomes a block of two E
   columns that shifts the word framing until the next link word, so a CLEAR
   drops the block that holds the T of a forwarded packet and the packet is
