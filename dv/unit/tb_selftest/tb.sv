@@ -356,10 +356,14 @@ module tb;
     endcase
   endfunction
 
-  task automatic loopback(int unsigned packets, bit slips, bit errors);
+  // With retimes the lane delay changes by whole blocks at run time, which
+  // must add or remove IDLE blocks only
+  task automatic loopback(int unsigned packets, bit slips, bit errors, bit retimes = 1'b0);
     ppr_pkt sent[$];
     int unsigned start_good;
-    ate.idle_period = ATE_IDLE_BLOCKS;
+    int unsigned changed = lane.idles_repeated + lane.idles_dropped;
+    int unsigned lock_losses = rx.lock_losses;
+    ate.idle_period = retimes ? 12 : ATE_IDLE_BLOCKS;
     sink.items.delete();
     rx.clear_stats();
     for (int i = 0; i < packets; i++) begin
@@ -373,8 +377,15 @@ module tb;
     while (ate.busy()) begin
       @(posedge clk);
       if (slips && $urandom_range(2000) == 0) lane.slip($urandom_range(1) ? 1 : -1);
+      if (retimes && $urandom_range(300) == 0) lane.retime($urandom_range(20));
     end
     repeat (400) @(posedge clk);
+    if (retimes) begin
+      ppr_log::check(lane.idles_repeated + lane.idles_dropped > changed + 20, $sformatf(
+                     "only %0d IDLE blocks repeated or dropped",
+                     lane.idles_repeated + lane.idles_dropped - changed));
+      ppr_log::check(rx.lock_losses == lock_losses, "block lock lost while the lane was retimed");
+    end
 
     // Without slips every packet arrives in order, failed ones flagged
     if (!slips) begin
@@ -449,6 +460,7 @@ module tb;
     repeat (300) @(posedge clk);
     loopback(60, 1'b0, 1'b0);
     loopback(80, 1'b1, 1'b0);
+    loopback(80, 1'b0, 1'b0, 1'b1);
     check_ppm();
 
     if (ppr_log::errors == 0 && ppr_log::checks >= MIN_CHECKS) begin
