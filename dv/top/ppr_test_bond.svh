@@ -241,15 +241,20 @@ class ppr_test_bond_skew_past extends ppr_test_bond_base;
     env.noisy_links[0] = 1'b1;
   endfunction
 
+  // The lanes start with equal skew, and lane 2 reaches the new skew by
+  // repeating or dropping IDLE blocks
   task set_skew(int unsigned blocks);
     ppr_lane lane = env.lanes[0][2];
-    lane.slip(int'(blocks + env.lanes[0][0].skew_blocks - lane.skew_blocks) * int'(BLOCK_BITS));
+    lane.retime(blocks + env.lanes[0][0].skew_blocks - lane.skew_blocks);
+    for (int i = 0; i < 4000 && lane.retime_q.size() != lane.retime_target; i++)
+      @(posedge vif.ate_clk);
+    ppr_log::check(lane.retime_q.size() == lane.retime_target, $sformatf(
+                   "lane 2 reached %0d of %0d blocks of skew", lane.retime_q.size(), blocks));
   endtask
 
   virtual task corner();
     int unsigned bonds;
 
-    // The skew grows while the link carries only IDLE, so the lane repeats IDLE
     set_skew(extra);
     env.wait_cycles(400);
     bonds = env.mons[1].bond_sets;
