@@ -88,6 +88,8 @@ Setting           Effect
 skew              delay in whole blocks, up to 254, set per lane
 offset            delay in bits, 0 to 65
 slip              any number of bits more or less of delay, at run time
+retime            whole blocks more or less of delay at run time, reached
+                  by repeating or dropping IDLE blocks as a retimer does
 bit errors        a flipped bit on request or at a random rate
 noise             random bits in place of the signal, to break block lock
 clock offset      each transmitter clock carries its own ppm offset
@@ -273,7 +275,8 @@ Three unit benches check the testbench itself. ``tb_selftest`` checks the CRC
 against zlib's check value, the block table and scrambler round trip, the field
 checks, the reference model on the draft's interleave examples (including 0b0111
 with round size 4 and CH0/CH3 at interleave 4 and 8), the chain model, an ATE to
-lane to receiver loop with skew, bit errors and slips, and the clock offsets.
+lane to receiver loop with skew, bit errors, slips and retimes (every packet
+must arrive whole with the block lock kept), and the clock offsets.
 ``tb_ring_selftest`` runs the top-level tests against a behavioural stand-in for
 the device ports that acts on whole packets, which checks the harness, the
 monitors and the scoreboard before the design is wired. ``tb_bond_selftest`` runs random_traffic through the stand-in ring in x4, with 64
