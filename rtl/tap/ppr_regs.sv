@@ -38,20 +38,37 @@ module ppr_regs
 
   localparam int unsigned SNAP_PERIOD = 16;
   localparam int unsigned SNAP_COUNT_BITS = $clog2(SNAP_PERIOD);
+  localparam int unsigned PIN_QUEUE_DEPTH = 4;
+  localparam int unsigned COPY_QUEUE_DEPTH = 2;
+  localparam int unsigned SEQ_BITS = 3;
 
-  // A write crossing between the domains. seq is the write's parity per
-  // register, so the mirror can tell a copy-back that predates its own pin
-  // write.
+  typedef logic [SEQ_BITS-1:0] seq_t;
+  typedef seq_t [NUM_WREGS-1:0] seqs_t;
+
+  // seq counts the pin writes of each register, so the mirror can tell a
+  // copy that predates its own pin write. Three bits do not wrap over the
+  // four writes that can wait in the queue.
   typedef struct packed {
     reg_sel_e                 sel;
-    logic                     seq;
+    seq_t                     seq;
     logic [REG_WORD_BITS-1:0] value;
-  } reg_msg_t;
+  } pin_msg_t;
+
+  // Every register, with marks on those written since the previous copy
+  typedef struct packed {
+    logic [NUM_WREGS-1:0] written;
+    seqs_t                seq;
+    reg_words_t           words;
+  } copy_msg_t;
 
   // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
+  // Unlike the TAP controller, the mirror leaves a TAP reset through a
+  // synchronizer. The release takes two TCK edges, and no Update-DR can come
+  // that early.
   logic tck_core_rst_n;
+  logic tck_tap_rst_n;
   logic mirror_rst_n;
   logic tap_rst_core_n;
 
@@ -61,84 +78,102 @@ module ppr_regs
       .rst_n (tck_core_rst_n)
   );
 
+  ppr_reset_sync u_tap_reset_in_tck (
+      .clk   (tck),
+      .arst_n(tap_rst_n),
+      .rst_n (tck_tap_rst_n)
+  );
+
   ppr_reset_sync u_tap_reset_in_core (
       .clk   (core_clk),
       .arst_n(tap_rst_n),
       .rst_n (tap_rst_core_n)
   );
 
-  assign mirror_rst_n = tck_core_rst_n && tap_rst_n;
+  assign mirror_rst_n = tck_core_rst_n && tck_tap_rst_n;
 
   // ---------------------------------------------------------------------------
-  // Crossings
+  // Queues between the domains
   // ---------------------------------------------------------------------------
-  logic     pin_send_valid_q;
-  logic     pin_send_valid;
-  logic     pin_send_ready;
-  reg_msg_t pin_send_q;
-  reg_msg_t pin_send;
-  logic     pin_in_valid;
-  logic     pin_in_ready;
-  reg_msg_t pin_in;
-  logic     back_send_valid_q;
-  logic     back_send_ready;
-  reg_msg_t back_send_q;
-  logic     back_in_valid;
-  reg_msg_t back_in;
+  localparam int unsigned PIN_LEVEL_BITS = $clog2(PIN_QUEUE_DEPTH) + 1;
+  localparam int unsigned COPY_LEVEL_BITS = $clog2(COPY_QUEUE_DEPTH) + 1;
 
-  ppr_sync_handshake #(
-      .T(reg_msg_t)
-  ) u_pin_write (
-      .src_clk  (tck),
-      .src_rst_n(tck_core_rst_n),
-      .src_valid(pin_send_valid),
-      .src_ready(pin_send_ready),
-      .src_data (pin_send),
-      .dst_clk  (core_clk),
-      .dst_rst_n(core_rst_n),
-      .dst_valid(pin_in_valid),
-      .dst_ready(pin_in_ready),
-      .dst_data (pin_in)
+  logic                            pin_send_valid;
+  logic                            pin_send_ready;
+  pin_msg_t                        pin_send;
+  logic                            pin_in_valid;
+  logic                            pin_in_ready;
+  pin_msg_t                        pin_in;
+  logic                            copy_valid;
+  logic                            copy_ready;
+  copy_msg_t                       copy_send;
+  logic                            back_valid;
+  copy_msg_t                       back_in;
+  logic      [ PIN_LEVEL_BITS-1:0] unused_pin_send_level;
+  logic      [ PIN_LEVEL_BITS-1:0] unused_pin_in_level;
+  logic      [COPY_LEVEL_BITS-1:0] unused_copy_level;
+  logic      [COPY_LEVEL_BITS-1:0] unused_back_level;
+
+  ppr_async_fifo #(
+      .T    (pin_msg_t),
+      .DEPTH(PIN_QUEUE_DEPTH)
+  ) u_pin_queue (
+      .wr_clk  (tck),
+      .wr_rst_n(tck_core_rst_n),
+      .wr_valid(pin_send_valid),
+      .wr_ready(pin_send_ready),
+      .wr_data (pin_send),
+      .wr_level(unused_pin_send_level),
+      .rd_clk  (core_clk),
+      .rd_rst_n(core_rst_n),
+      .rd_valid(pin_in_valid),
+      .rd_ready(pin_in_ready),
+      .rd_data (pin_in),
+      .rd_level(unused_pin_in_level)
   );
 
-  ppr_sync_handshake #(
-      .T(reg_msg_t)
-  ) u_copy_back (
-      .src_clk  (core_clk),
-      .src_rst_n(core_rst_n),
-      .src_valid(back_send_valid_q),
-      .src_ready(back_send_ready),
-      .src_data (back_send_q),
-      .dst_clk  (tck),
-      .dst_rst_n(tck_core_rst_n),
-      .dst_valid(back_in_valid),
-      .dst_ready(1'b1),
-      .dst_data (back_in)
+  ppr_async_fifo #(
+      .T    (copy_msg_t),
+      .DEPTH(COPY_QUEUE_DEPTH)
+  ) u_copy_queue (
+      .wr_clk  (core_clk),
+      .wr_rst_n(core_rst_n),
+      .wr_valid(copy_valid),
+      .wr_ready(copy_ready),
+      .wr_data (copy_send),
+      .wr_level(unused_copy_level),
+      .rd_clk  (tck),
+      .rd_rst_n(tck_core_rst_n),
+      .rd_valid(back_valid),
+      .rd_ready(1'b1),
+      .rd_data (back_in),
+      .rd_level(unused_back_level)
   );
 
   // ---------------------------------------------------------------------------
   // Mirror
   // ---------------------------------------------------------------------------
   // LINK survives a TAP reset, the test registers return to their reset
-  // values at once. A copy-back is dropped while a pin write of the same
-  // register waits or is in flight, because it holds an older value.
-  logic     [REG_WORD_BITS-1:0] link_mirror_q;
-  logic     [    NUM_WREGS-1:0] pin_dirty_q;
-  logic     [    NUM_WREGS-1:0] pin_seq_q;
-  logic                         back_take;
-  logic                         pin_pick;
-  reg_sel_e                     pin_pick_sel;
+  // values at once. A copy is not taken for a register whose pin write waits
+  // or is on its way, because it holds an older value.
+  logic  [REG_WORD_BITS-1:0] link_mirror_q;
+  logic  [    NUM_WREGS-1:0] pin_dirty_q;
+  seqs_t                     pin_seq_q;
+  logic  [    NUM_WREGS-1:0] back_take;
 
-  assign back_take = back_in_valid && !pin_dirty_q[back_in.sel]
-      && back_in.seq == pin_seq_q[back_in.sel] && !(pin_wr_valid && pin_wr.sel == back_in.sel);
+  for (genvar index = 0; index < NUM_WREGS; index++) begin : g_take
+    assign back_take[index] = back_valid && back_in.written[index] && !pin_dirty_q[index]
+        && back_in.seq[index] == pin_seq_q[index]
+        && !(pin_wr_valid && pin_wr.sel == reg_sel_e'(index));
+  end
 
   always_ff @(posedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
       link_mirror_q <= REG_WORDS_RESET[REG_LINK];
     end else if (pin_wr_valid && pin_wr.sel == REG_LINK) begin
       link_mirror_q <= pin_wr.value & REG_WRITE_MASK[REG_LINK];
-    end else if (back_take && back_in.sel == REG_LINK) begin
-      link_mirror_q <= back_in.value;
+    end else if (back_take[REG_LINK]) begin
+      link_mirror_q <= back_in.words[REG_LINK];
     end
   end
 
@@ -152,8 +187,8 @@ module ppr_regs
         mirror_q <= REG_WORDS_RESET[index];
       end else if (pin_wr_valid && pin_wr.sel == reg_sel_e'(index)) begin
         mirror_q <= pin_wr.value & REG_WRITE_MASK[index];
-      end else if (back_take && back_in.sel == reg_sel_e'(index)) begin
-        mirror_q <= back_in.value;
+      end else if (back_take[index]) begin
+        mirror_q <= back_in.words[index];
       end
     end
 
@@ -163,11 +198,12 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Pin write sender
   // ---------------------------------------------------------------------------
-  // A write that finds the crossing free starts it on its own Update-DR edge,
-  // because the host may stop TCK in Run-Test/Idle right after it. A write
-  // that finds the crossing busy is marked and sent on a later TCK edge.
+  // A write enters the queue on its own Update-DR edge, because the host may
+  // stop TCK in Run-Test/Idle right after it. A write that finds the queue
+  // full is marked and sent once the core has taken one, which needs TCK.
   logic     [NUM_WREGS-1:0] pin_wanted;
-  reg_msg_t                 pin_pick_msg;
+  logic                     pin_pick;
+  reg_sel_e                 pin_pick_sel;
 
   always_comb begin
     pin_wanted = pin_dirty_q;
@@ -182,19 +218,17 @@ module ppr_regs
     end
   end
 
-  assign pin_pick = !pin_send_valid_q && pin_wanted != '0;
+  assign pin_send_valid = pin_wanted != '0;
+  assign pin_pick       = pin_send_valid && pin_send_ready;
 
   always_comb begin
-    pin_pick_msg.sel   = pin_pick_sel;
-    pin_pick_msg.seq   = !pin_seq_q[pin_pick_sel];
-    pin_pick_msg.value = pin_words[pin_pick_sel];
+    pin_send.sel   = pin_pick_sel;
+    pin_send.seq   = pin_seq_q[pin_pick_sel] + 1'b1;
+    pin_send.value = pin_words[pin_pick_sel];
     if (pin_wr_valid && pin_wr.sel == pin_pick_sel) begin
-      pin_pick_msg.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
+      pin_send.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
     end
   end
-
-  assign pin_send_valid = pin_send_valid_q || pin_pick;
-  assign pin_send       = pin_send_valid_q ? pin_send_q : pin_pick_msg;
 
   always_ff @(posedge tck or negedge mirror_rst_n) begin
     if (!mirror_rst_n) begin
@@ -212,19 +246,9 @@ module ppr_regs
 
   always_ff @(posedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
-      pin_send_valid_q <= 1'b0;
-      pin_seq_q        <= '0;
+      pin_seq_q <= '0;
     end else if (pin_pick) begin
-      pin_send_valid_q        <= 1'b1;
-      pin_seq_q[pin_pick_sel] <= !pin_seq_q[pin_pick_sel];
-    end else if (pin_send_ready) begin
-      pin_send_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge tck) begin
-    if (pin_pick) begin
-      pin_send_q <= pin_pick_msg;
+      pin_seq_q[pin_pick_sel] <= pin_send.seq;
     end
   end
 
@@ -236,6 +260,7 @@ module ppr_regs
   logic tap_rst_level_n;
   logic tap_rst_seen_n_q;
   logic tap_reset_pending_q;
+  logic tap_rst_release;
 
   // The synchronized reset falls asynchronously, so it is sampled as a level
   // before its edge is taken.
@@ -262,8 +287,9 @@ module ppr_regs
     end
   end
 
-  assign reg_apply_req = pin_in_valid || tap_reset_pending_q;
-  assign pin_in_ready  = reg_apply_grant;
+  assign tap_rst_release = !tap_rst_seen_n_q && tap_rst_level_n;
+  assign reg_apply_req   = pin_in_valid || tap_reset_pending_q;
+  assign pin_in_ready    = reg_apply_grant;
 
   // ---------------------------------------------------------------------------
   // Master copy
@@ -273,8 +299,8 @@ module ppr_regs
   reg_words_t                 words_q;
   reg_words_t                 words_next;
   logic       [NUM_WREGS-1:0] written;
-  logic       [NUM_WREGS-1:0] applied_seq_q;
-  logic       [NUM_WREGS-1:0] applied_seq_next;
+  seqs_t                      applied_seq_q;
+  seqs_t                      applied_seq_next;
   logic                       pin_apply;
   logic                       reset_apply;
 
@@ -318,52 +344,28 @@ module ppr_regs
   assign regs  = regs_of(words_q);
 
   // ---------------------------------------------------------------------------
-  // Copy-back sender
+  // Copy sender
   // ---------------------------------------------------------------------------
-  // A register written again while its copy is in flight stays marked and is
-  // sent once more, so the mirror always ends on the applied value.
-  logic     [NUM_WREGS-1:0] back_dirty_q;
-  logic                     back_pick;
-  reg_sel_e                 back_pick_sel;
+  // The newest values leave with the first free slot, so writes made while
+  // the queue is full cost no extra copies.
+  //
+  // Copies that arrive while the mirror is held by a TAP reset are lost, so
+  // every register is sent again when the reset ends. This waits until the
+  // reset has been applied, so that the mirror keeps its reset values.
+  logic [NUM_WREGS-1:0] changed_q;
+  logic                 copy_push;
 
-  always_comb begin
-    back_pick_sel = REG_LINK;
-    for (int index = NUM_WREGS - 1; index >= 0; index--) begin
-      if (back_dirty_q[index]) begin
-        back_pick_sel = reg_sel_e'(index);
-      end
-    end
-  end
-
-  assign back_pick = !back_send_valid_q && back_dirty_q != '0;
+  assign copy_valid = changed_q != '0;
+  assign copy_push  = copy_valid && copy_ready;
+  assign copy_send  = '{written: changed_q, seq: applied_seq_q, words: words_q};
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      back_dirty_q      <= '0;
-      back_send_valid_q <= 1'b0;
+      changed_q <= '0;
+    end else if (tap_rst_release && !tap_reset_pending_q) begin
+      changed_q <= '1;
     end else begin
-      for (int index = 0; index < NUM_WREGS; index++) begin
-        if (written[index]) begin
-          back_dirty_q[index] <= 1'b1;
-        end else if (back_pick && back_pick_sel == reg_sel_e'(index)) begin
-          back_dirty_q[index] <= 1'b0;
-        end
-      end
-      if (back_pick) begin
-        back_send_valid_q <= 1'b1;
-      end else if (back_send_ready) begin
-        back_send_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (back_pick) begin
-      back_send_q <= '{
-          sel: back_pick_sel,
-          seq: applied_seq_q[back_pick_sel],
-          value: words_q[back_pick_sel]
-      };
+      changed_q <= (copy_push ? '0 : changed_q) | written;
     end
   end
 
@@ -427,7 +429,12 @@ module ppr_regs
   assert property (@(posedge core_clk) disable iff (!core_rst_n) hold_core |=> $stable(
       status_snap
   ));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      pin_apply |-> pin_in.seq != applied_seq_q[pin_in.sel]);
   assert property (@(posedge tck) disable iff (!mirror_rst_n) pin_wr_valid |-> !$isunknown(pin_wr));
+  assert property (@(posedge tck) disable iff (!tck_core_rst_n) back_valid |-> !$isunknown(
+      back_in
+  ));
   assert property (@(posedge tck) disable iff (!tck_core_rst_n)
       (pin_words & ~REG_WRITE_MASK) == '0);
   // verilator lint_on SYNCASYNCNET

@@ -12,11 +12,13 @@ module tb;
   // Clocks and resets
   // ---------------------------------------------------------------------------
   // TCK runs between 50 MHz and 10 MHz, drawn per seed. The core clock can be
-  // stopped to show that IDCODE and BYPASS do not need it.
+  // stopped to show that IDCODE and BYPASS do not need it, and TCK stops low
+  // as a host stops it in Run-Test/Idle.
   logic    core_clk;
   logic    core_run;
   logic    core_rst_n;
   logic    tck;
+  logic    tck_run;
   realtime tck_period;
 
   initial begin
@@ -31,9 +33,13 @@ module tb;
   initial begin
     tck_period = 2.0 * $urandom_range(10, 50);
     $display("tck period %0.1f ns", tck_period);
-    tck = 1'b0;
+    tck     = 1'b0;
+    tck_run = 1'b1;
     #3.1;
-    forever #(tck_period / 2.0) tck = !tck;
+    forever begin
+      #(tck_period / 2.0);
+      if (tck_run || tck) tck = !tck;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -337,6 +343,11 @@ module tb;
     endcase
   endfunction
 
+  function automatic bit pin_queue_empty();
+    return u_regs.pin_dirty_q == '0 && u_regs.u_pin_queue.wr_ptr_q == u_regs.u_pin_queue.rd_ptr_q
+        && !reg_apply_req;
+  endfunction
+
   task automatic wait_applied(reg_sel_e sel, logic [REG_WORD_BITS-1:0] value);
     int unsigned cycles = 0;
     while (words[sel] !== value && cycles < 2000) begin
@@ -510,7 +521,7 @@ module tb;
       grant_wait_max = 0;
       // Let earlier pin writes apply, then hold grants until the bridge write
       // is lined up
-      wait (u_regs.pin_dirty_q == '0 && !u_regs.pin_send_valid_q && !reg_apply_req);
+      while (!pin_queue_empty()) @(posedge core_clk);
       force reg_apply_grant = 1'b0;
       access (code_of(sel), width_of(sel), DR_MAX_BITS'(pin_value), captured);
       wait (reg_apply_req === 1'b1);
@@ -542,6 +553,131 @@ module tb;
             ));
     end
     grant_wait_max = 20;
+  endtask
+
+  task automatic bridge_write(reg_sel_e sel, logic [REG_WORD_BITS-1:0] value);
+    @(negedge core_clk);
+    bridge_wr_valid = 1'b1;
+    bridge_wr       = '{sel: sel, value: value};
+    @(negedge core_clk);
+    bridge_wr_valid = 1'b0;
+  endtask
+
+  task automatic stop_tck();
+    @(negedge tck);
+    tck_run = 1'b0;
+  endtask
+
+  // Bridge writes made while TCK is stopped, read by the earliest DR scan
+  // after TCK restarts that may see them. Round 0 has one write, round 1 two,
+  // and round 2 one right after a copy that took the mirror's last edges.
+  task automatic test_copy_tck_stopped();
+    logic [  DR_MAX_BITS-1:0] captured;
+    logic [REG_WORD_BITS-1:0] first;
+    logic [REG_WORD_BITS-1:0] last;
+    for (int round = 0; round < 3; round++) begin
+      first = $urandom();
+      last  = round == 0 ? first : ~first;
+      select(IR_GROUP);
+      repeat (12) @(posedge tck);
+      stop_tck();
+      repeat (40) @(posedge core_clk);
+      bridge_write(REG_GROUP, first);
+      if (round == 2) begin
+        repeat (40) @(posedge core_clk);
+        tck_run = 1'b1;
+        repeat (3) @(posedge tck);
+        stop_tck();
+        check(pin_words[REG_GROUP] == first, $sformatf(
+              "GROUP mirror %h on the third TCK edge, expected %h", pin_words[REG_GROUP], first));
+      end
+      if (round > 0) begin
+        repeat (40) @(posedge core_clk);
+        bridge_write(REG_GROUP, last);
+      end
+      repeat (40) @(posedge core_clk);
+
+      // The first edge passes in Run-Test/Idle before the driver's first cycle
+      tck_run = 1'b1;
+      if (round == 1) repeat (3) tms_walk(1'b0);
+      shift_dr(REG_WORD_BITS, DR_MAX_BITS'(last), captured);
+      check(captured[REG_WORD_BITS-1:0] == last, $sformatf(
+            "round %0d: GROUP pin read %h after TCK restart, expected %h",
+            round,
+            captured[REG_WORD_BITS-1:0],
+            last
+            ));
+      wait_applied(REG_GROUP, last);
+    end
+  endtask
+
+  // Four pin writes wait for the core while it holds its grants, and a fifth
+  // finds the queue full. With TCK stopped the core takes the four, and the
+  // fifth reaches it only when TCK runs again.
+  task automatic test_pin_queue_tck_stopped();
+    logic       [  DR_MAX_BITS-1:0] captured;
+    logic       [REG_WORD_BITS-1:0] value;
+    logic       [REG_WORD_BITS-1:0] held;
+    reg_words_t                     expected;
+    reg_sel_e                       order    [5];
+    order = '{REG_SCAN, REG_GROUP, REG_CAPTURE, REG_COMPARE, REG_SCAN};
+    while (!pin_queue_empty()) @(posedge core_clk);
+    expected = words;
+    force reg_apply_grant = 1'b0;
+    foreach (order[index]) begin
+      value = masked(order[index], $urandom());
+      access (code_of(order[index]), width_of(order[index]), DR_MAX_BITS'(value), captured);
+      if (index < 4) expected[order[index]] = value;
+      else held = value;
+    end
+    stop_tck();
+    release reg_apply_grant;
+    repeat (300) @(posedge core_clk);
+    for (int index = 0; index < NUM_WREGS; index++) begin
+      reg_sel_e sel = reg_sel_e'(index);
+      check(words[sel] == expected[sel], $sformatf(
+            "%s is %h with TCK stopped, expected %h", sel.name(), words[sel], expected[sel]));
+    end
+
+    tck_run = 1'b1;
+    expected[REG_SCAN] = held;
+    wait_applied(REG_SCAN, held);
+    repeat (10) @(posedge tck);
+    for (int index = 0; index < NUM_WREGS; index++) begin
+      reg_sel_e sel = reg_sel_e'(index);
+      access (code_of(sel), width_of(sel), DR_MAX_BITS'(expected[sel]), captured);
+      check(captured[REG_WORD_BITS-1:0] == (expected[sel] & ((64'(1) << width_of(sel)) - 1)),
+            $sformatf(
+            "%s pin read %h after the queued writes, expected %h",
+            sel.name(),
+            captured[REG_WORD_BITS-1:0],
+            expected[sel]
+            ));
+    end
+  endtask
+
+  // A bridge write applied while trst_n holds the mirror in reset, after the
+  // core has applied the TAP reset, reaches the mirror once trst_n rises
+  task automatic test_mirror_reset();
+    logic [  DR_MAX_BITS-1:0] captured;
+    logic [REG_WORD_BITS-1:0] value;
+    value = $urandom() | 32'h1;
+    @(negedge tck);
+    trst_n      = 1'b0;
+    model_state = M_RESET;
+    wait (u_regs.tap_reset_pending_q);
+    wait (!u_regs.tap_reset_pending_q);
+    bridge_write(REG_GROUP, value);
+    repeat (20) @(posedge tck);
+    @(negedge tck);
+    trst_n = 1'b1;
+    tms_walk(1'b0);
+    access (IR_GROUP, REG_WORD_BITS, DR_MAX_BITS'(value), captured);
+    check(captured[REG_WORD_BITS-1:0] == value, $sformatf(
+          "GROUP pin read %h after trst_n, expected the bridge value %h",
+          captured[REG_WORD_BITS-1:0],
+          value
+          ));
   endtask
 
   task automatic test_core_stopped();
@@ -693,6 +829,9 @@ module tb;
     test_idcode_and_bypass();
     test_pin_registers();
     test_same_cycle();
+    test_copy_tck_stopped();
+    test_pin_queue_tck_stopped();
+    test_mirror_reset();
     test_core_stopped();
     test_status();
     test_status_fields();
