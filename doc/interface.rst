@@ -854,16 +854,25 @@ unchanged. LANES reads back as written, 3 included.
 
 The registers are stored in the core domain, which holds the master copy. The
 ``tck`` side keeps a mirror of every writable register. A pin write updates the
-mirror at Update-DR and crosses to the core with a handshake on stable data, and
-every write applied in the core, from either master, is copied back to the
-mirror, so a pin read after a pin write returns the new value.
+mirror at Update-DR and is sent to the core through a queue. Every write applied
+in the core, from either master, is copied back to the mirror through a second
+queue. The mirror ignores the copied value of a register while a pin write of
+that register is still on its way to the core, so a pin read after a pin write
+returns the new value.
 
-A pin write starts its crossing on the Update-DR edge itself, so it reaches the
-core even when the host stops TCK in Run-Test/Idle right after it. The
-handshake of a pin write stays open until the fifth rising edge of TCK after the
-core has applied it, and a pin write made while it is open waits for further TCK
-cycles. The copy back needs three rising edges of TCK after the core has applied
-the write.
+A pin write enters its queue on the Update-DR edge itself, so it reaches the
+core even when the host stops TCK in Run-Test/Idle right after it. The queue
+holds four writes. A pin write that finds it full is held in the ``tck`` domain
+and enters on the third rising edge of TCK after the core has applied one of the
+queued writes, so it reaches the core only once TCK runs again. A later pin
+write of the same register replaces the held one, and held writes of several
+registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE.
+
+The copy queue holds two copies of all registers, and the mirror takes one copy
+per rising edge of TCK. A write reaches the mirror on the third rising edge of
+TCK after the core has applied it. Older copies still in the queue are taken
+first, so a write can need up to six rising edges, as when several writes are
+made with TCK stopped.
 
 The bridge is a second TAP controller in the core domain with its own instruction
 register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map
@@ -942,6 +951,12 @@ The first packet may start in the first word that the lane delivers after block
 lock. A receiver locks after 64 good sync headers, and the elastic buffer then
 needs a few core cycles to prime. The pin TAP follows TMS from the first rising
 edge of TCK after ``trst_n`` rises.
+
+Unlike the controller, the register mirror of section 11.4 leaves a TAP reset
+through a synchronizer, on the second rising edge of TCK after the reset ends.
+No Update-DR can come that early, so no pin write is lost. Copies that reach the
+mirror while it is held in reset are dropped, and the core copies every register
+again when the reset ends, once it has applied the reset.
 
 13 Outcomes of meeting requests
 ===============================
