@@ -131,10 +131,6 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* reg_same_cycle: after a bridge read that writes GROUP and a bridge write-back
-  in the next SCAN, both with TCK stopped, a pin read of GROUP captures the
-  earlier value 0 instead of the master copy. A copy-back to the TCK mirror is
-  lost when two core writes land while TCK is stopped.
 * bond_skew_past: after one lane was 70 blocks late the link does not bond
   again on the next BOND set at 64 blocks of skew. It is not yet told apart from
   the run-time slip of the lane model.
@@ -165,10 +161,7 @@ counted apart (see `dv/known_failures`).
   register-matching equivalence proof cannot show that either.
 * A stale functional-side train enable can let one extra pulse through on the
   first capture after a timeout if the functional clock restarts at that
-  moment. The TCK mirror is released from reset without a synchronizer, so a
-  copy-back landing in that cycle can leave a mixed word. A pin write made while
-  the previous one still waits for its grant stays in the TCK domain until TCK
-  runs again.
+  moment.
 * In a chain of three devices on four lanes, the flow state that each device
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
