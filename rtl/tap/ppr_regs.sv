@@ -95,6 +95,8 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Queues between the domains
   // ---------------------------------------------------------------------------
+  // Both sides of each queue take the core reset and release it through the
+  // queue's own synchronizers, so the core side does not wait for TCK.
   localparam int unsigned PIN_LEVEL_BITS = $clog2(PIN_QUEUE_DEPTH) + 1;
   localparam int unsigned COPY_LEVEL_BITS = $clog2(COPY_QUEUE_DEPTH) + 1;
 
@@ -119,7 +121,7 @@ module ppr_regs
       .DEPTH(PIN_QUEUE_DEPTH)
   ) u_pin_queue (
       .wr_clk  (tck),
-      .wr_rst_n(tck_core_rst_n),
+      .wr_rst_n(core_rst_n),
       .wr_valid(pin_send_valid),
       .wr_ready(pin_send_ready),
       .wr_data (pin_send),
@@ -143,7 +145,7 @@ module ppr_regs
       .wr_data (copy_send),
       .wr_level(unused_copy_level),
       .rd_clk  (tck),
-      .rd_rst_n(tck_core_rst_n),
+      .rd_rst_n(core_rst_n),
       .rd_valid(back_valid),
       .rd_ready(1'b1),
       .rd_data (back_in),

@@ -569,8 +569,9 @@ module tb;
   endtask
 
   // Bridge writes made while TCK is stopped, read by the earliest DR scan
-  // after TCK restarts that may see them. Round 0 has one write, round 1 two,
-  // and round 2 one right after a copy that took the mirror's last edges.
+  // after TCK restarts that may see them. Round 0 has one write and round 1
+  // two. In round 2 TCK runs only the three edges that copy the first write
+  // before the second is made.
   task automatic test_copy_tck_stopped();
     logic [  DR_MAX_BITS-1:0] captured;
     logic [REG_WORD_BITS-1:0] first;
