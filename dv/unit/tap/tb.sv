@@ -681,6 +681,30 @@ module tb;
           ));
   endtask
 
+  // A bridge write made after a core reset, all with TCK stopped, reaches the
+  // mirror within six TCK edges of the restart
+  task automatic test_core_reset_tck_stopped();
+    logic [  DR_MAX_BITS-1:0] captured;
+    logic [REG_WORD_BITS-1:0] value;
+    value = $urandom() | 32'h1;
+    select(IR_GROUP);
+    stop_tck();
+    core_rst_n = 1'b0;
+    #40;
+    core_rst_n = 1'b1;
+    repeat (40) @(posedge core_clk);
+    bridge_write(REG_GROUP, value);
+    repeat (40) @(posedge core_clk);
+    tck_run = 1'b1;
+    repeat (3) tms_walk(1'b0);
+    shift_dr(REG_WORD_BITS, DR_MAX_BITS'(value), captured);
+    check(captured[REG_WORD_BITS-1:0] == value, $sformatf(
+          "GROUP pin read %h after a core reset, expected the bridge value %h",
+          captured[REG_WORD_BITS-1:0],
+          value
+          ));
+  endtask
+
   task automatic test_core_stopped();
     logic [DR_MAX_BITS-1:0] captured;
     logic [DR_MAX_BITS-1:0] pattern;
@@ -838,6 +862,7 @@ module tb;
     test_status_fields();
     test_compare_fields();
     test_trst_request();
+    test_core_reset_tck_stopped();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 1000) begin
