@@ -114,12 +114,13 @@ DR-13 to DR-18 come from the second reading.
      - medium
      - A TCK-side mirror of every writable register and a bounded snapshot age.
        Pin writes and copies of the master cross in queues, so neither waits
-       for TCK behind an earlier one.
+       for the handshake of an earlier one.
      - tap unit test (every register read straight after its write, core
-       writes with TCK stopped read by the earliest DR scan that may see them,
-       four pin writes reaching the core with TCK stopped), top-level reg_pin,
-       reg_bridge, write_tck_stopped and reg_same_cycle, and the OpenOCD walk
-       at 50 MHz TCK.
+       writes with TCK stopped, after a core reset or during ``trst_n`` read
+       by the earliest DR scan that may see them, four pin writes reaching the
+       core with TCK stopped), top-level reg_pin, reg_bridge,
+       write_tck_stopped and reg_same_cycle, and the OpenOCD walk at 50 MHz
+       TCK.
    * - DR-11
      - Capture and update gaps that exceeded the duty budget.
      - medium
