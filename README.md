@@ -151,9 +151,6 @@ counted apart (see `dv/known_failures`).
   survives. It changes the reset value of a flop that a reset-held synchronizer
   overwrites before the flop is read, so no port can see it, but the
   register-matching equivalence proof cannot show that either.
-* A stale functional-side train enable can let one extra pulse through on the
-  first capture after a timeout if the functional clock restarts at that
-  moment.
 * In a chain of three devices on four lanes, the flow state that each device
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
