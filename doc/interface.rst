@@ -60,7 +60,7 @@ Tile g is the tile of group g.
 -----------------
 
 The block has the clock domains below. Every crossing sits behind a synchronizer
-wrapper (asynchronous FIFO, pulse or level synchronizer, four-phase handshake).
+wrapper (asynchronous FIFO, reset, pulse or level synchronizer).
 
 =============== ============================= =====================================================
 Domain          Frequency                     Contents

@@ -2,6 +2,5 @@ rtl/pkg/ppr_pkg.sv
 -f rtl/common/common.f
 dv/unit/common_sync/tb_sync_bit_bench.sv
 dv/unit/common_sync/tb_sync_pulse_bench.sv
-dv/unit/common_sync/tb_handshake_bench.sv
 dv/unit/common_sync/tb_clock_bench.sv
 dv/unit/common_sync/tb.sv

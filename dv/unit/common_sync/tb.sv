@@ -6,7 +6,7 @@ module tb;
   localparam realtime RUN_TIME = 150000.0;
   localparam int unsigned MIN_CHECKS = 200;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned BENCHES = 7;
+  localparam int unsigned BENCHES = 5;
 
   // ---------------------------------------------------------------------------
   // Unrelated clocks
@@ -166,36 +166,12 @@ module tb;
       .errors          (errors[3])
   );
 
-  tb_handshake_bench u_handshake_ab (
-      .src_clk         (clk_a),
-      .src_rst_n       (rst_a_n),
-      .src_release_next(release_a_next),
-      .dst_clk         (clk_b),
-      .dst_rst_n       (rst_b_n),
-      .dst_release_next(release_b_next),
-      .run             (run),
-      .checks          (checks[4]),
-      .errors          (errors[4])
-  );
-
-  tb_handshake_bench u_handshake_ba (
-      .src_clk         (clk_b),
-      .src_rst_n       (rst_b_n),
-      .src_release_next(release_b_next),
-      .dst_clk         (clk_a),
-      .dst_rst_n       (rst_a_n),
-      .dst_release_next(release_a_next),
-      .run             (run),
-      .checks          (checks[5]),
-      .errors          (errors[5])
-  );
-
   tb_clock_bench u_clock (
       .clk0  (clk_a),
       .clk1  (clk_b),
       .run   (run),
-      .checks(checks[6]),
-      .errors(errors[6])
+      .checks(checks[4]),
+      .errors(errors[4])
   );
 
   // ---------------------------------------------------------------------------
@@ -270,8 +246,6 @@ module tb;
         "sync_bit b to a",
         "sync_pulse a to b",
         "sync_pulse b to a",
-        "handshake a to b",
-        "handshake b to a",
         "clock gate and mux"
     };
     #(RUN_TIME);
@@ -286,9 +260,9 @@ module tb;
     end
     $display("reset_sync: %0d checks, %0d errors", reset_checks, reset_errors);
     $display(
-        "resets: %0d of domain a, %0d of domain b; pulses %0d and %0d; transfers %0d and %0d; mux switches %0d",
+        "resets: %0d of domain a, %0d of domain b; pulses %0d and %0d; mux switches %0d",
         resets_a, resets_b, u_sync_pulse_ab.received, u_sync_pulse_ba.received,
-        u_handshake_ab.transfers, u_handshake_ba.transfers, u_clock.switches);
+        u_clock.switches);
     if (total_errors == 0 && enough) begin
       $display("TEST PASSED");
     end else begin
