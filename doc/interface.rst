@@ -60,7 +60,7 @@ Tile g is the tile of group g.
 -----------------
 
 The block has the clock domains below. Every crossing sits behind a synchronizer
-wrapper (asynchronous FIFO, pulse or level synchronizer, four-phase handshake).
+wrapper (asynchronous FIFO, reset, pulse or level synchronizer).
 
 =============== ============================= =====================================================
 Domain          Frequency                     Contents
@@ -219,11 +219,17 @@ the deskew unit keeps the lanes aligned by position, and a damaged block inside
 an IDLE set is removed with its set. A set in which any active lane holds an IDLE
 block or a deletion mark is an IDLE set, and the blocks of the other lanes in that
 position are dropped with it. A damaged IDLE block therefore costs at most the
-packet in progress. In x1 every IDLE block is removed on its own and the marks
-are not used.
+packet in progress. The exception is a set in which another lane holds the first
+block of a BOND packet or an XOFF, XON or CLEAR block. Only a lane that has
+slipped out of place produces such a set, and it is a loss of alignment as a BOND
+set that is not simultaneous or a split link-word set. In x1 every IDLE block is
+removed on its own and the marks are not used.
 
 In x2 and x4 the deskew unit passes a word on two core cycles after its last
-block has arrived on the latest lane. Removing an IDLE set costs no cycle.
+block has arrived on the latest lane. Removing an IDLE set costs no cycle. After
+a loss of alignment each lane drops the blocks ahead of its BOND packet at two a
+cycle, so the words after the realigning BOND set can come later than this until
+IDLE sets have made up the difference.
 
 3.5 Packets
 -----------
@@ -412,6 +418,8 @@ The executor takes committed records and markers in order.
   and the collector. The tables and modes therefore never change under a SCAN in
   flight.
 * A SCAN acts on the chains only after its whole packet has passed CRC.
+* In a build with capture controllers the records after a SCAN with C start once
+  its capture has been acknowledged at every participating tile (section 7.3).
 * A FAIL marker starts error hold and a CLEAR marker ends it. Every record between
   them is discarded with no response.
 
@@ -558,16 +566,35 @@ tile has switched back. A request not acknowledged within TIMEOUT scan cycles of
 its issue times out (section 8.1), and TIMEOUT 0 acts as 1. When several tiles of
 one SCAN time out, TIMEOUT_TILE names the lowest of them. The return to the scan
 clock after a timeout needs no functional clock edge, and it can cut short a pulse
-of a functional clock that still runs but is too slow for the timeout.
+of a functional clock that still runs but is too slow for the timeout. The
+controller drops the train that timed out, also when its functional clock has
+stopped, so it gives no further pulse of that train and the next request of the
+tile gets exactly one whole train of its own.
 
 Update. ``tile_scan_update`` of every participating tile is high for exactly one
 scan cycle after the last shift edge of the SCAN. The update of one SCAN may
 overlap the capture of the next.
 
-In a build with capture controllers a capture can still be abandoned after the
-SCAN has been handed to the engine. The SCANR of a SCAN with C is therefore
-issued only when the SCAN has left the engine and the collector, and the records
-behind it wait until then.
+In a build with capture controllers a capture can time out after its SCAN has
+been handed to the engine. The engine reports one outcome for every SCAN with C,
+in SCAN order. Either every participating controller has acknowledged, or the
+SCAN is abandoned (section 8.1). An acknowledged capture can no longer be
+abandoned. The executor holds back the SCANR of a SCAN with C, and every record
+after it, until that outcome is reported, and then proceeds as follows.
+
+=========================== =====================================================================
+Outcome                     Executor action
+=========================== =====================================================================
+acknowledged by every       the SCANR is released and the following records start while the SCAN
+participating tile          still shifts, so the next SCAN can be handed to the engine before this
+                            one has left it
+timed out                   no SCANR, the following records are discarded up to the next CLEAR
+                            marker, and the responses of earlier records are sent
+=========================== =====================================================================
+
+Responses leave in record order in both cases. CH-SELECT, RESET, RAW, a SCAN to
+the bridge and a register write still wait until every earlier SCAN has left the
+engine and the collector (section 6.2).
 
 A SCAN to the bridge starts when every earlier SCAN has left the engine and the
 collector, and the records behind it wait until the bridge has written its SCANR
@@ -854,16 +881,25 @@ unchanged. LANES reads back as written, 3 included.
 
 The registers are stored in the core domain, which holds the master copy. The
 ``tck`` side keeps a mirror of every writable register. A pin write updates the
-mirror at Update-DR and crosses to the core with a handshake on stable data, and
-every write applied in the core, from either master, is copied back to the
-mirror, so a pin read after a pin write returns the new value.
+mirror at Update-DR and is sent to the core through a queue. Every write applied
+in the core, from either master, is copied back to the mirror through a second
+queue. The mirror ignores the copied value of a register while a pin write of
+that register is still on its way to the core, so a pin read after a pin write
+returns the new value.
 
-A pin write starts its crossing on the Update-DR edge itself, so it reaches the
-core even when the host stops TCK in Run-Test/Idle right after it. The
-handshake of a pin write stays open until the fifth rising edge of TCK after the
-core has applied it, and a pin write made while it is open waits for further TCK
-cycles. The copy back needs three rising edges of TCK after the core has applied
-the write.
+A pin write enters its queue on the Update-DR edge itself, so it reaches the
+core even when the host stops TCK in Run-Test/Idle right after it. The queue
+holds four writes. A pin write that finds it full is held in the ``tck`` domain
+and enters on the third rising edge of TCK after the core has applied one of the
+queued writes, so it reaches the core only once TCK runs again. A later pin
+write of the same register replaces the held one, and held writes of several
+registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE.
+
+The copy queue holds two copies of all registers, and the mirror takes one copy
+per rising edge of TCK. A write reaches the mirror on the third rising edge of
+TCK after the core has applied it. Older copies still in the queue are taken
+first, so a write can need up to six rising edges, as when several writes are
+made with TCK stopped.
 
 The bridge is a second TAP controller in the core domain with its own instruction
 register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map
@@ -923,7 +959,8 @@ core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected matc
                 counters cleared. tx_data is all zero while it is low. After release the TX sends
                 IDLE blocks until there is something to send. The channel clocks stay on the
                 scan clock through the reset and take no partial pulse, except that a capture
-                train in progress is cut and its tile returns to the scan clock at once.
+                train in progress is cut and its tile returns to the scan clock at once. The
+                controller drops the cut train as after a timeout (section 7.3).
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.
@@ -943,6 +980,12 @@ lock. A receiver locks after 64 good sync headers, and the elastic buffer then
 needs a few core cycles to prime. The pin TAP follows TMS from the first rising
 edge of TCK after ``trst_n`` rises.
 
+Unlike the controller, the register mirror of section 11.4 leaves a TAP reset
+through a synchronizer, on the second rising edge of TCK after the reset ends.
+No Update-DR can come that early, so no pin write is lost. Copies that reach the
+mirror while it is held in reset are dropped, and the core copies every register
+again when the reset ends, once it has applied the reset.
+
 13 Outcomes of meeting requests
 ===============================
 
@@ -953,6 +996,8 @@ Requests                                                Outcome
 ======================================================= ==========================================================
 pin TAP and bridge write one register in one cycle      both apply in order, pin first, so the bridge value stays
 register write against a SCAN in flight                 applied at the first record boundary with the engine empty
+records behind a SCAN with C                            start once every participating tile has acknowledged the
+                                                        capture, discarded up to CLEAR after a timeout, section 7.3
 TARGET against records already queued                   queued records execute and respond in order, section 5.3
 TARGET ending and a packet starting in one word         the new packet uses the state after the TARGET
 CLEAR against a forwarded packet in progress            the packet is closed with E and T, then CLEAR is sent
