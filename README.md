@@ -95,7 +95,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 144 ps, 407,230 cells, 112,836 registers | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -431 ps, scan_clk +388 ps, rx_clk +407 ps, func_clk +400 ps, tck +1,966 ps | the path report in `tools/` (synth_paths.tcl) |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -680 ps, scan_clk +393 ps, rx_clk +117 ps, tck +1,930 ps | the path report in `tools/` (synth_paths.tcl) |
-| Mutants of the enabled units (33 rows) | every one killed, proved equivalent or waived (at most two) | 30 killed, 3 waived (one over the limit, see Known issues) | `make mutants` |
+| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 31 killed, 2 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
 The largest consumers of the default build are the ten flop RAMs behind the RAM
 wrapper, eight of them the deskew FIFO banks (84,748 cells, 31,291 registers),
@@ -142,15 +142,11 @@ counted apart (see `dv/known_failures`).
 * The deskew FIFOs are built from flops (eight banks of 48 x 77 bits), about a
   quarter of the registers of the block, and the elastic buffers carry the
   descrambled block for RAW mode. Both need a register file macro before layout.
-* Three mutants are waived (m012, m033, m040), one over the limit of two. m033
-  and m040 change the reset value of a flop whose value is overwritten or
-  unused before any port can see it, and the register-matching equivalence
-  proof cannot show that because the reset values differ. The proof needs an
-  output-only form that starts from reset.
-* The mutants of the capture controller are not enabled. Of its two rows, m036
-  survives. It changes the reset value of a flop that a reset-held synchronizer
-  overwrites before the flop is read, so no port can see it, but the
-  register-matching equivalence proof cannot show that either.
+* Two mutants are waived (m033, m040). m033 moves the first snapshot refresh
+  after a core reset. The reset-started proof shows the difference at the
+  outputs of the register file, though no port of the device can see it, and
+  a test at the register file is still needed. The reset-started proof of m040
+  ends without an answer.
 * In a chain of three devices on four lanes, the flow state that each device
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
