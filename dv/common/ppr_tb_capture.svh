@@ -60,6 +60,7 @@ class ppr_tile_clocks;
   realtime               run_until      [NUM_GROUPS];
   int unsigned           restart_state  [NUM_GROUPS];
   event                  wake           [NUM_GROUPS];
+  event                  started;
 
   // The model holds the applied CAPTURE register
   ppr_ref_device         model;
@@ -104,31 +105,30 @@ class ppr_tile_clocks;
   // ---------------------------------------------------------------------------
   // Clock generation
   // ---------------------------------------------------------------------------
-  // Each fork draws a seed from the caller's generator, which is restored so
-  // that the test's random sequence does not depend on the tile clocks. The
-  // clock processes are grandchildren of the caller, so that a wait fork in
-  // the test does not wait for them.
-  task start();
-    string state = process::self().get_randstate();
+  // The test starts the clocks, and the tile model runs them in a process of
+  // its own, so that a wait fork or disable fork in a test leaves them alone
+  // and the test's random sequence does not depend on them.
+  function void start();
     if (running) return;
     running = 1'b1;
     vif.tile_clk[device]   = '0;
     vif.tile_rst_n[device] = '1;
     foreach (run_until[g]) keep_alive(g, RESET_PERIODS);
+    ->started;
+  endfunction
+
+  task serve();
+    while (!running) @(started);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      fork
+        automatic int tile = g;
+        run_tile(tile);
+      join_none
+    end
     fork
-      begin
-        for (int g = 0; g < NUM_GROUPS; g++) begin
-          fork
-            automatic int tile = g;
-            run_tile(tile);
-          join_none
-        end
-        fork
-          watch_resets();
-        join_none
-      end
-    join
-    process::self().set_randstate(state);
+      watch_resets();
+    join_none
+    wait fork;
   endtask
 
   // Unless free-running, a clock runs only while its tile's scan enable is

@@ -106,6 +106,12 @@ module ppr_tb_tiles
   // ---------------------------------------------------------------------------
   // Functional clocks
   // ---------------------------------------------------------------------------
+  // The environment exists from time zero, and the test starts the clocks later
+  initial begin
+    #1ps;
+    if (clocks() != null) clocks().serve();
+  end
+
   // One process for the vector, as for the channel clocks. Edges matter only
   // inside a capture window.
   bit [NUM_GROUPS-1:0] func_seen = '0;
