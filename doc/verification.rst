@@ -310,8 +310,8 @@ bcast_compare                   modes 1 and 2 with faults at known shifts, a    
                                 masked fault, a fault in the reference tile, MODE
                                 rewritten, COMPARE read field by field, results
                                 kept over two SCANs between reads
-scan_duty_csu                   C, S and U in six SCANs at 512 channels, with the performance
-                                scan-clock duty
+scan_duty_csu                   C, S and U in six 64-shift SCANs at 512 channels  performance
+                                on four lanes, with the scan-clock duty
 hold_deselected                 a failed TARGET naming the ID of a deselected     errors
                                 device sends no ERROR word
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
@@ -374,7 +374,7 @@ xoff_count_dN                   events   XOFF sets from device N
 ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
 scan_duty_csu_512               %        shift cycles over scan cycles from the first to the last
-                                         shift edge of scan_duty_csu, limited by one lane
+                                         shift edge of scan_duty_csu, on four lanes, reported only
 capture_pP_sS_spacing           periods  largest distance between pulses at PULSES P and SPACING S
 capture_pP_sS_high_min          ns       shortest high phase of a capture pulse at P and S
 capture_timeout_to_error_word   ns       from scan enable low at a stopped tile to its ERROR word

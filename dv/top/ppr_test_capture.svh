@@ -496,6 +496,7 @@ class ppr_test_scan_duty_csu extends ppr_test_capture_base;
     super.new(name);
     min_checks = SCANS * CYCLES * NUM_CHANS;
     max_cycles = 400_000;
+    link_lanes = 4;
   endfunction
 
   virtual task body();
