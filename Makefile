@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: openocd synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi openocd synth tools-check all lint lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -47,6 +47,8 @@ DPI_SRC = $(wildcard dv/common/dpi/*.c) dv/unit/tap_header/ppr_header_dpi.c
 $(DPI_LIB).so: $(DPI_SRC) sw/ppr_hstap_regs.h
 	@mkdir -p $(dir $@)
 	gcc $(CFLAGS_DPI) -Isw -o $@ $(DPI_SRC) -lz
+
+dpi: $(DPI_LIB).so
 
 test: $(DPI_LIB).so
 	@dv/bin/run_suite $(BUILD)/test $(UNIT_TESTS)
