@@ -351,6 +351,16 @@ hold one run a line as name, seed and the further arguments of the run, and
 with seed N, by the simulator option that ``tools/tools.mk`` names. The
 self-tests run with ``make test-tb_selftest`` and ``make test-tb_ring_selftest``.
 
+``make test`` runs every seed of a unit testbench and every line of the two lists
+as a job of its own and starts the jobs longest first, by the processor seconds
+given for each in ``dv/bin/durations``. A job that the table does not hold
+starts before all others. Every PASS or FAIL line ends with the wall and
+processor seconds of the run, and the suite writes the table of its own run to
+``build/test/durations``, which replaces the one in ``dv/bin`` when tests are
+added or change length. In CI the mutants and the tests run side by side in one
+pool of simulator slots, one slot a core, and a waiting test takes a free slot
+before a waiting mutant.
+
 The plusargs are listed below.
 
 =================== ============================================================
