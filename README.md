@@ -173,7 +173,10 @@ counted apart (see `dv/known_failures`).
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
   the place of an IDLE set.
-* The suite runs longer than the ten minutes aimed at (see Running).
+* `make test` runs longer than the ten minutes aimed at (see Running). It is
+  bound by processor time rather than by its longest job, and every simulator
+  run compiles the whole design, which takes about 10 s of processor time at
+  the top level and 13 of the 120 minutes in all.
 
 ## Running
 
@@ -187,10 +190,17 @@ counted apart (see `dv/known_failures`).
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
 
-CI runs `bash .ci/run`, which installs its packages and calls `make lint`, `make
-elab`, `make mutants` and the test command `make test`. On eight cores the whole
-run took 23 minutes, of which `make test` took about 11 and `make mutants` about
-11, and 132 minutes of processor time, so two cores need a little over an hour.
+CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
+elab`, and then runs `make mutants` and the test command `make test` side by
+side in one pool of simulator slots, one slot a core. A waiting test takes a free
+slot before a waiting mutant, and `make test` starts its jobs longest first by
+the processor seconds in `dv/bin/durations`. With eight jobs on eight cores
+shared with other work, `make test` took 52 minutes and at least 120 minutes of
+processor time, so on eight free cores it needs about 15 minutes and on two
+about an hour. Four ring and four-lane runs were stopped when the shared machine
+ran out of memory, so their share is counted up to that point. Each of these
+runs holds about 2.2 GB, and the longest, random_traffic seed 2 in the ring,
+takes more than 9 minutes of processor time.
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
 
