@@ -108,7 +108,8 @@ DR-13 to DR-18 come from the second reading.
        mid-train, late acknowledge discarded, functional reset mid-train),
        scan_dist unit test (abandon of one tile's SCAN with no shift, update
        or job), cmd unit test (no SCANR and error hold on an abandon),
-       top-level capture_timeout on both builds.
+       top-level capture_timeout on both builds, capture_stopped_clock,
+       capture_func_reset and status_timeout.
    * - DR-10
      - A pin TAP read straight after a write returned the old value.
      - medium
@@ -127,11 +128,11 @@ DR-13 to DR-18 come from the second reading.
      - The scan enable change starts under the last shift, and update overlaps
        the next capture.
      - scan_dist unit test, which measures 89.04% with a capture controller
-       train in every 64-shift SCAN, and top-level scan_duty, which reports
-       the duty with C, S and U in every SCAN. The executor still waits for
-       a capturing SCAN to leave the engine before the next record, so the
-       update of one SCAN does not yet overlap the capture of the next at
-       the top level.
+       train in every 64-shift SCAN, and top-level scan_duty and
+       scan_duty_csu, which report the duty with C, S and U in every SCAN
+       (87.13% and 86.49%). The executor releases the records behind a
+       capturing SCAN once every tile has acknowledged, and the cmd unit test
+       checks that order.
    * - DR-12
      - A TAP reset that returned LINK to x1 and took the link down.
      - high

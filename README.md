@@ -53,8 +53,10 @@ The features below are built and exercised by the tests that `make test` runs.
   a glitch-free switch of the tile's channel clocks to the functional clock,
   trains of one to four pulses at the programmed spacing, a four-phase handshake
   with a tag, a timeout that abandons the SCAN and returns the tile clock without
-  a functional edge, and `func_rst_n` per tile. The lean build captures with one
-  scan-clock pulse.
+  a functional edge, and `func_rst_n` per tile. The SCANR of a capturing SCAN
+  and the records behind it are released once every tile has acknowledged, so
+  the next SCAN can enter the engine while this one shifts. The lean build
+  captures with one scan-clock pulse.
 * Response collection into SCANR in the layout of its SCAN, and broadcast
   compare (default build), tile against tile and against expected data under
   mask, with a sticky fail flag per channel and the first failing shift of each
@@ -85,6 +87,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 87.13% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
+| Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
@@ -110,11 +113,6 @@ is inferred by the testbench.
 
 The features and checks below are not built or not run.
 
-* Top-level tests of the capture trains and of broadcast compare. The
-  controllers and the compare are checked by unit testbenches (capture, scan,
-  scan_collect, scan_dist), and at the top level only by capture_timeout,
-  status_timeout, scan_duty and the random and end-to-end tests. The tile
-  models of the testbench share one functional clock and inject no faults.
 * A top-level test of RAW mode. RAW is checked by the raw_loop unit testbench
   (four lane receivers and TX, COUNT 1, 1,000 and 0 ended by CLEAR and by a TAP
   reset, x1 and x4) and the cmd unit testbench.
