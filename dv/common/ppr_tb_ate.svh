@@ -6,7 +6,8 @@ typedef enum {
   TX_PACKET,
   TX_LINK,
   TX_BOND,
-  TX_ERROR_WORD
+  TX_ERROR_WORD,
+  TX_RAW
 } tx_kind_e;
 
 // -----------------------------------------------------------------------------
@@ -24,6 +25,7 @@ class ppr_tx_item;
   bit       [31:0] flip_mask;
   col_t            raw       [$];
   int unsigned     bond_numbers[$];
+  int unsigned     raw_words;
 
   function new(tx_kind_e kind = TX_PACKET);
     this.kind = kind;
@@ -41,6 +43,12 @@ class ppr_ate_tx;
 
   // The next IDLE set damages the block of one logical lane
   int                     damage_idle_lane                   = -1;
+
+  // RAW pattern, and every block other than IDLE sent while recording
+  bit                     raw_record;
+  bit              [65:0] raw_sent          [NUM_LANES] [$];
+  int unsigned            raw_bad_gap       [NUM_LANES];
+  int unsigned            raw_idle_chance                    = 40;
 
   // Packet in flight
   col_t                   cur               [        $];
@@ -104,6 +112,18 @@ class ppr_ate_tx;
     ppr_tx_item item = new(TX_BOND);
     item.bond_numbers = numbers;
     queue.push_back(item);
+  endfunction
+
+  // Words of random blocks on every active lane, for a device in RAW mode
+  function void send_raw(int unsigned words);
+    ppr_tx_item item = new(TX_RAW);
+    item.raw_words = words;
+    queue.push_back(item);
+  endfunction
+
+  function void raw_start();
+    foreach (raw_sent[l]) raw_sent[l].delete();
+    raw_record = 1'b1;
   endfunction
 
   // Width change between words, lanes 1 to 3 starting empty
@@ -188,7 +208,49 @@ class ppr_ate_tx;
   endfunction
 
   function void push_block(int lane, block_t blk);
-    lane_q[physical(lane)].push_back(block_encode(blk));
+    put_block(physical(lane), block_encode(blk));
+  endfunction
+
+  function void put_block(int lane, bit [65:0] raw);
+    bit idle = raw[1:0] == SYNC_CTRL && raw[9:2] == BT_IDLE;
+    lane_q[lane].push_back(raw);
+    if (raw_record && !idle) raw_sent[lane].push_back(raw);
+  endfunction
+
+  // A data block, a control block that no receiver takes for IDLE, a link
+  // word or a packet start, or now and then a 00 or 11 header. Bad headers
+  // stay 16 blocks apart so that neither end loses block lock.
+  function bit [65:0] raw_block(int lane);
+    bit          [65:0] raw;
+    int unsigned        pick = $urandom_range(99);
+    raw[65:2] = {$urandom(), $urandom()};
+    raw_bad_gap[lane]++;
+    if (pick < 3 && raw_bad_gap[lane] >= 16) begin
+      raw[1:0]          = $urandom_range(1) ? 2'b00 : 2'b11;
+      raw_bad_gap[lane] = 0;
+    end else if (pick < 55) begin
+      raw[1:0] = SYNC_DATA;
+    end else begin
+      raw[1:0] = SYNC_CTRL;
+      while (raw[9:2] inside {BT_IDLE, BT_XOFF, BT_XON, BT_CLEAR, BT_S_D, BT_C_S})
+        raw[9:2] = $urandom();
+    end
+    return raw;
+  endfunction
+
+  // One word of the pattern, or an IDLE set in its place now and then
+  function void emit_raw_word();
+    int per_lane = WORD_COLS / BLOCK_COLS / lanes;
+    if (raw_idle_chance > 0 && $urandom_range(raw_idle_chance - 1) == 0) begin
+      emit_link(LINK_IDLE);
+      return;
+    end
+    queue[0].raw_words--;
+    if (queue[0].raw_words == 0) void'(queue.pop_front());
+    for (int l = 0; l < lanes; l++)
+      for (int b = 0; b < per_lane; b++) put_block(physical(l), raw_block(physical(l)));
+    blocks_since_idle += per_lane;
+    words_sent++;
   endfunction
 
   function void emit_link(link_e link);
@@ -196,7 +258,7 @@ class ppr_ate_tx;
       if (link == LINK_IDLE && l == damage_idle_lane) begin
         bit [65:0] raw = block_encode(link_block(LINK_IDLE));
         raw[9:2] = 8'hB5;
-        lane_q[physical(l)].push_back(raw);
+        put_block(physical(l), raw);
         continue;
       end
       push_block(l, link_block(link));
@@ -245,6 +307,10 @@ class ppr_ate_tx;
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_BOND) begin
       item = queue.pop_front();
       emit_bond(item.bond_numbers);
+      return;
+    end
+    if (!in_packet && queue.size() > 0 && queue[0].kind == TX_RAW) begin
+      emit_raw_word();
       return;
     end
     if (!in_packet && queue.size() > 0 && queue[0].kind == TX_ERROR_WORD) begin

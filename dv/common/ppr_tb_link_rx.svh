@@ -113,6 +113,7 @@ class ppr_link_rx;
   bit                     aligned;
   int unsigned            lane_map        [NUM_LANES];
   int unsigned            bond_sets;
+  int unsigned            bond_items;
   int unsigned            align_losses;
   int unsigned            bond_errors;
   int unsigned            broken_idle_sets;
@@ -144,6 +145,16 @@ class ppr_link_rx;
   longint unsigned        record_cols;
   link_e                  flow_state;
 
+  // Blocks other than IDLE of each lane, descrambled, while a device loops.
+  // A looped random pattern is not decoded.
+  bit                     raw_capture;
+  bit                     raw_no_decode;
+  int unsigned            raw_limit;
+  bit                     raw_until_clear;
+  bit                     raw_done        [NUM_LANES];
+  bit              [65:0] raw_blocks      [NUM_LANES] [$];
+  bit              [65:0] raw_extra       [NUM_LANES] [$];
+
   function new(string name, int link);
     this.name = name;
     this.link = link;
@@ -173,6 +184,7 @@ class ppr_link_rx;
   endfunction
 
   function void emit(ppr_rx_item item);
+    if (item.kind == RX_BOND && item.good) bond_items++;
     if (item.kind == RX_PKT) begin
       packets++;
       if (!item.good) failed_packets++;
@@ -219,6 +231,30 @@ class ppr_link_rx;
         offset[lane]       = (offset[lane] + 1) % BLOCK_BITS;
       end
       return;
+    end
+
+    if (raw_capture) begin
+      if (line[1:0] != SYNC_CTRL || line[9:2] != BT_IDLE) begin
+        if (raw_done[lane]) begin
+          raw_extra[lane].push_back(line);
+        end else begin
+          raw_blocks[lane].push_back(line);
+          if ((raw_limit > 0 && raw_blocks[lane].size() >= raw_limit)
+              || (raw_until_clear && line[1:0] == SYNC_CTRL && line[9:2] == BT_CLEAR))
+            raw_done[lane] = 1'b1;
+        end
+      end
+      if (raw_no_decode) begin
+        window_count[lane]++;
+        if (!header_ok) window_bad[lane]++;
+        if (window_bad[lane] >= 16) lose_lock(lane);
+        if (window_count[lane] == 64) begin
+          window_count[lane] = 0;
+          window_bad[lane]   = 0;
+        end
+        if (raw_all_done()) raw_decode();
+        return;
+      end
     end
 
     // Alignment kept across a known reset of the transmitter
@@ -412,8 +448,65 @@ class ppr_link_rx;
   function void idle_set();
     idles++;
     if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
-    gap_armed         = 1'b1;
+    // A loop keeps the IDLE rate of its input, so its gaps are not measured
+    gap_armed         = !raw_capture;
     blocks_since_idle = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RAW mode
+  // ---------------------------------------------------------------------------
+  // The receiver of a device that switches to its loop drops the alignment,
+  // without a loss of alignment
+  function void drop_alignment();
+    if (in_pkt) cut_packet("RAW mode");
+    dropping = 1'b0;
+    if (lanes == 1) return;
+    aligned = 1'b0;
+    foreach (lane_q[l]) lane_q[l].delete();
+  endfunction
+
+  // The loop ends on each lane after limit blocks, or after a CLEAR block.
+  // Blocks after the end are kept apart, and decoding resumes once every
+  // lane has ended.
+  function void raw_begin(bit decode, int unsigned limit = 0, bit until_clear = 1'b0);
+    foreach (raw_blocks[l]) raw_blocks[l].delete();
+    foreach (raw_extra[l]) raw_extra[l].delete();
+    foreach (raw_done[l]) raw_done[l] = 1'b0;
+    raw_limit       = limit;
+    raw_until_clear = until_clear;
+    raw_capture     = 1'b1;
+    raw_no_decode   = !decode;
+    gap_armed       = 1'b0;
+    if (decode) return;
+    close_error_run();
+    drop_alignment();
+  endfunction
+
+  function bit raw_all_done();
+    for (int l = 0; l < lanes; l++) if (!raw_done[l]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A TAP reset ends the loop on every lane at once
+  function void raw_end_all();
+    foreach (raw_done[l]) raw_done[l] = 1'b1;
+    if (raw_no_decode) raw_decode();
+  endfunction
+
+  function void raw_stop();
+    raw_capture = 1'b0;
+    gap_armed   = 1'b0;
+    if (raw_no_decode) raw_decode();
+  endfunction
+
+  // Decoding starts afresh, x2 and x4 at the next BOND set
+  function void raw_decode();
+    raw_no_decode     = 1'b0;
+    bond_cols         = 0;
+    e_run             = 0;
+    blocks_since_idle = 0;
+    drop_alignment();
   endfunction
 
   function void lose_lock(int lane = 0);
