@@ -2,6 +2,12 @@
 // ppr_tb_model.svh : transaction-level reference model of one device
 // =============================================================================
 
+typedef enum {
+  RAW_OFF,
+  RAW_ARMED,
+  RAW_LOOP
+} raw_state_e;
+
 class ppr_ref_device;
   int                 device;
   ppr_cfg_t           cfg;
@@ -42,6 +48,13 @@ class ppr_ref_device;
   bit                 bridge_tdo_unknown;
   int unsigned        trst_packets;
   bit          [31:0] last_resp_data       [$];
+
+  // RAW: records behind RAW wait until the loop has ended
+  raw_state_e         raw_state;
+  int unsigned        raw_count;
+  int unsigned        rawr_seen;
+  ppr_rx_item         raw_parked           [$];
+  bit                 raw_parked_selected  [$];
 
   // Don't-care bits of an expected response, by column
   bit          [31:0] resp_ignore          [ppr_pkt][$];
@@ -89,6 +102,9 @@ class ppr_ref_device;
   endfunction
 
   function void reset_state();
+    raw_state   = RAW_OFF;
+    raw_parked.delete();
+    raw_parked_selected.delete();
     target_id   = 16'h0000;
     match       = 1'b0;
     hold        = 1'b0;
@@ -252,6 +268,33 @@ class ppr_ref_device;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // RAW mode, switched by the test from what the monitors see
+  // ---------------------------------------------------------------------------
+  // In the loop the device frames nothing and sends nothing of its own, so
+  // both streams are left to the block comparison of the test.
+  function void raw_loop_begin();
+    if (raw_state != RAW_ARMED)
+      ppr_log::error($sformatf("model D%0d: loop started without a RAW", device));
+    raw_state = RAW_LOOP;
+  endfunction
+
+  // The waiting records execute in order once the loop has ended
+  function void raw_end();
+    ppr_rx_item  parked  [$] = raw_parked;
+    bit          selected[$] = raw_parked_selected;
+    raw_state = RAW_OFF;
+    raw_parked.delete();
+    raw_parked_selected.delete();
+    foreach (parked[i]) act_on(parked[i], selected[i]);
+  endfunction
+
+  // trst_n ends the loop at once and resets the test registers
+  function void raw_tap_reset();
+    test_reset();
+    raw_end();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Scan layout
   // ---------------------------------------------------------------------------
   function void selected_chans(bit [7:0] id, ref int unsigned chans[$]);
@@ -311,7 +354,7 @@ class ppr_ref_device;
     ppr_rx_item       exp;
 
     if (in_reset || item.t_start < ignore_in_before
-        || (item.t_end >= lost_from && item.t_start <= lost_to)) begin
+        || (item.t_end >= lost_from && item.t_start <= lost_to) || raw_state == RAW_LOOP) begin
       if (item.kind != RX_FLOW) dropped_inputs++;
       return;
     end
@@ -376,7 +419,12 @@ class ppr_ref_device;
         if (resp_q.size() > 0) busy_at_input[item] = 1'b1;
       end else discards++;
     end
-    if (act) act_on(item, was_selected);
+    if (act && raw_state != RAW_OFF) begin
+      raw_parked.push_back(item);
+      raw_parked_selected.push_back(was_selected);
+    end else if (act) begin
+      act_on(item, was_selected);
+    end
   endfunction
 
   function void act_on(ppr_rx_item item, bit was_selected);
@@ -388,6 +436,7 @@ class ppr_ref_device;
     ppr_pkt_reset        resp_reset;
     ppr_pkt_chsel        chsel;
     ppr_pkt_chsel        resp_chsel;
+    ppr_pkt_raw          resp_raw;
     ppr_pkt_scan         scan;
 
     acted++;
@@ -445,6 +494,17 @@ class ppr_ref_device;
           resp_chsel.cols[0][15:8] = RSP_CHSELECTR;
           resp_chsel.unpack();
           resp_q.push_back(resp_chsel);
+        end
+      end
+      CMD_RAW: begin
+        if (!hold) begin
+          resp_raw = new(RSP_RAWR);
+          resp_raw.cols = pkt.cols;
+          resp_raw.cols[0][15:8] = RSP_RAWR;
+          resp_raw.unpack();
+          resp_q.push_back(resp_raw);
+          raw_count = resp_raw.count;
+          raw_state = RAW_ARMED;
         end
       end
       CMD_SCAN: begin
@@ -625,7 +685,7 @@ class ppr_ref_device;
   endfunction
 
   function void on_output(ppr_rx_item item);
-    if (in_reset || item.t_start < ignore_out_before) return;
+    if (in_reset || item.t_start < ignore_out_before || raw_state == RAW_LOOP) return;
     if (item.kind == RX_FLOW) begin
       flow_times.push_back(item.t_end);
       flow_states.push_back(item.flow);
@@ -643,6 +703,7 @@ class ppr_ref_device;
     end
     if (resp_q.size() > 0 && resp_match(resp_q[0], item)) begin
       item.record(last_resp_data);
+      if (resp_q[0].code == RSP_RAWR) rawr_seen++;
       if (resp_ignore.exists(resp_q[0])) resp_ignore.delete(resp_q[0]);
       resp_log.push_back(resp_q.pop_front());
       responses_seen++;
