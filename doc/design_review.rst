@@ -97,7 +97,8 @@ DR-13 to DR-18 come from the second reading.
      - The ATE sends IDLE until RAWR. COUNT counts from the switch, and a BOND
        set is needed after exit.
      - Built in the default build. raw_loop unit test (COUNT 1, 1,000 and 0
-       ended by CLEAR and by a TAP reset, x1 and x4) and the cmd unit test.
+       ended by CLEAR and by a TAP reset, x1 and x4), the cmd unit test and
+       the top-level raw_count, raw_clear and raw_trst, alone and in the ring.
    * - DR-9
      - A capture whose functional clock stopped mid-train, leaving the tile
        clock on the functional side.

@@ -50,7 +50,11 @@ table and scrambles each lane with a scrambler of its own. It sends link words
 and BOND sets only at word boundaries, fills holes inside a word with P columns
 and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two or
 four lanes and sends a BOND set on every active lane, with the LANE numbers in
-any order or with a number repeated on request. Every lane carries every block,
+any order or with a number repeated on request. For RAW it sends words of random
+blocks on every active lane: data blocks, control blocks of no listed type and,
+at least 16 blocks apart, blocks with a 00 or 11 header. The pattern holds no
+IDLE, link word or packet start of its own, so a device outside RAW mode drops
+it, and the ATE keeps every block other than IDLE that it sends. Every lane carries every block,
 so with lane clocks apart the word source keeps up with the fastest lane and a
 slower lane falls behind. Its skew grows by the clock difference, at most 200
 ppm of the run (ate_lane_drift_max), and tests with their own lane clocks keep
@@ -114,6 +118,16 @@ the device acts on it, forwards it, or both. It predicts the forwarded stream,
 the responses (CONFIGR, TARGETR, RESETR, CH-SELECTR and SCANR bit for bit), the
 ERROR words, and the shift, capture and update events of every channel. Register
 values are the reset values, so the interleave is 1 and the round size is N.
+
+RAW returns RAWR with the packet's COUNT and bytes 2 and 3, and every record
+behind it waits until the loop has ended. The test switches the model to the
+loop once RAWR has left the device, and ends it when the monitors have seen the
+last looped block or at a TAP reset. In the loop the model ignores the device's
+input and output, and the test compares the looped blocks instead: the monitor
+of the device's output keeps, per lane, every block other than IDLE after
+descrambling and leaves a looped random pattern undecoded. Alone, the device
+must return the ATE's own blocks. In the ring, the blocks that reached the
+target on its input link are the reference.
 
 1.6 Checks
 ----------
@@ -259,6 +273,20 @@ capture_timeout                 capture with the functional clock stopped and   
 random_traffic                  random commands with CRC, E column, format,       random
                                 FRAMES and lane bit errors, CLEAR, backpressure,
                                 random chains, clocks, skews and reaction times
+raw_count                       RAW with COUNT 1 and 1,000, in x1 and in x4 with  RAW
+                                64 blocks of skew: RAWR echoes COUNT and bytes 2
+                                and 3, each lane loops exactly COUNT blocks other
+                                than IDLE of the ATE's random pattern, bit for
+                                bit and in order, then CLEAR, BOND and SCANs
+raw_clear                       RAW with COUNT 0 ended by a CLEAR block in the    RAW
+                                pattern, x1 and x4
+raw_trst                        RAW with COUNT 0 ended by ``trst_n`` once every   RAW
+                                block has come back, and in x1 a RESET of type
+                                TRST behind RAW that is answered after the loop
+raw_count, raw_clear, raw_trst  the same three with RAW to D1: D0 drops the       RAW
+in the ring                     random blocks and passes on only packets and
+                                link words, which D1 loops bit for bit and D2
+                                forwards
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero
@@ -363,6 +391,7 @@ Plusarg             Effect
 +VERBOSE=n          1 for lock and error hold events, 2 for every packet
 +COMMANDS=n         commands of random_traffic
 +SCANS=n            SCANs per phase of forward_latency
++COUNT=n            COUNT of the RAW in raw_count, 1 by default
 +QUIET_TIMEOUT=n     upper limit in ATE cycles of every wait for the devices
 =================== ============================================================
 
@@ -384,7 +413,7 @@ capture_timeout, default build      written and in the lean list. It needs the c
 0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
                                     in ``tb_selftest``.
 interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
-RAW, bridge SCANs, broadcast        not modelled yet
+bridge SCANs, broadcast             not modelled yet
 compare, registers, OpenOCD
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
                                     minute, and +SCANS scales it

@@ -12,6 +12,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_random.svh"
   `include "ppr_test_bond.svh"
   `include "ppr_test_tap.svh"
+  `include "ppr_test_raw.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -54,6 +55,7 @@ package ppr_top_tests_pkg;
       ppr_test_reg_same_cycle               reg_same_cycle;
       ppr_test_reg_scan_in_flight           reg_scan_in_flight;
       ppr_test_interleave_regs              interleave_regs;
+      ppr_test_raw_loop                     raw_loop;
 
       case (name)
         "one_lane_e2e": begin
@@ -199,6 +201,10 @@ package ppr_top_tests_pkg;
         "status_overflow": begin
           status_overflow = new(name);
           return status_overflow;
+        end
+        "raw_count", "raw_clear", "raw_trst": begin
+          raw_loop = new(name);
+          return raw_loop;
         end
         default: return null;
       endcase
