@@ -442,6 +442,12 @@ a CLEAR block. The block that ends the loop is looped itself, and the lane sends
 IDLE after it. RAW mode ends when every looped lane has stopped, or at once on a
 TAP reset (``trst_n`` low or a RESET of type TRST reaching the pin TAP).
 
+A packet that reaches the device behind RAW before the switch is a record like
+any other and waits until RAW mode has ended. A RESET of type TRST sent that way
+therefore cannot end the loop, and only ``trst_n`` ends it early. In x2 and x4 the
+response of such a record can leave before the BOND set that follows the loop,
+and the ATE then cannot deskew it.
+
 The elastic buffers delete and insert IDLE blocks, so the IDLE blocks of the
 looped stream can differ from those the ATE sent. The ATE compares the blocks
 that are not IDLE, bit for bit and in order, with those it sent on the same
