@@ -118,6 +118,12 @@ class ppr_link_rx;
   int unsigned            bond_errors;
   int unsigned            broken_idle_sets;
 
+  // Words of x1, held until complete
+  rx_block_t              x1_pending      [$];
+  int unsigned            x1_blocks;
+  bit                     x1_bond;
+  int unsigned            x1_dropped;
+
   // Framer
   bit                     in_pkt;
   bit                     dropping;
@@ -175,6 +181,7 @@ class ppr_link_rx;
   // A new width waits for the next BOND set, and x1 counts as aligned at once
   function void set_lanes(int unsigned count);
     if (count == lanes) return;
+    x1_flush(1'b1);
     lanes = count;
     foreach (lane_q[l]) lane_q[l].delete();
     aligned = 1'b0;
@@ -259,6 +266,7 @@ class ppr_link_rx;
 
     // Alignment kept across a known reset of the transmitter
     if (hold_lock) begin
+      if (x1_pending.size() > 0) x1_flush(1'b1);
       if (header_ok && lane == 0 && lanes == 1) block_in(stamp(block_decode(line), lane));
       return;
     end
@@ -276,7 +284,7 @@ class ppr_link_rx;
 
     entry = stamp(block_decode(line), lane);
     if (lanes == 1) begin
-      if (lane == 0) block_in(entry);
+      if (lane == 0) x1_frame(entry);
       return;
     end
     if (lane >= lanes) return;
@@ -298,6 +306,55 @@ class ppr_link_rx;
     if (tx_clock != null && channel[lane] != null)
       entry.depart = tx_clock.core_edges - channel[lane].latency_ticks();
     return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // x1 word framing
+  // ---------------------------------------------------------------------------
+  // A word is four column blocks of lane 0, and IDLE blocks are removed on
+  // their own. A link word or BOND packet inside a word drops the part of the
+  // word before it, and the next word starts after it. A damaged IDLE block
+  // becomes a column block, so it shifts the framing until the next link word.
+  function void x1_frame(rx_block_t entry);
+    block_t blk = entry.blk;
+    if (x1_bond) begin
+      x1_bond = 1'b0;
+      block_in(entry);
+      return;
+    end
+    if (blk.link == LINK_IDLE) begin
+      if (x1_blocks == 0) block_in(entry);
+      else x1_pending.push_back(entry);
+      return;
+    end
+    if (blk.link != LINK_NONE || is_bond_start(blk)) begin
+      if (x1_blocks > 0)
+        ppr_log::debug(1, $sformatf("%s: %s inside a word drops %0d blocks", name,
+                                    blk.link == LINK_NONE ? "BOND" : "link word", x1_blocks));
+      x1_flush(1'b1);
+      x1_bond = blk.link == LINK_NONE;
+      block_in(entry);
+      return;
+    end
+    x1_pending.push_back(entry);
+    x1_blocks++;
+    if (x1_blocks == WORD_COLS / BLOCK_COLS) x1_flush(1'b0);
+  endfunction
+
+  // Dropped columns still count for the spacing of packet starts
+  function void x1_flush(bit drop);
+    foreach (x1_pending[i]) begin
+      if (drop && x1_pending[i].blk.link == LINK_NONE) begin
+        if (x1_pending[i].blk.code_err) code_errors++;
+        col_index += BLOCK_COLS;
+        x1_dropped++;
+        continue;
+      end
+      block_in(x1_pending[i]);
+    end
+    x1_pending.delete();
+    x1_blocks = 0;
+    x1_bond   = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -459,6 +516,7 @@ class ppr_link_rx;
   // The receiver of a device that switches to its loop drops the alignment,
   // without a loss of alignment
   function void drop_alignment();
+    x1_flush(1'b1);
     if (in_pkt) cut_packet("RAW mode");
     dropping = 1'b0;
     if (lanes == 1) return;
@@ -521,6 +579,7 @@ class ppr_link_rx;
       return;
     end
     if (lane != 0) return;
+    x1_flush(1'b1);
     if (in_pkt) cut_packet("lock lost");
     dropping  = 1'b0;
     bond_cols = 0;
