@@ -48,17 +48,18 @@ The ATE builds every command of the specification, packs packets into words of
 eight columns at least eight columns apart, encodes the columns with the block
 table and scrambles each lane with a scrambler of its own. It sends link words
 and BOND sets only at word boundaries, fills holes inside a word with P columns
-and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two or
-four lanes and sends a BOND set on every active lane, with the LANE numbers in
-any order or with a number repeated on request. For RAW it sends words of random
-blocks on every active lane: data blocks, control blocks of no listed type and,
-at least 16 blocks apart, blocks with a 00 or 11 header. The pattern holds no
-IDLE, link word or packet start of its own, so a device outside RAW mode drops
-it, and the ATE keeps every block other than IDLE that it sends. Every lane carries every block,
-so with lane clocks apart the word source keeps up with the fastest lane and a
-slower lane falls behind. Its skew grows by the clock difference, at most 200
-ppm of the run (ate_lane_drift_max), and tests with their own lane clocks keep
-16 blocks of the 64-block skew budget on link 0 for it.
+and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two
+or four lanes and sends a BOND set on every active lane, with the LANE numbers
+in any order or with a number repeated on request. For RAW it sends words of
+random blocks on every active lane: data blocks, control blocks of no listed
+type and, at least 16 blocks apart, blocks with a 00 or 11 header. The pattern
+holds no IDLE, link word or packet start of its own, so a device outside RAW
+mode drops it, and the ATE keeps every block other than IDLE that it sends.
+Every lane carries every block, so with lane clocks apart the word source keeps
+up with the fastest lane and a slower lane falls behind. Its skew grows by the
+clock difference, at most 200 ppm of the run (ate_lane_drift_max), and tests
+with their own lane clocks keep 16 blocks of the 64-block skew budget on link 0
+for it.
 
 The ATE obeys XOFF after a programmable reaction time of up to 469 cycles
 (1.2 us), counted from the cycle in which its receiver decodes XOFF, and stops
@@ -68,17 +69,20 @@ request, inside a packet too, and can place a packet at a given column of a word
 Errors are injected as a flipped CRC bit, a flipped payload bit after the CRC is
 computed, an E column, bad fields and bit errors on the lane.
 
-The ATE receiver, which also serves as the monitor of every link, locks each lane
-on 64 good sync headers, descrambles and decodes the block table. In x2 and x4 it
-deskews the lanes on BOND sets as the device must: it waits for a good BOND set at
-the head of every lane, takes the lane map from the LANE fields, removes IDLE sets
-(a position with IDLE on any lane is an IDLE set, and a damaged block goes with
-it), and treats a split link-word set, a BOND set on some lanes only
-or a lost lane lock as a loss of alignment. It then applies the framing rules of
-the specification, so that it sees each packet with the verdict that
-the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
-sets, counts code errors and ERROR words, and measures the largest gap between
-IDLE blocks.
+The ATE receiver, which also serves as the monitor of every link, locks each
+lane on 64 good sync headers, descrambles and decodes the block table. In x2 and
+x4 it deskews the lanes on BOND sets as the device must: it waits for a good
+BOND set at the head of every lane, takes the lane map from the LANE fields,
+removes IDLE sets (a position with IDLE on any lane is an IDLE set, and a
+damaged block goes with it), and treats a split link-word set, a BOND set on
+some lanes only or a lost lane lock as a loss of alignment. In x1 it frames
+words of four column blocks as the device must. IDLE blocks are removed on their
+own, and a link word or BOND packet inside a word drops the part of the word
+before it, so a damaged IDLE block shifts the framing until the next link word.
+It then applies the framing rules of the specification, so that it sees each
+packet with the verdict that the device behind it must reach. It reports
+packets, CLEAR, XOFF, XON and BOND sets, counts code errors and ERROR words, and
+measures the largest gap between IDLE blocks.
 
 1.3 Lanes
 ---------
