@@ -222,7 +222,8 @@ position are dropped with it. A damaged IDLE block therefore costs at most the
 packet in progress. In x1 every IDLE block is removed on its own and the marks
 are not used. A damaged IDLE block then counts as a column block and shifts the
 x1 word framing by one block. The next link word or BOND packet drops the part
-of the word that arrived before it, and the next word starts after it.
+of the word that arrived before it, and the next word starts after it. The
+dropped columns still count for the spacing of packet starts (section 8.1).
 
 In x2 and x4 the deskew unit passes a word on two core cycles after its last
 block has arrived on the latest lane. Removing an IDLE set costs no cycle.

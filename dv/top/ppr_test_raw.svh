@@ -15,6 +15,7 @@ class ppr_test_raw_loop extends ppr_test;
   int unsigned extra      = 40;
   int unsigned fake_count = 3;
   int unsigned trst_sent  [NUM_LANES];
+  bit   [63:0] status_before;
 
   function new(string name);
     super.new(name);
@@ -52,6 +53,7 @@ class ppr_test_raw_loop extends ppr_test;
     send(chsel(dev, 1, '{16'h00FF, 16'h0F0F}));
     send(scan(dev, 1, 4'b0111, 20));
     quiet();
+    read_status(dev, status_before);
 
     enter_loop();
     if (env.ndev > 1) ring_pattern();
@@ -207,8 +209,7 @@ class ppr_test_raw_loop extends ppr_test;
   // ---------------------------------------------------------------------------
   // The looped stream holds the first blocks other than IDLE that entered,
   // in order and bit for bit: COUNT of them, those up to the first CLEAR, or
-  // all of them when a TAP reset ends the loop. A block looped beyond them
-  // shows up as a code error on a clean link.
+  // all of them when a TAP reset ends the loop.
   function void check_loop(ref bit [65:0] sent[NUM_LANES][$], ref bit [65:0] got[NUM_LANES][$],
                            input string source);
     for (int l = 0; l < lanes(); l++) begin
@@ -285,13 +286,16 @@ class ppr_test_raw_loop extends ppr_test;
     ppr_log::check(responses(dev) == base_count + 2, $sformatf(
                    "D%0d returned %0d of 2 SCANRs after RAW", dev, responses(dev) - base_count));
 
-    // The other devices of the ring counted code errors, or saw none, and
-    // neither is held
+    // No device held or unaligned, and D0 counted the pattern's code errors
     for (int d = 0; d < env.ndev; d++) begin
       read_status(d, status);
       ppr_log::check(!status[48], $sformatf("D%0d in error hold after RAW", d));
       ppr_log::check(status[49], $sformatf("D%0d not aligned after RAW", d));
       if (d == 0) ppr_log::check(status[7:0] > 0, "D0 counted no code error in the raw pattern");
+      if (d == dev)
+        ppr_log::check(status[39:32] == status_before[39:32], $sformatf(
+                       "D%0d counted %0d losses of alignment around RAW", d,
+                       status[39:32] - status_before[39:32]));
     end
     ppr_log::check(env.models[dev].holds == 0, "error hold in the RAW test");
   endtask
