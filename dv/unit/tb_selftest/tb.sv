@@ -379,6 +379,8 @@ module tb;
       if (slips && $urandom_range(2000) == 0) lane.slip($urandom_range(1) ? 1 : -1);
       if (retimes && $urandom_range(300) == 0) lane.retime($urandom_range(20));
     end
+    // After a relock the x1 words start anywhere until the next link word
+    if (slips) ate.send_link(LINK_CLEAR);
     repeat (400) @(posedge clk);
     if (retimes) begin
       ppr_log::check(lane.idles_repeated + lane.idles_dropped > changed + 20, $sformatf(
