@@ -223,7 +223,11 @@ packet in progress. The exception is a set in which another lane holds the first
 block of a BOND packet or an XOFF, XON or CLEAR block. Only a lane that has
 slipped out of place produces such a set, and it is a loss of alignment as a BOND
 set that is not simultaneous or a split link-word set. In x1 every IDLE block is
-removed on its own and the marks are not used.
+removed on its own and the marks are not used. A damaged IDLE block then counts
+as a column block and shifts the x1 word framing by one block. The next link
+word or BOND packet drops the part of the word that arrived before it, and the
+next word starts after it. The dropped columns still count for the spacing of
+packet starts (section 8.1).
 
 In x2 and x4 the deskew unit passes a word on two core cycles after its last
 block has arrived on the latest lane. Removing an IDLE set costs no cycle. After
@@ -449,6 +453,12 @@ and stops looping after the COUNT-th of them. With COUNT 0 the lane stops after
 a CLEAR block. The block that ends the loop is looped itself, and the lane sends
 IDLE after it. RAW mode ends when every looped lane has stopped, or at once on a
 TAP reset (``trst_n`` low or a RESET of type TRST reaching the pin TAP).
+
+A packet that reaches the device behind RAW before the switch is a record like
+any other and waits until RAW mode has ended. A RESET of type TRST sent that way
+therefore cannot end the loop, and only ``trst_n`` ends it early. In x2 and x4 the
+response of such a record can leave before the BOND set that follows the loop,
+and the ATE then cannot deskew it.
 
 The elastic buffers delete and insert IDLE blocks, so the IDLE blocks of the
 looped stream can differ from those the ATE sent. The ATE compares the blocks
