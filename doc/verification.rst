@@ -489,12 +489,7 @@ The cases below are written or planned but not in the test lists.
 =================================== ==================================================================
 Case                                Reason
 =================================== ==================================================================
-reset_tck                           written: ``trst_n`` in mid-traffic with an IDCODE read in the
-                                    first TCK cycles. It needs the pin TAP.
-0b0111 interleave example           needs round size 4 in the SCAN register. The model checks it
-                                    in ``tb_selftest``.
 interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
-bridge SCANs, registers, OpenOCD    not modelled yet
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
                                     minute, and +SCANS scales it
 =================================== ==================================================================
