@@ -225,6 +225,8 @@ module ppr_cmd
   // ---------------------------------------------------------------------------
   // Pending work of a deselected device
   // ---------------------------------------------------------------------------
+  // Only packet records count, because FAIL and CLEAR markers never produce a
+  // response and would send XOFF and XON after every forwarded CLEAR.
   logic [LATENCY_W-1:0] recent_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -237,7 +239,8 @@ module ppr_cmd
       end else if (recent_q != '0) begin
         recent_q <= recent_q - 1'b1;
       end
-      desel_pending <= !selected && (exec_busy || rec_valid || recent_q != '0 || good_record);
+      desel_pending <= !selected && (exec_busy || (rec_valid && rec.kind == REC_PACKET) ||
+                                     recent_q != '0 || good_record);
     end
   end
 

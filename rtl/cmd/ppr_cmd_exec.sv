@@ -125,6 +125,7 @@ module ppr_cmd_exec
   logic      [   AW-1:0] header_head_q;
   logic      [   AW-1:0] header_tail_q;
   logic      [   CW-1:0] header_count_q;
+  logic      [   CW-1:0] packet_count_q;
 
   logic                  beat_push;
   logic                  beat_pop;
@@ -155,6 +156,7 @@ module ppr_cmd_exec
       header_head_q  <= '0;
       header_tail_q  <= '0;
       header_count_q <= '0;
+      packet_count_q <= '0;
     end else begin
       if (beat_push) begin
         beat_tail_q <= beat_tail_q + 1'b1;
@@ -170,6 +172,8 @@ module ppr_cmd_exec
         header_head_q <= header_head_q + 1'b1;
       end
       header_count_q <= header_count_q + CW'(beat_push && rec.beat.first) - CW'(header_pop);
+      packet_count_q <= packet_count_q + CW'(beat_push && rec.beat.first && rec.kind == REC_PACKET) -
+          CW'(header_pop && head.kind == REC_PACKET);
     end
   end
 
@@ -826,8 +830,10 @@ module ppr_cmd_exec
   end
 
   assign error_hold = hold_q;
-  assign busy       = header_count_q != '0 || beat_count_q != '0 || !resp_empty ||
-      state_q != ST_HEAD || scan_desc_valid || bridge_job_valid || bridge_busy_q;
+  // Markers produce no response, so they are left out of the busy flag. The
+  // beats of a packet are queued only while its header is.
+  assign busy       = packet_count_q != '0 || !resp_empty || state_q != ST_HEAD ||
+      scan_desc_valid || bridge_job_valid || bridge_busy_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -842,6 +848,8 @@ module ppr_cmd_exec
   assert property (beat_count_q <= CW'(DEPTH));
   assert property (header_count_q <= beat_count_q + 1'b1);
   assert property (header_count_q <= CW'(DEPTH));
+  assert property (packet_count_q <= header_count_q);
+  assert property (beat_count_q != '0 && head_beat.kind == REC_PACKET |-> packet_count_q != '0);
   assert property (beat_pop |-> head_beat_valid);
   assert property (header_pop |-> header_count_q != '0);
   // The FIFO head always starts the head record when a record begins

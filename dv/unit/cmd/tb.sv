@@ -229,6 +229,8 @@ module tb;
   longint                          payload_gap_count;
   bit                              count_payload_gaps;
   bit                              clear_while_busy;
+  bit                              desel_watch;
+  int unsigned                     desel_cycles;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -565,6 +567,7 @@ module tb;
       if (format_error) format_seen++;
       if (error_word) error_words_seen++;
       if (overflow) overflow_seen++;
+      if (desel_watch && desel_pending) desel_cycles++;
 
       // Framer words, with idle cycles between them
       slot = int'(cycle % HISTORY);
@@ -1209,6 +1212,44 @@ module tb;
       run_phase("deselect");
       check(!selected && model.forwarded - forwarded_before == 21,
             "commands not forwarded after deselect");
+    end
+
+    // CLEAR markers alone keep a deselected device free of pending work
+    desel_cycles = 0;
+    desel_watch  = 1;
+    for (int i = 0; i < 8; i++) begin
+      model.add_packet(random_chselect());
+      model.add_clear(null, i % 2 == 1);
+    end
+    run_phase("desel_clear");
+    desel_watch = 0;
+    check(desel_cycles == 0, $sformatf(
+          "desel_pending for %0d cycles with only CLEAR markers queued", desel_cycles));
+
+    // A RESETR held back keeps the device pending after TARGET deselects it,
+    // with FAIL and CLEAR markers queued behind
+    begin
+      automatic int unsigned missed = 0;
+      model.add_packet(pkt_short(CMD_TARGET, model.target_id));
+      run_phase("reselect");
+      resp_mode = READY_STALL;
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+      p         = pkt_short(CMD_RESET, 16'h0000);
+      p.bad_crc = 1;
+      model.add_packet(p);
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0CCC));
+      model.add_clear(null, 1'b0);
+      model.finish();
+      while (selected) @(posedge core_clk);
+      @(posedge core_clk);
+      repeat (200) begin
+        @(posedge core_clk);
+        if (!desel_pending) missed++;
+      end
+      check(missed == 0, $sformatf(
+            "desel_pending low for %0d cycles with a RESETR held back", missed));
+      resp_mode = READY_RANDOM;
+      run_phase("desel_response");
     end
     for (int i = 0; i < 60; i++) model.add_packet(random_packet());
     run_phase("random2");
