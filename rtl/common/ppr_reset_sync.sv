@@ -33,10 +33,13 @@ module ppr_reset_sync #(
   // ---------------------------------------------------------------------------
   // The checks read resets as data, which lint reports as mixed use.
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk) !arst_n |-> !rst_n);
+  // A two-state start with the reset already low has no falling edge, so the
+  // reset takes hold only at the first clock edge. Both checks begin at the
+  // second edge.
+  assert property (@(posedge clk) ##1 !arst_n |-> !rst_n);
   // A release in the same time step as a clock edge may or may not be seen by
   // that edge, so the check allows one edge less.
-  assert property (@(posedge clk) $rose(rst_n) |-> $past(arst_n, STAGES - 1));
+  assert property (@(posedge clk) ##1 $rose(rst_n) |-> $past(arst_n, STAGES - 1));
   assert property (@(posedge clk) !$isunknown(rst_n) |=> !$isunknown(rst_n));
   // verilator lint_on SYNCASYNCNET
 
