@@ -113,23 +113,18 @@ is inferred by the testbench.
 
 The features and checks below are not built or not run.
 
-* A top-level test of RAW mode. RAW is checked by the raw_loop unit testbench
-  (four lane receivers and TX, COUNT 1, 1,000 and 0 ended by CLEAR and by a TAP
-  reset, x1 and x4) and the cmd unit testbench.
 * Line and branch coverage, formal proofs and place and route (`make pnr`), and
   an equivalence proof of a netlist.
+* An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
+  an IEEE 1687 network behind the bridge and packet injection from a host port.
+* RAW mode at the top level is run alone and on the three-device ring in x1
+  and alone in x4. The ring in x4 and x2 links are not run with RAW.
 
 ## Known issues
 
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* random_traffic seed 1: a damaged IDLE block in x1 becomes a block of two E
-  columns that shifts the word framing until the next link word, so a CLEAR
-  drops the block that holds the T of a forwarded packet and the packet is
-  closed with E and T. The design follows the specification here and the
-  reference model does not follow the shifted framing. Treating every link word
-  as a word boundary in x1 would avoid the loss and is a change of section 3.4.
 * Timing at the ASAP7 slow corner is not met (see the table above). The worst
   paths are the scan collector's sample FIFO read address into the RAM wrapper's
   bypass compare, the command layout check (round size into a 16 x 13 multiply
