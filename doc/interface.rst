@@ -366,6 +366,10 @@ any other code              acted on (format error)         forwarded
 Acting on a TARGET means applying its selection change, and, when it names the
 device's own ID, writing a record so that TARGETR is returned in command order.
 A forwarded packet passes unchanged, with a bad CRC or an E column if it has one.
+A forwarded packet that an accepted S ends without a T is closed on TX with an E
+column and a T column before that S. The transmitter has no spare capacity for
+the two columns, so the close can replace any of the packet's columns after its
+S, and the columns before the close pass unchanged.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register.
