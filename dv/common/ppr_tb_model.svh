@@ -78,6 +78,7 @@ class ppr_ref_device;
   ppr_rx_item         fwd_q                [           $];
   ppr_pkt             resp_q               [           $];
   bit                 busy_at_input        [ppr_rx_item];
+  bit                 closed_early         [ppr_rx_item];
   bit                 resp_optional        [    ppr_pkt];
 
   // Reset windows
@@ -452,6 +453,16 @@ class ppr_ref_device;
         exp.cols.push_back(make_col(COL_E, COL_DATA_E));
         fwd_q.push_back(exp);
       end
+
+      // A forwarded packet cut by an accepted S is closed with E and T, and
+      // the close can come at any column after its S
+      if (fwd && cfg.has_forward && item.reason == "S inside packet") begin
+        exp = new(RX_PKT);
+        exp.cols = item.cols;
+        closed_early[exp] = 1'b1;
+        fwd_q.push_back(exp);
+      end
+
       // A packet ended by framing (an S in it, or too long) failed, so acting
       // on it holds the device
       if (act && item.framing_fail) act_on(item, was_selected);
@@ -757,7 +768,17 @@ class ppr_ref_device;
   function bit fwd_match(ppr_rx_item exp, ppr_rx_item item);
     if (exp.kind != item.kind) return 1'b0;
     if (item.kind == RX_CLEAR || item.kind == RX_BOND) return 1'b1;
+    if (closed_early.exists(exp)) return early_match(exp, item);
     return exp.same_cols(item);
+  endfunction
+
+  // Received columns from the S on, then one E column
+  function bit early_match(ppr_rx_item exp, ppr_rx_item item);
+    int unsigned kept = item.cols.size() - 1;
+    if (item.good || item.cut || item.cols.size() < 2 || kept > exp.cols.size()) return 1'b0;
+    if (item.cols[kept].kind != COL_E) return 1'b0;
+    for (int i = 0; i < kept; i++) if (item.cols[i] != exp.cols[i]) return 1'b0;
+    return 1'b1;
   endfunction
 
   function bit resp_match(ppr_pkt exp, ppr_rx_item item);
@@ -788,6 +809,7 @@ class ppr_ref_device;
       if (meter != null && item.kind == RX_PKT)
         meter.pair(exp, item, resp_q.size() > 0 || busy_at_input.exists(exp));
       if (busy_at_input.exists(exp)) busy_at_input.delete(exp);
+      if (closed_early.exists(exp)) closed_early.delete(exp);
       forwards_seen++;
       return;
     end
