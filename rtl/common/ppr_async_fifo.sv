@@ -4,6 +4,7 @@
 module ppr_async_fifo #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 16,
+    parameter bit HOLD_READ_SIDE = 1'b0,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
     // Write side
@@ -44,11 +45,20 @@ module ppr_async_fifo #(
   // Either reset clears both sides. Each side sees the other's reset at once
   // and releases through its own synchronizer, so both pointers restart from
   // zero and each side stays closed until both resets are gone.
+  //
+  // A reset that is low from power-up acts on a flop only at its own clock
+  // edge, and a read clock such as TCK may not run until long after the
+  // release. With HOLD_READ_SIDE the write side therefore holds the read side
+  // in reset until it has sampled the read side reset low, and opens only
+  // when it then sees it rise. This costs a few cycles after each reset.
   logic both_rst_n;
+  logic rd_arst_n;
   logic wr_side_rst_n;
   logic rd_side_rst_n;
+  logic wr_hold_n_q;
 
   assign both_rst_n = wr_rst_n & rd_rst_n;
+  assign rd_arst_n  = both_rst_n & wr_hold_n_q;
 
   ppr_reset_sync u_wr_reset_sync (
       .clk   (wr_clk),
@@ -58,7 +68,7 @@ module ppr_async_fifo #(
 
   ppr_reset_sync u_rd_reset_sync (
       .clk   (rd_clk),
-      .arst_n(both_rst_n),
+      .arst_n(rd_arst_n),
       .rst_n (rd_side_rst_n)
   );
 
@@ -107,7 +117,49 @@ module ppr_async_fifo #(
   // Write side
   // ---------------------------------------------------------------------------
   ptr_t wr_ptr_next;
-  logic wr_active_q;
+  logic wr_open_q;
+
+  if (HOLD_READ_SIDE) begin : g_hold
+    logic rd_side_seen;
+    logic rd_seen_low_q;
+
+    // Read side reset as seen by the write side
+    ppr_sync_bit #(
+        .RESET_VALUE(1'b1)
+    ) u_rd_reset_seen (
+        .clk  (wr_clk),
+        .rst_n(wr_side_rst_n),
+        .d    (rd_side_rst_n),
+        .q    (rd_side_seen)
+    );
+
+    // The hold drives a reset only, so its state is kept twice
+    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+      if (!wr_side_rst_n) begin
+        wr_hold_n_q   <= 1'b0;
+        rd_seen_low_q <= 1'b0;
+        wr_open_q     <= 1'b0;
+      end else begin
+        if (!rd_side_seen) begin
+          wr_hold_n_q   <= 1'b1;
+          rd_seen_low_q <= 1'b1;
+        end
+        if (rd_seen_low_q && rd_side_seen) begin
+          wr_open_q <= 1'b1;
+        end
+      end
+    end
+  end else begin : g_no_hold
+    assign wr_hold_n_q = 1'b1;
+
+    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+      if (!wr_side_rst_n) begin
+        wr_open_q <= 1'b0;
+      end else begin
+        wr_open_q <= 1'b1;
+      end
+    end
+  end
 
   assign wr_ptr_next = wr_ptr_q + ptr_t'(push);
 
@@ -115,16 +167,14 @@ module ppr_async_fifo #(
     if (!wr_side_rst_n) begin
       wr_ptr_q      <= '0;
       wr_ptr_gray_q <= '0;
-      wr_active_q   <= 1'b0;
     end else begin
       wr_ptr_q      <= wr_ptr_next;
       wr_ptr_gray_q <= bin_to_gray(wr_ptr_next);
-      wr_active_q   <= 1'b1;
     end
   end
 
   assign wr_level = wr_ptr_q - gray_to_bin(rd_ptr_gray_sync);
-  assign wr_ready = wr_active_q & ~wr_level[AW];
+  assign wr_ready = wr_open_q & ~wr_level[AW];
   assign push     = wr_valid & wr_ready;
 
   // ---------------------------------------------------------------------------
@@ -160,7 +210,8 @@ module ppr_async_fifo #(
   logic both_active;
 
   assign occupancy   = wr_ptr_q - rd_ptr_q;
-  assign both_active = wr_side_rst_n & rd_side_rst_n;
+  // With the hold, the read side counts as active only once it is proven
+  assign both_active = (HOLD_READ_SIDE ? wr_open_q : wr_side_rst_n) & rd_side_rst_n;
 
   initial begin
     assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
