@@ -997,6 +997,15 @@ No Update-DR can come that early, so no pin write is lost. Copies that reach the
 mirror while it is held in reset are dropped, and the core copies every register
 again when the reset ends, once it has applied the reset.
 
+After a core reset the ``tck`` side of the register access (the mirror and the
+``tck`` side of both queues of section 11.4) stays in reset until TCK runs. The
+core keeps it in reset until it has sampled it in reset, so that it is cleared
+even when TCK first runs after ``core_rst_n`` has risen. The mirror leaves reset
+on the second rising edge of TCK after that. The core sends a register copy only
+once it has seen the ``tck`` side leave reset, and pin writes enter their queue
+only once the core side of it has left reset, a few rising edges of TCK later.
+Until then a pin write is held as when the queue is full.
+
 13 Outcomes of meeting requests
 ===============================
 

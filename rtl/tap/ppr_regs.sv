@@ -72,11 +72,48 @@ module ppr_regs
   logic mirror_rst_n;
   logic tap_rst_core_n;
 
+  // Core reset of the TCK side
+  //
+  // A reset that is low from power-up acts on a flop only at its own clock
+  // edge, and TCK may first run after the core reset has ended. The core
+  // therefore holds the TCK side in reset until it has sampled that reset
+  // low, and treats the TCK side as reset only once it then sees it rise.
+  logic tck_hold_n_q;
+  logic tck_seen_low_q;
+  logic tck_side_seen;
+  logic tck_side_open_q;
+
   ppr_reset_sync u_core_reset_in_tck (
       .clk   (tck),
-      .arst_n(core_rst_n),
+      .arst_n(tck_hold_n_q),
       .rst_n (tck_core_rst_n)
   );
+
+  ppr_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_tck_reset_seen (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (tck_core_rst_n),
+      .q    (tck_side_seen)
+  );
+
+  // The hold drives a reset only, so its state is kept twice
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tck_hold_n_q    <= 1'b0;
+      tck_seen_low_q  <= 1'b0;
+      tck_side_open_q <= 1'b0;
+    end else begin
+      if (!tck_side_seen) begin
+        tck_hold_n_q   <= 1'b1;
+        tck_seen_low_q <= 1'b1;
+      end
+      if (tck_seen_low_q && tck_side_seen) begin
+        tck_side_open_q <= 1'b1;
+      end
+    end
+  end
 
   ppr_reset_sync u_tap_reset_in_tck (
       .clk   (tck),
@@ -95,8 +132,9 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Queues between the domains
   // ---------------------------------------------------------------------------
-  // Both sides of each queue take the core reset and release it through the
-  // queue's own synchronizers, so the core side does not wait for TCK.
+  // The copy queue takes the core reset on both sides and proves its own
+  // TCK side. The pin queue opens after the mirror, because its core side
+  // must not read TCK pointers that have not been reset.
   localparam int unsigned PIN_LEVEL_BITS = $clog2(PIN_QUEUE_DEPTH) + 1;
   localparam int unsigned COPY_LEVEL_BITS = $clog2(COPY_QUEUE_DEPTH) + 1;
 
@@ -127,7 +165,7 @@ module ppr_regs
       .wr_data (pin_send),
       .wr_level(unused_pin_send_level),
       .rd_clk  (core_clk),
-      .rd_rst_n(core_rst_n),
+      .rd_rst_n(tck_side_open_q),
       .rd_valid(pin_in_valid),
       .rd_ready(pin_in_ready),
       .rd_data (pin_in),
@@ -135,8 +173,9 @@ module ppr_regs
   );
 
   ppr_async_fifo #(
-      .T    (copy_msg_t),
-      .DEPTH(COPY_QUEUE_DEPTH)
+      .T             (copy_msg_t),
+      .DEPTH         (COPY_QUEUE_DEPTH),
+      .HOLD_READ_SIDE(1'b1)
   ) u_copy_queue (
       .wr_clk  (core_clk),
       .wr_rst_n(core_rst_n),
@@ -428,6 +467,7 @@ module ppr_regs
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       pin_in_valid |-> pin_in.sel inside {REG_LINK, REG_SCAN, REG_GROUP, REG_CAPTURE, REG_COMPARE});
   assert property (@(posedge core_clk) disable iff (!core_rst_n) (words_q & ~REG_WRITE_MASK) == '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !tck_side_open_q |-> !pin_in_valid);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) hold_core |=> $stable(
       status_snap
   ));
