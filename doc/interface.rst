@@ -971,7 +971,11 @@ core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected matc
                 IDLE blocks until there is something to send. The channel clocks stay on the
                 scan clock through the reset and take no partial pulse, except that a capture
                 train in progress is cut and its tile returns to the scan clock at once. The
-                controller drops the cut train as after a timeout (section 7.3).
+                controller drops the cut train as after a timeout (section 7.3). In the
+                first three core cycles after the release every controller resets its
+                functional side and the functional clock side of its clock switch once more,
+                which needs no functional clock edge and leaves the scan clock running. A
+                controller then holds no train, whatever its state at power-up.
 rx_rst_n[l]     Lane l loses block lock and its elastic buffer is emptied on both sides. The core
                 side treats the lane as unlocked (loss of alignment when the lane is active), so
                 the packet in progress is dropped. Other lanes are not affected.

@@ -31,6 +31,10 @@ module ppr_capture
   localparam int unsigned RETURN_CYCLES = GRACE_CYCLES + FORCE_CYCLES + 3;
   localparam int unsigned RETURN_W = $clog2(RETURN_CYCLES + 1);
 
+  // Core cycles of the flush after a core reset
+  localparam int unsigned WAKE_CYCLES = 3;
+  localparam int unsigned WAKE_W = $clog2(WAKE_CYCLES + 1);
+
   typedef enum logic [2:0] {
     FUNC_IDLE       = 3'd0,
     FUNC_SWITCH_IN  = 3'd1,
@@ -49,6 +53,7 @@ module ppr_capture
   logic                acked_q;
   logic                allow_q;
   logic [RETURN_W-1:0] return_q;
+  logic [  WAKE_W-1:0] wake_q;
   logic                mux_run_q;
   logic                ack_q;
   logic [   TAG_W-1:0] ack_tag_q;
@@ -100,16 +105,31 @@ module ppr_capture
     end
   end
 
-  // Functional side flush. A cancel or a core reset holds the functional side
-  // in reset until the forced return has ended. Without it a train stopped
-  // with its enable set, by a functional clock that halted, would keep that
-  // enable and its stale request, and the next request would pass core clock
-  // pulses or resume the old train as soon as the functional clock ran again.
+  // Wake-up after a core reset
+  // A reset that is low from power-up has no asserting edge, so a flop whose
+  // clock does not run during it keeps its power-up state. The functional
+  // side and the functional clock side of the mux are therefore reset once
+  // more after the release, from the core clock alone.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      flush_q <= 1'b1;
+      wake_q <= WAKE_W'(WAKE_CYCLES);
+    end else if (wake_q != '0) begin
+      wake_q <= wake_q - 1'b1;
+    end
+  end
+
+  // Functional side flush. A cancel holds the functional side in reset until
+  // the forced return has ended. Without it a train stopped with its enable
+  // set, by a functional clock that halted, would keep that enable and its
+  // stale request, and the next request would pass core clock pulses or
+  // resume the old train as soon as the functional clock ran again. The
+  // flush is low during a core reset, so that it rises in the wake-up.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_q <= 1'b0;
     end else begin
-      flush_q <= drop || (return_q != '0 && return_q != RETURN_W'(RETURN_CYCLES));
+      flush_q <= drop || wake_q != '0
+          || (return_q != '0 && return_q != RETURN_W'(RETURN_CYCLES));
     end
   end
 
@@ -119,17 +139,20 @@ module ppr_capture
   // by a core reset outside a capture leaves the tile clock untouched. The
   // flop changes on the falling edge, so a forced return never starts a core
   // clock pulse part way, and its release is timed against clk0 of the mux.
+  // The wake-up releases the mux for one cycle and resets it again, which
+  // leaves the scan clock running.
   always_ff @(negedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       mux_run_q <= 1'b0;
     end else begin
-      mux_run_q <= !(return_q > RETURN_W'(GRACE_CYCLES)
-          && return_q <= RETURN_W'(GRACE_CYCLES + FORCE_CYCLES));
+      mux_run_q <= !(wake_q == WAKE_W'(1)
+          || (return_q > RETURN_W'(GRACE_CYCLES)
+          && return_q <= RETURN_W'(GRACE_CYCLES + FORCE_CYCLES)));
     end
   end
 
   assign acked = acked_q;
-  assign idle  = !req_q && return_q == '0;
+  assign idle  = !req_q && return_q == '0 && wake_q == '0;
 
   ppr_sync_bit u_ack_sync (
       .clk  (core_clk),
@@ -299,13 +322,16 @@ module ppr_capture
   // while no request is up, and the functional pulses only inside a train.
   // The train enable is cut by a cancel, because a functional clock that
   // stops between the enable and its pulse would otherwise let core clock
-  // pulses through after the forced return.
+  // pulses through after the forced return. Select and enable count only
+  // while the functional side is out of reset, because before their first
+  // clock edge after power-up its flops can hold any value.
   logic mux_sel;
   logic mux_clk;
   logic gate_en;
 
-  assign mux_sel = func_sel_q && allow_q;
-  assign gate_en = (scan_pulse_en && !req_q && return_q == '0) || (func_en_q && allow_q);
+  assign mux_sel = func_sel_q && allow_q && func_rst_sync_n;
+  assign gate_en = (scan_pulse_en && !req_q && return_q == '0)
+      || (func_en_q && allow_q && func_rst_sync_n);
 
   ppr_clock_mux #(
       .RESET_CLK0(1'b1)
@@ -337,6 +363,10 @@ module ppr_capture
   a_no_scan_pulse_in_capture :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       scan_pulse_en |-> !req_q && return_q == '0);
+
+  a_wake_resets :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      wake_q == WAKE_W'(1) |=> !func_rst_sync_n && !clk1_taken && !mux_sel && idle);
 
   a_tag_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) req_q |=> req_q -> $stable(tag_q));
