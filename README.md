@@ -144,6 +144,19 @@ counted apart (see `dv/known_failures`).
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
   the place of an IDLE set.
+* A forwarded packet that an accepted S ends without a T is closed with E and
+  T, and the close may take the place of columns already received (section
+  5.2), so such a failed packet can arrive shorter than it was sent.
+* A TARGET record that deselects the device still counts as pending work for a
+  few cycles, so a deselected device can send an XOFF and XON pair after it.
+* The IDLE deletions of bond_idle_deletion are counted by hand from a probe run
+  (11 on one lane, 10 of them at a BOND set). The test does not assert a count.
+* Only the capture tests run the tile functional clocks free. The other tests
+  start a tile clock at its capture, so only the capture tests meet the clock
+  switch at arbitrary phases.
+* The synthesis figures above predate the last changes of the capture
+  controller, the register queues, the deskew unit and the executor, and
+  `make synth` was not run after them.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
   run compiles the whole design, which takes about 10 s of processor time at
