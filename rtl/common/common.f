@@ -1,5 +1,6 @@
 rtl/common/ppr_reset_sync.sv
 rtl/common/ppr_sync_bit.sv
+rtl/common/ppr_reset_hold.sv
 rtl/common/ppr_sync_pulse.sv
 rtl/common/ppr_clock_gate.sv
 rtl/common/ppr_clock_mux.sv

@@ -120,35 +120,13 @@ module ppr_async_fifo #(
   logic wr_open_q;
 
   if (HOLD_READ_SIDE) begin : g_hold
-    logic rd_side_seen;
-    logic rd_seen_low_q;
-
-    // Read side reset as seen by the write side
-    ppr_sync_bit #(
-        .RESET_VALUE(1'b1)
-    ) u_rd_reset_seen (
-        .clk  (wr_clk),
-        .rst_n(wr_side_rst_n),
-        .d    (rd_side_rst_n),
-        .q    (rd_side_seen)
+    ppr_reset_hold u_read_side_hold (
+        .clk      (wr_clk),
+        .rst_n    (wr_side_rst_n),
+        .far_rst_n(rd_side_rst_n),
+        .hold_n   (wr_hold_n_q),
+        .far_ready(wr_open_q)
     );
-
-    // The hold drives a reset only, so its state is kept twice
-    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-      if (!wr_side_rst_n) begin
-        wr_hold_n_q   <= 1'b0;
-        rd_seen_low_q <= 1'b0;
-        wr_open_q     <= 1'b0;
-      end else begin
-        if (!rd_side_seen) begin
-          wr_hold_n_q   <= 1'b1;
-          rd_seen_low_q <= 1'b1;
-        end
-        if (rd_seen_low_q && rd_side_seen) begin
-          wr_open_q <= 1'b1;
-        end
-      end
-    end
   end else begin : g_no_hold
     assign wr_hold_n_q = 1'b1;
 

@@ -72,15 +72,8 @@ module ppr_regs
   logic mirror_rst_n;
   logic tap_rst_core_n;
 
-  // Core reset of the TCK side
-  //
-  // A reset that is low from power-up acts on a flop only at its own clock
-  // edge, and TCK may first run after the core reset has ended. The core
-  // therefore holds the TCK side in reset until it has sampled that reset
-  // low, and treats the TCK side as reset only once it then sees it rise.
+  // Core reset of the TCK side, held until it has acted
   logic tck_hold_n_q;
-  logic tck_seen_low_q;
-  logic tck_side_seen;
   logic tck_side_open_q;
 
   ppr_reset_sync u_core_reset_in_tck (
@@ -89,31 +82,13 @@ module ppr_regs
       .rst_n (tck_core_rst_n)
   );
 
-  ppr_sync_bit #(
-      .RESET_VALUE(1'b1)
-  ) u_tck_reset_seen (
-      .clk  (core_clk),
-      .rst_n(core_rst_n),
-      .d    (tck_core_rst_n),
-      .q    (tck_side_seen)
+  ppr_reset_hold u_tck_side_hold (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .far_rst_n(tck_core_rst_n),
+      .hold_n   (tck_hold_n_q),
+      .far_ready(tck_side_open_q)
   );
-
-  // The hold drives a reset only, so its state is kept twice
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      tck_hold_n_q    <= 1'b0;
-      tck_seen_low_q  <= 1'b0;
-      tck_side_open_q <= 1'b0;
-    end else begin
-      if (!tck_side_seen) begin
-        tck_hold_n_q   <= 1'b1;
-        tck_seen_low_q <= 1'b1;
-      end
-      if (tck_seen_low_q && tck_side_seen) begin
-        tck_side_open_q <= 1'b1;
-      end
-    end
-  end
 
   ppr_reset_sync u_tap_reset_in_tck (
       .clk   (tck),
