@@ -160,7 +160,7 @@ counted apart (see `dv/known_failures`).
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
   run compiles the whole design, which takes about 10 s of processor time at
-  the top level and 13 of the 120 minutes in all.
+  each top-level run.
 
 ## Running
 
@@ -178,13 +178,13 @@ CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
 elab`, and then runs `make mutants` and the test command `make test` side by
 side in one pool of simulator slots, one slot a core. A waiting test takes a free
 slot before a waiting mutant, and `make test` starts its jobs longest first by
-the processor seconds in `dv/bin/durations`. With eight jobs on eight cores
-shared with other work, `make test` took 52 minutes and at least 120 minutes of
-processor time, so on eight free cores it needs about 15 minutes and on two
-about an hour. Four ring and four-lane runs were stopped when the shared machine
-ran out of memory, so their share is counted up to that point. Each of these
-runs holds about 2.2 GB, and the longest, random_traffic seed 2 in the ring,
-takes more than 9 minutes of processor time.
+the processor seconds in `dv/bin/durations`. On eight cores the whole CI run
+took 17 minutes 20 seconds and 123 minutes of processor time. Of that, `make
+test` took 945 s of wall time and 106 minutes of processor time beside the
+mutants, whose step ended after 843 s. Two cores therefore need about an hour
+for the CI run and about 55 minutes for `make test` alone. Each ring and
+four-lane run holds about 2.2 GB, and the longest, forward_latency seed 1,
+takes about 4.5 minutes of processor time.
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
 
