@@ -179,12 +179,12 @@ elab`, and then runs `make mutants` and the test command `make test` side by
 side in one pool of simulator slots, one slot a core. A waiting test takes a free
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`. On eight cores the whole CI run
-took 17 minutes 20 seconds and 123 minutes of processor time. Of that, `make
-test` took 945 s of wall time and 106 minutes of processor time beside the
-mutants, whose step ended after 843 s. Two cores therefore need about an hour
-for the CI run and about 55 minutes for `make test` alone. Each ring and
-four-lane run holds about 2.2 GB, and the longest, forward_latency seed 1,
-takes about 4.5 minutes of processor time.
+took 15 minutes 43 seconds and 117 minutes of processor time. Of that, `make
+test` took 865 s of wall time and 100 minutes of processor time beside the
+mutants, whose step ended after 782 s. Two cores therefore need about an hour
+for the CI run and about 50 minutes for `make test` alone. Each ring and
+four-lane run holds about 2.2 GB, and the longest takes about 4 minutes of
+processor time.
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
 
