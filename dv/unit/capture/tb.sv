@@ -216,6 +216,22 @@ module tb;
     busy[tile]   = 1'b0;
   endtask
 
+  // Request a train and stop its clock low after the first pulse, so that
+  // the request times out with that one pulse given
+  task automatic stop_after_first_pulse(int tile, int unsigned cycles);
+    bit ok;
+    fork
+      begin
+        wait (train_len[tile] == 1);
+        @(negedge func_clk[tile]);
+        func_stop[tile] = 1'b1;
+      end
+      request(tile, cycles, ok);
+    join
+    check(!ok && trains[tile].size() == 1 && trains[tile][0] == 1, $sformatf(
+          "tile %0d: stopped train gave %p, acknowledged %0b", tile, trains[tile], ok));
+  endtask
+
   task automatic expect_train(int tile, int unsigned want);
     check(trains[tile].size() == 1 && trains[tile][0] == want, $sformatf(
           "tile %0d: trains %p, want one of %0d pulses", tile, trains[tile], want));
@@ -280,16 +296,7 @@ module tb;
     // Stop after the first pulse of a long train, the clock held low
     pulses[tile]  = 2'd3;
     spacing[tile] = 6'd20;
-    fork
-      begin
-        wait (train_len[tile] == 1);
-        @(negedge func_clk[tile]);
-        func_stop[tile] = 1'b1;
-      end
-      request(tile, 200, ok);
-    join
-    check(!ok && trains[tile].size() == 1 && trains[tile][0] == 1, $sformatf(
-          "tile %0d: stopped train gave %p, acknowledged %0b", tile, trains[tile], ok));
+    stop_after_first_pulse(tile, 200);
     scan_pulses_flow(tile);
     func_stop[tile] = 1'b0;
     repeat (20) @(posedge core_clk);
@@ -305,16 +312,7 @@ module tb;
     bit ok;
     pulses[tile]  = 2'd3;
     spacing[tile] = 6'd1;
-    fork
-      begin
-        wait (train_len[tile] == 1);
-        @(negedge func_clk[tile]);
-        func_stop[tile] = 1'b1;
-      end
-      request(tile, 150, ok);
-    join
-    check(!ok && trains[tile].size() == 1 && trains[tile][0] == 1, $sformatf(
-          "tile %0d: stopped train gave %p, acknowledged %0b", tile, trains[tile], ok));
+    stop_after_first_pulse(tile, 150);
     check(enable_at_stop[tile], $sformatf("tile %0d: train enable not set at the stop", tile));
 
     request(tile, 100, ok);
