@@ -14,18 +14,18 @@ typedef enum {
 // One transmit request and its error injection
 // -----------------------------------------------------------------------------
 class ppr_tx_item;
-  tx_kind_e        kind;
-  ppr_pkt          pkt;
-  link_e           link;
-  bit       [31:0] crc_xor;
-  int              e_col          = -1;
-  int              start_col      = -1;
-  int              min_gap;
-  int              flip_col       = -1;
-  bit       [31:0] flip_mask;
-  col_t            raw       [$];
-  int unsigned     bond_numbers[$];
-  int unsigned     raw_words;
+  tx_kind_e           kind;
+  ppr_pkt             pkt;
+  link_e              link;
+  bit          [31:0] crc_xor;
+  int                 e_col            = -1;
+  int                 start_col        = -1;
+  int                 min_gap;
+  int                 flip_col         = -1;
+  bit          [31:0] flip_mask;
+  col_t               raw         [$];
+  int unsigned        bond_numbers[$];
+  int unsigned        raw_words;
 
   function new(tx_kind_e kind = TX_PACKET);
     this.kind = kind;
@@ -33,49 +33,49 @@ class ppr_tx_item;
 endclass
 
 class ppr_ate_tx;
-  int unsigned            lanes                              = 1;
-  int unsigned            lane_of           [NUM_LANES]      = '{0, 1, 2, 3};
-  ppr_scrambler           scrambler         [NUM_LANES];
-  ppr_tx_item             queue             [        $];
-  link_e                  urgent            [        $];
-  bit              [65:0] lane_q            [NUM_LANES] [$];
+  int unsigned            lanes                                = 1;
+  int unsigned            lane_of             [NUM_LANES]      = '{0, 1, 2, 3};
+  ppr_scrambler           scrambler           [NUM_LANES];
+  ppr_tx_item             queue               [        $];
+  link_e                  urgent              [        $];
+  bit              [65:0] lane_q              [NUM_LANES] [$];
   int unsigned            drift_max;
 
   // The next IDLE set damages the block of one logical lane
-  int                     damage_idle_lane                   = -1;
+  int                     damage_idle_lane                     = -1;
 
   // RAW pattern, and every block other than IDLE sent while recording
   bit                     raw_record;
-  bit              [65:0] raw_sent          [NUM_LANES] [$];
-  int unsigned            raw_bad_gap       [NUM_LANES];
-  int unsigned            raw_idle_chance                    = 40;
+  bit              [65:0] raw_sent            [NUM_LANES] [$];
+  int unsigned            raw_bad_gap         [NUM_LANES];
+  int unsigned            raw_idle_chance                      = 40;
 
   // Packet in flight
-  col_t                   cur               [        $];
+  col_t                   cur                 [        $];
   bit                     in_packet;
   longint unsigned        col_index;
   longint unsigned        last_sop;
   bit                     any_sop;
   longint unsigned        cols_since_end;
   int unsigned            blocks_since_idle;
-  int unsigned            idle_period                        = ATE_IDLE_BLOCKS;
+  int unsigned            idle_period                          = ATE_IDLE_BLOCKS;
 
   // With nothing to send, words of P columns in place of IDLE sets, so that
   // IDLE comes only at the IDLE rate and where a test asks for it
   bit                     fill_words;
 
   // Flow control
-  bit                     obey_xoff                          = 1'b1;
-  int unsigned            reaction_cycles                    = ATE_REACTION_CYCLES;
+  bit                     obey_xoff                            = 1'b1;
+  int unsigned            reaction_cycles                      = ATE_REACTION_CYCLES;
   int unsigned            xon_reaction_cycles;
   int unsigned            xon_wait;
-  link_e                  rx_flow                            = LINK_XON;
+  link_e                  rx_flow                              = LINK_XON;
   realtime                t_flow;
   bit                     stopped;
   bit                     paused;
   int unsigned            xoff_wait;
-  realtime                reactions         [        $];
-  realtime                t_stops           [        $];
+  realtime                reactions           [        $];
+  realtime                t_stops             [        $];
 
   // Statistics
   longint unsigned        ticks;
@@ -237,7 +237,7 @@ class ppr_ate_tx;
     end else begin
       raw[1:0] = SYNC_CTRL;
       while (raw[9:2] inside {BT_IDLE, BT_XOFF, BT_XON, BT_CLEAR, BT_S_D, BT_C_S})
-        raw[9:2] = $urandom();
+      raw[9:2] = $urandom();
     end
     return raw;
   endfunction
@@ -252,7 +252,7 @@ class ppr_ate_tx;
     queue[0].raw_words--;
     if (queue[0].raw_words == 0) void'(queue.pop_front());
     for (int l = 0; l < lanes; l++)
-      for (int b = 0; b < per_lane; b++) put_block(physical(l), raw_block(physical(l)));
+    for (int b = 0; b < per_lane; b++) put_block(physical(l), raw_block(physical(l)));
     blocks_since_idle += per_lane;
     words_sent++;
   endfunction
@@ -282,7 +282,7 @@ class ppr_ate_tx;
     for (int l = 0; l < lanes; l++) begin
       int unsigned number = numbers.size() > physical(l) ? numbers[physical(l)] : l;
       ppr_pkt_bond bond = new(CMD_BOND, number[7:0]);
-      col_t        cols                         [$];
+      col_t        cols                                                             [$];
       bond.link_columns(cols);
       push_block(l, column_block(cols[0], cols[1]));
       push_block(l, column_block(cols[2], make_col(COL_P, COL_DATA_P)));

@@ -12,8 +12,8 @@ class ppr_capture_train;
   int unsigned chan;
   int unsigned tile;
   int unsigned period_ps;
-  realtime     rises    [$];
-  realtime     falls    [$];
+  realtime     rises      [$];
+  realtime     falls      [$];
   realtime     low_before;
   realtime     t_en_fall;
   realtime     t_en_rise;
@@ -40,7 +40,7 @@ class ppr_tile_clocks;
 
   // Functional periods a gated clock keeps running after scan enable rises
   // and after a reset release
-  localparam int unsigned TAIL_PERIODS  = 128;
+  localparam int unsigned TAIL_PERIODS = 128;
   localparam int unsigned RESET_PERIODS = 64;
 
   int unsigned           device;
@@ -48,34 +48,34 @@ class ppr_tile_clocks;
   bit                    has_capture;
 
   // Clock settings of each tile
-  int unsigned           period_ps      [NUM_GROUPS];
-  int unsigned           phase_ps       [NUM_GROUPS];
-  bit                    stopped        [NUM_GROUPS];
-  bit                    count_waived   [NUM_GROUPS];
+  int unsigned           period_ps        [NUM_GROUPS];
+  int unsigned           phase_ps         [NUM_GROUPS];
+  bit                    stopped          [NUM_GROUPS];
+  bit                    count_waived     [NUM_GROUPS];
   bit                    running;
 
   // Gating of each clock outside capture windows
   bit                    free_running;
-  bit                    en_low         [NUM_GROUPS];
-  realtime               run_until      [NUM_GROUPS];
-  int unsigned           restart_state  [NUM_GROUPS];
-  event                  wake           [NUM_GROUPS];
+  bit                    en_low           [NUM_GROUPS];
+  realtime               run_until        [NUM_GROUPS];
+  int unsigned           restart_state    [NUM_GROUPS];
+  event                  wake             [NUM_GROUPS];
   event                  started;
 
   // The model holds the applied CAPTURE register
   ppr_ref_device         model;
 
   // Edges of the current capture window of each channel
-  realtime               func_rises     [NUM_GROUPS][$];
-  realtime               last_fall      [ NUM_CHANS];
-  ppr_capture_train      open_train     [ NUM_CHANS];
-  int unsigned           open_trains    [NUM_GROUPS];
-  realtime               en_fall        [NUM_GROUPS];
+  realtime               func_rises       [NUM_GROUPS] [$];
+  realtime               last_fall        [ NUM_CHANS];
+  ppr_capture_train      open_train       [ NUM_CHANS];
+  int unsigned           open_trains      [NUM_GROUPS];
+  realtime               en_fall          [NUM_GROUPS];
 
   // Finished trains, for the tests to inspect
-  ppr_capture_train      trains         [$];
+  ppr_capture_train      trains           [         $];
   bit                    keep_trains;
-  bit                    check_func_timing = 1'b1;
+  bit                    check_func_timing                  = 1'b1;
   int unsigned           trains_checked;
   int unsigned           train_errors;
 
@@ -89,7 +89,7 @@ class ppr_tile_clocks;
     foreach (period_ps[g]) begin
       int unsigned h = hash(seed, device, g);
       period_ps[g] = MIN_PERIOD_PS + h % (MAX_PERIOD_PS - MIN_PERIOD_PS + 1);
-      phase_ps[g]  = (h / 4099) % period_ps[g];
+      phase_ps[g] = (h / 4099) % period_ps[g];
       restart_state[g] = h ^ 32'h5BD1_E995;
     end
   endfunction
@@ -111,7 +111,7 @@ class ppr_tile_clocks;
   function void start();
     if (running) return;
     running = 1'b1;
-    vif.tile_clk[device]   = '0;
+    vif.tile_clk[device] = '0;
     vif.tile_rst_n[device] = '1;
     foreach (run_until[g]) keep_alive(g, RESET_PERIODS);
     ->started;
@@ -178,10 +178,10 @@ class ppr_tile_clocks;
     forever begin
       bit [NUM_GROUPS-1:0] now_held;
       @(vif.func_rst_n[device] or vif.tile_rst_n[device] or vif.core_rst_n[device]);
-      now_held = ~(vif.tile_rst_n[device] & {NUM_GROUPS{vif.func_rst_n[device]}});
+      now_held = ~(vif.tile_rst_n[device] &{NUM_GROUPS{vif.func_rst_n[device]}});
       for (int g = 0; g < NUM_GROUPS; g++)
-        if (held[g] && !now_held[g] || core_held && vif.core_rst_n[device] === 1'b1)
-          keep_alive(g, RESET_PERIODS);
+      if (held[g] && !now_held[g] || core_held && vif.core_rst_n[device] === 1'b1)
+        keep_alive(g, RESET_PERIODS);
       held      = now_held;
       core_held = vif.core_rst_n[device] !== 1'b1;
     end
@@ -190,7 +190,7 @@ class ppr_tile_clocks;
   // Scan enable of a tile, at every change
   function void scan_enable(int unsigned tile, logic level);
     en_low[tile] = level !== 1'b1;
-    if (en_low[tile]) ->wake[tile];
+    if (en_low[tile])->wake[tile];
     else keep_alive(tile, TAIL_PERIODS);
   endfunction
 
@@ -260,13 +260,14 @@ class ppr_tile_clocks;
   // ---------------------------------------------------------------------------
   function void train_error(ppr_capture_train train, string msg);
     train_errors++;
-    ppr_log::error($sformatf("D%0d channel %0d (tile %0d): capture train %s", device, train.chan,
-                             train.tile + 1, msg));
+    ppr_log::error(
+        $sformatf(
+        "D%0d channel %0d (tile %0d): capture train %s", device, train.chan, train.tile + 1, msg));
   endfunction
 
   function bit on_func_edge(int unsigned tile, realtime t);
     for (int i = 0; i < func_rises[tile].size(); i++)
-      if (func_rises[tile][i] > t - TOLERANCE && func_rises[tile][i] < t + TOLERANCE) return 1'b1;
+    if (func_rises[tile][i] > t - TOLERANCE && func_rises[tile][i] < t + TOLERANCE) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -289,30 +290,38 @@ class ppr_tile_clocks;
     if (!has_capture) begin
       if (n != 1) train_error(train, $sformatf("of %0d pulses, expected one", n));
       if (train.falls[0] - train.rises[0] < CORE_PERIOD / 2 - TOLERANCE)
-        train_error(train, $sformatf("pulse high for only %0.3f ns",
-                                     train.falls[0] - train.rises[0]));
+        train_error(train, $sformatf("pulse high for only %0.3f ns", train.falls[0] - train.rises[0]
+                    ));
       return;
     end
     if (!check_func_timing) return;
 
-    if (n != pulses && !count_waived[train.tile]) train_error(train, $sformatf("of %0d pulses, expected %0d", n, pulses));
+    if (n != pulses && !count_waived[train.tile])
+      train_error(train, $sformatf("of %0d pulses, expected %0d", n, pulses));
     for (int i = 0; i < n; i++) begin
       realtime width = train.falls[i] - train.rises[i];
       if (!on_func_edge(train.tile, train.rises[i]))
-        train_error(train, $sformatf("pulse %0d rises at %0t, off the functional clock", i,
-                                     train.rises[i]));
+        train_error(train, $sformatf(
+                    "pulse %0d rises at %0t, off the functional clock", i, train.rises[i]));
       if (width < high - TOLERANCE)
-        train_error(train, $sformatf("pulse %0d high for %0.3f ns, functional high phase %0.3f ns",
-                                     i, width, high));
+        train_error(train, $sformatf(
+                    "pulse %0d high for %0.3f ns, functional high phase %0.3f ns", i, width, high));
       if (i + 1 < n) begin
         realtime gap = train.rises[i+1] - train.falls[i];
         realtime step = train.rises[i+1] - train.rises[i];
         if (gap < low - TOLERANCE)
-          train_error(train, $sformatf("low for %0.3f ns after pulse %0d, functional low phase %0.3f ns",
-                                       gap, i, low));
+          train_error(train, $sformatf(
+                      "low for %0.3f ns after pulse %0d, functional low phase %0.3f ns", gap, i, low
+                      ));
         if (step < space * period - TOLERANCE || step > space * period + TOLERANCE)
-          train_error(train, $sformatf("pulses %0d and %0d %0.3f ns apart, expected %0d x %0.3f ns",
-                                       i, i + 1, step, space, period));
+          train_error(train, $sformatf(
+                      "pulses %0d and %0d %0.3f ns apart, expected %0d x %0.3f ns",
+                      i,
+                      i + 1,
+                      step,
+                      space,
+                      period
+                      ));
       end
     end
     if (train.low_before >= 0.0 && train.low_before < low - TOLERANCE)

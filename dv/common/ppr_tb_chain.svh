@@ -71,21 +71,21 @@ endclass
 // The 512 chains of one device and their event log
 // -----------------------------------------------------------------------------
 class ppr_chain_bank;
-  int         device;
-  ppr_chain   chains   [NUM_CHANS];
-  ppr_chain   shadow   [NUM_CHANS];
-  ppr_scan_sb sb;
-  longint     shifts;
-  longint     captures;
-  longint     updates;
+  int          device;
+  ppr_chain    chains      [NUM_CHANS];
+  ppr_chain    shadow      [NUM_CHANS];
+  ppr_scan_sb  sb;
+  longint      shifts;
+  longint      captures;
+  longint      updates;
 
   // Scan-out faults: shift indices, counted from arming, whose bit is inverted
-  int unsigned fault_at     [NUM_CHANS][$];
-  int unsigned fault_shifts [NUM_CHANS];
+  int unsigned fault_at    [NUM_CHANS] [$];
+  int unsigned fault_shifts[NUM_CHANS];
 
   // Shift edges of one channel, for the scan-clock duty
-  int          probe        = -1;
-  realtime     probe_times  [$];
+  int          probe                        = -1;
+  realtime     probe_times [        $];
 
   function new(int device);
     this.device = device;

@@ -4,10 +4,10 @@
 module ppr_tb_clock #(
     parameter real PERIOD_PS = 2560.0
 ) (
-    input bit enable,
-    input var real ppm,
-    input var real phase_ps,
-    output logic clk
+    input     bit   enable,
+    input var real  ppm,
+    input var real  phase_ps,
+    output    logic clk
 );
 
   // Edges fall on whole picoseconds; the fraction is carried so that the

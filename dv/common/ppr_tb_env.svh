@@ -7,7 +7,7 @@ class ppr_env extends ppr_item_sink;
 
   virtual ppr_tb_ctrl_if                 vif;
   bit                                    ring;
-  int unsigned                           ndev                        = 1;
+  int unsigned                           ndev                                    = 1;
   ppr_ate_tx                             ate;
   ppr_lane                               lanes        [  NUM_LINKS] [NUM_LANES];
   ppr_link_rx                            mons         [  NUM_LINKS];
@@ -19,7 +19,7 @@ class ppr_env extends ppr_item_sink;
   ppr_tb_jtag                            jtag         [NUM_DEVICES];
   ppr_tile_clocks                        tile_clocks  [NUM_DEVICES];
   bit                    [NUM_LINKS-1:0] noisy_links;
-  int unsigned                           settle_cycles               = 300;
+  int unsigned                           settle_cycles                           = 300;
 
   function new(virtual ppr_tb_ctrl_if vif);
     int unsigned seed = 1;
@@ -36,18 +36,18 @@ class ppr_env extends ppr_item_sink;
       end
     end
     for (int d = 0; d < NUM_DEVICES; d++) begin
-      sbs[d]           = new(d);
-      banks[d]         = new(d);
-      banks[d].sb      = sbs[d];
-      models[d]        = new(d, sbs[d]);
-      latency[d]       = new(d);
-      levels[d]        = new(d);
-      levels[d].sb     = sbs[d];
-      levels[d].in_mon = mons[d];
-      jtag[d]          = new(vif, d);
+      sbs[d]               = new(d);
+      banks[d]             = new(d);
+      banks[d].sb          = sbs[d];
+      models[d]            = new(d, sbs[d]);
+      latency[d]           = new(d);
+      levels[d]            = new(d);
+      levels[d].sb         = sbs[d];
+      levels[d].in_mon     = mons[d];
+      jtag[d]              = new(vif, d);
       // The tile clocks leave the random sequence of earlier seeds as it was
-      state            = process::self().get_randstate();
-      tile_clocks[d]   = new(vif, d, seed);
+      state                = process::self().get_randstate();
+      tile_clocks[d]       = new(vif, d, seed);
       tile_clocks[d].model = models[d];
       process::self().set_randstate(state);
     end
@@ -119,8 +119,8 @@ class ppr_env extends ppr_item_sink;
     for (int l = 0; l <= last_link(); l++) begin
       int unsigned slowest = 0;
       for (int k = 0; k < NUM_LANES; k++)
-        if (k < mons[l].lanes && lanes[l][k].latency_ticks() > slowest)
-          slowest = lanes[l][k].latency_ticks();
+      if (k < mons[l].lanes && lanes[l][k].latency_ticks() > slowest)
+        slowest = lanes[l][k].latency_ticks();
       cycles += slowest + 8;
     end
     return cycles + ndev * FORWARD_LATENCY_MAX;
@@ -181,10 +181,10 @@ class ppr_env extends ppr_item_sink;
       int unsigned upstream = mons[d].error_words;
       models[d].final_check();
       // One more for each loss of alignment that the input monitor saw
-      ppr_log::check(seen >= own && seen <= own + upstream + models[d].error_word_allowance
+      ppr_log::check(
+          seen >= own && seen <= own + upstream + models[d].error_word_allowance
                      + mons[d].align_losses,
-                     $sformatf(
-                     "D%0d sent %0d ERROR words for %0d entries into error hold", d, seen, own));
+          $sformatf("D%0d sent %0d ERROR words for %0d entries into error hold", d, seen, own));
     end
     for (int l = 0; l <= last_link(); l++) begin
       if (!noisy_links[l])

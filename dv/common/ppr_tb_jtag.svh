@@ -49,26 +49,26 @@ function automatic jtag_state_e jtag_next(jtag_state_e state, bit tms);
     JTAG_EXIT1_IR:   return tms ? JTAG_UPDATE_IR : JTAG_PAUSE_IR;
     JTAG_PAUSE_IR:   return tms ? JTAG_EXIT2_IR : JTAG_PAUSE_IR;
     JTAG_EXIT2_IR:   return tms ? JTAG_UPDATE_IR : JTAG_SHIFT_IR;
-    default:        return tms ? JTAG_SELECT_DR : JTAG_IDLE;
+    default:         return tms ? JTAG_SELECT_DR : JTAG_IDLE;
   endcase
 endfunction
 
 class ppr_tb_jtag;
-  virtual ppr_tb_ctrl_if vif;
-  int unsigned           device;
-  int unsigned           period_ps = TCK_PERIOD_PS;
-  jtag_state_e           state     = JTAG_RESET;
-  logic [IR_BITS-1:0]    ir        = IR_IDCODE;
+  virtual ppr_tb_ctrl_if               vif;
+  int unsigned                         device;
+  int unsigned                         period_ps      = TCK_PERIOD_PS;
+  jtag_state_e                         state          = JTAG_RESET;
+  logic                  [IR_BITS-1:0] ir             = IR_IDCODE;
 
   // Counted by trst() so that a shift in another thread stops at its next cycle
-  int unsigned           resets;
-  longint unsigned       cycles;
-  int unsigned           tdo_en_errors;
-  bit                    check_tdo_en = 1'b1;
+  int unsigned                         resets;
+  longint unsigned                     cycles;
+  int unsigned                         tdo_en_errors;
+  bit                                  check_tdo_en   = 1'b1;
 
   // Run-Test/Idle cycles after every register write
-  int unsigned           post_idle    = 4;
-  semaphore              lock;
+  int unsigned                         post_idle      = 4;
+  semaphore                            lock;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
     this.vif    = vif;
@@ -104,8 +104,8 @@ class ppr_tb_jtag;
     if (resets == start && vif.trst_n[device] && vif.tdo_en[device] !== shifting) begin
       tdo_en_errors++;
       if (check_tdo_en)
-        ppr_log::error($sformatf("D%0d: tdo_en is %b in %s", device, vif.tdo_en[device],
-                                 state.name()));
+        ppr_log::error($sformatf(
+                       "D%0d: tdo_en is %b in %s", device, vif.tdo_en[device], state.name()));
     end
     if (resets == start) state = jtag_next(state, tms);
     cycles++;
@@ -187,8 +187,7 @@ class ppr_tb_jtag;
   endtask
 
   // Bits beyond width are returned as zero
-  task shift_dr(int width, jtag_data_t value, output jtag_data_t captured,
-                input bit follow = 1'b0);
+  task shift_dr(int width, jtag_data_t value, output jtag_data_t captured, input bit follow = 1'b0);
     bit tdo;
     int unsigned start;
     lock.get();

@@ -5,24 +5,24 @@
 class ppr_lane;
   localparam int unsigned HISTORY = 256;
 
-  string                   name;
-  int unsigned             skew_blocks;
-  int unsigned             offset_bits;
-  real                     error_rate;
-  bit                      garbage;
-  int unsigned             errors_injected;
-  longint unsigned         ticks;
-  bit               [65:0] history         [HISTORY];
-  int                      flips           [      $];
+  string                  name;
+  int unsigned            skew_blocks;
+  int unsigned            offset_bits;
+  real                    error_rate;
+  bit                     garbage;
+  int unsigned            errors_injected;
+  longint unsigned        ticks;
+  bit              [65:0] history         [HISTORY];
+  int                     flips           [      $];
 
   // Retimer in front of the delay line
-  bit                      retiming;
-  int unsigned             retime_target;
-  int unsigned             idles_repeated;
-  int unsigned             idles_dropped;
-  bit               [65:0] retime_q        [      $];
-  ppr_scrambler            descrambler;
-  ppr_scrambler            rescrambler;
+  bit                     retiming;
+  int unsigned            retime_target;
+  int unsigned            idles_repeated;
+  int unsigned            idles_dropped;
+  bit              [65:0] retime_q        [      $];
+  ppr_scrambler           descrambler;
+  ppr_scrambler           rescrambler;
 
   function new(string name);
     this.name   = name;

@@ -13,23 +13,23 @@ typedef enum {
 // One received packet or link event
 // -----------------------------------------------------------------------------
 class ppr_rx_item;
-  rx_kind_e kind;
-  col_t     cols         [$];
-  bit       good;
-  bit       crc_ok;
-  bit       has_e;
-  bit       framing_fail;
-  bit       cut;
-  string    reason;
-  link_e    flow;
-  realtime  t_start;
-  realtime  t_end;
+  rx_kind_e        kind;
+  col_t            cols         [$];
+  bit              good;
+  bit              crc_ok;
+  bit              has_e;
+  bit              framing_fail;
+  bit              cut;
+  string           reason;
+  link_e           flow;
+  realtime         t_start;
+  realtime         t_end;
 
   // Per column, the core edge of arrival at the receiver and of launch by the
   // transmitter, and the serial number of the block that carried it
-  longint unsigned arrive[$];
-  longint unsigned depart[$];
-  longint unsigned serial[$];
+  longint unsigned arrive       [$];
+  longint unsigned depart       [$];
+  longint unsigned serial       [$];
 
   function new(rx_kind_e kind = RX_PKT);
     this.kind = kind;
@@ -85,81 +85,81 @@ typedef struct {
 } rx_block_t;
 
 class ppr_link_rx;
-  string                  name;
-  int                     link;
-  ppr_item_sink           sink;
+  string                   name;
+  int                      link;
+  ppr_item_sink            sink;
 
   // Active lanes and the clocks that stamp each block
-  int unsigned            lanes                         = 1;
-  ppr_lane                channel         [NUM_LANES];
-  ppr_latency_meter       rx_clock;
-  ppr_latency_meter       tx_clock;
-  longint unsigned        block_serial;
+  int unsigned             lanes                              = 1;
+  ppr_lane                 channel           [NUM_LANES];
+  ppr_latency_meter        rx_clock;
+  ppr_latency_meter        tx_clock;
+  longint unsigned         block_serial;
 
   // Block lock of each lane
-  bit              [65:0] prev            [NUM_LANES];
-  bit                     have_prev       [NUM_LANES];
-  int unsigned            offset          [NUM_LANES];
-  bit                     lane_locked     [NUM_LANES];
-  bit                     locked;
-  bit                     hold_lock;
-  int unsigned            good_headers    [NUM_LANES];
-  int unsigned            window_count    [NUM_LANES];
-  int unsigned            window_bad      [NUM_LANES];
-  ppr_scrambler           descrambler     [NUM_LANES];
+  bit               [65:0] prev              [NUM_LANES];
+  bit                      have_prev         [NUM_LANES];
+  int unsigned             offset            [NUM_LANES];
+  bit                      lane_locked       [NUM_LANES];
+  bit                      locked;
+  bit                      hold_lock;
+  int unsigned             good_headers      [NUM_LANES];
+  int unsigned             window_count      [NUM_LANES];
+  int unsigned             window_bad        [NUM_LANES];
+  ppr_scrambler            descrambler       [NUM_LANES];
 
   // Deskew of two or four lanes, queues in physical lane order
-  rx_block_t              lane_q          [NUM_LANES] [$];
-  bit                     aligned;
-  int unsigned            lane_map        [NUM_LANES];
-  int unsigned            bond_sets;
-  int unsigned            bond_items;
-  int unsigned            align_losses;
-  int unsigned            bond_errors;
-  int unsigned            broken_idle_sets;
+  rx_block_t               lane_q            [NUM_LANES] [$];
+  bit                      aligned;
+  int unsigned             lane_map          [NUM_LANES];
+  int unsigned             bond_sets;
+  int unsigned             bond_items;
+  int unsigned             align_losses;
+  int unsigned             bond_errors;
+  int unsigned             broken_idle_sets;
 
   // Words of x1, held until complete
-  rx_block_t              x1_pending      [$];
-  int unsigned            x1_blocks;
-  bit                     x1_bond;
-  int unsigned            x1_dropped;
+  rx_block_t               x1_pending        [        $];
+  int unsigned             x1_blocks;
+  bit                      x1_bond;
+  int unsigned             x1_dropped;
 
   // Framer
-  bit                     in_pkt;
-  bit                     dropping;
-  ppr_rx_item             cur;
-  longint unsigned        col_index;
-  longint unsigned        last_sop;
-  bit                     any_sop;
-  ppr_rx_item             bond;
-  int unsigned            bond_cols;
-  int unsigned            e_run;
+  bit                      in_pkt;
+  bit                      dropping;
+  ppr_rx_item              cur;
+  longint unsigned         col_index;
+  longint unsigned         last_sop;
+  bit                      any_sop;
+  ppr_rx_item              bond;
+  int unsigned             bond_cols;
+  int unsigned             e_run;
 
   // Statistics
-  int unsigned            code_errors;
-  int unsigned            locks;
-  int unsigned            lock_losses;
-  int unsigned            idles;
-  int unsigned            clears;
-  int unsigned            error_words;
-  int unsigned            stray_cols;
-  int unsigned            packets;
-  int unsigned            failed_packets;
-  longint unsigned        blocks_since_idle;
-  longint unsigned        max_idle_gap;
-  bit                     gap_armed;
-  longint unsigned        record_cols;
-  link_e                  flow_state;
+  int unsigned             code_errors;
+  int unsigned             locks;
+  int unsigned             lock_losses;
+  int unsigned             idles;
+  int unsigned             clears;
+  int unsigned             error_words;
+  int unsigned             stray_cols;
+  int unsigned             packets;
+  int unsigned             failed_packets;
+  longint unsigned         blocks_since_idle;
+  longint unsigned         max_idle_gap;
+  bit                      gap_armed;
+  longint unsigned         record_cols;
+  link_e                   flow_state;
 
   // Blocks other than IDLE of each lane, descrambled, while a device loops.
   // A looped random pattern is not decoded.
-  bit                     raw_capture;
-  bit                     raw_no_decode;
-  int unsigned            raw_limit;
-  bit                     raw_until_clear;
-  bit                     raw_done        [NUM_LANES];
-  bit              [65:0] raw_blocks      [NUM_LANES] [$];
-  bit              [65:0] raw_extra       [NUM_LANES] [$];
+  bit                      raw_capture;
+  bit                      raw_no_decode;
+  int unsigned             raw_limit;
+  bit                      raw_until_clear;
+  bit                      raw_done          [NUM_LANES];
+  bit               [65:0] raw_blocks        [NUM_LANES] [$];
+  bit               [65:0] raw_extra         [NUM_LANES] [$];
 
   function new(string name, int link);
     this.name = name;
@@ -204,11 +204,11 @@ class ppr_link_rx;
   // One 66-bit word from a lane, not block aligned
   // ---------------------------------------------------------------------------
   function void push_word(bit [65:0] word_in, int lane = 0);
-    bit [131:0] pair = {word_in, prev[lane]};
-    bit [131:0] shifted;
-    bit [ 65:0] line;
-    bit         header_ok;
-    rx_block_t  entry;
+    bit        [131:0] pair = {word_in, prev[lane]};
+    bit        [131:0] shifted;
+    bit        [ 65:0] line;
+    bit                header_ok;
+    rx_block_t         entry;
 
     shifted    = pair >> offset[lane];
     line       = shifted[65:0];
@@ -230,8 +230,8 @@ class ppr_link_rx;
           window_bad[lane]   = 0;
           if (lane == 0) locked = 1'b1;
           locks++;
-          ppr_log::debug(1, $sformatf("%s: lane %0d block lock at offset %0d", name, lane,
-                                      offset[lane]));
+          ppr_log::debug(1, $sformatf(
+                         "%s: lane %0d block lock at offset %0d", name, lane, offset[lane]));
         end
       end else begin
         good_headers[lane] = 0;
@@ -329,8 +329,12 @@ class ppr_link_rx;
     end
     if (blk.link != LINK_NONE || is_bond_start(blk)) begin
       if (x1_blocks > 0)
-        ppr_log::debug(1, $sformatf("%s: %s inside a word drops %0d blocks", name,
-                                    blk.link == LINK_NONE ? "BOND" : "link word", x1_blocks));
+        ppr_log::debug(1, $sformatf(
+                       "%s: %s inside a word drops %0d blocks",
+                       name,
+                       blk.link == LINK_NONE ? "BOND" : "link word",
+                       x1_blocks
+                       ));
       x1_flush(1'b1);
       x1_bond = blk.link == LINK_NONE;
       block_in(entry);
@@ -365,12 +369,12 @@ class ppr_link_rx;
   endfunction
 
   function bit bond_ok(int lane, output int unsigned number);
-    block_t first  = lane_q[lane][0].blk;
+    block_t first = lane_q[lane][0].blk;
     block_t second = lane_q[lane][1].blk;
     number = first.col[0].data[31:24];
-    return first.col[1].kind == COL_D && second.col[0].kind == COL_T
-        && ppr_crc32_col(0, first.col[0].data, 4) == first.col[1].data
-        && first.col[0].data[23:16] == 8'h00;
+    return first.col[1].kind == COL_D && second.col[0].kind == COL_T && ppr_crc32_col(
+        0, first.col[0].data, 4
+    ) == first.col[1].data && first.col[0].data[23:16] == 8'h00;
   endfunction
 
   function void lose_alignment(string reason);
@@ -385,10 +389,10 @@ class ppr_link_rx;
 
   // A BOND set at the heads of every lane, or 0 while blocks are missing
   function bit take_bond_set();
-    bit                good = 1'b1;
-    bit   [NUM_LANES-1:0] seen = '0;
-    int unsigned       map    [NUM_LANES];
-    ppr_rx_item        item;
+    bit                          good = 1'b1;
+    bit          [NUM_LANES-1:0] seen = '0;
+    int unsigned                 map         [NUM_LANES];
+    ppr_rx_item                  item;
 
     for (int l = 0; l < lanes; l++) if (lane_q[l].size() < 2) return 1'b0;
     for (int l = 0; l < lanes; l++) begin
@@ -426,18 +430,20 @@ class ppr_link_rx;
     forever begin
       int unsigned idle_heads = 0;
       int unsigned bond_heads = 0;
-      int unsigned per_lane   = WORD_COLS / BLOCK_COLS / lanes;
+      int unsigned per_lane = WORD_COLS / BLOCK_COLS / lanes;
       link_e       link_kind;
       int unsigned link_heads = 0;
-      int unsigned damaged    = 0;
+      int unsigned damaged = 0;
 
       for (int l = 0; l < lanes; l++) if (lane_q[l].size() == 0) return;
 
       // Unaligned, every lane waits with a BOND packet at its head
       if (!aligned) begin
         for (int l = 0; l < lanes; l++)
-        while (lane_q[l].size() > 0 && !is_bond_start(lane_q[l][0].blk))
-          void'(lane_q[l].pop_front());
+        while (lane_q[l].size() > 0 && !is_bond_start(
+            lane_q[l][0].blk
+        ))
+        void'(lane_q[l].pop_front());
         for (int l = 0; l < lanes; l++) if (lane_q[l].size() == 0) return;
         if (!take_bond_set()) return;
         continue;
@@ -493,7 +499,7 @@ class ppr_link_rx;
       // One word, block k on logical lane k mod n
       for (int l = 0; l < lanes; l++) if (lane_q[l].size() < per_lane) return;
       begin
-        rx_block_t       word[WORD_COLS/BLOCK_COLS];
+        rx_block_t       word       [WORD_COLS/BLOCK_COLS];
         longint unsigned latest = 0;
         for (int k = 0; k < WORD_COLS / BLOCK_COLS; k++) begin
           word[k] = lane_q[lane_map[k%lanes]].pop_front();
@@ -708,8 +714,9 @@ class ppr_link_rx;
         if (any_sop && col_index - last_sop < MIN_SOP_SPACING) begin
           // Rejected: it fails an open packet, or is dropped up to its T
           stray_cols++;
-          ppr_log::debug(2, $sformatf("%s: S column %0d columns after the last, rejected", name,
-                                      col_index - last_sop));
+          ppr_log::debug(
+              2, $sformatf(
+              "%s: S column %0d columns after the last, rejected", name, col_index - last_sop));
           if (in_pkt) begin
             cur.cols.push_back(col);
             add_stamp(entry);
@@ -741,8 +748,7 @@ class ppr_link_rx;
         end else if (in_pkt) begin
           add_stamp(entry);
           finish_packet();
-        end
-        else if (dropping) dropping = 1'b0;
+        end else if (dropping) dropping = 1'b0;
         else stray_cols++;
       end
       default: begin

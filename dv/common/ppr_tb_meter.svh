@@ -68,8 +68,9 @@ class ppr_latency_meter;
     if (!enabled || count == 0) return;
     packets++;
     if (out_item.depart.size() != count) begin
-      ppr_log::error($sformatf("D%0d latency: %0d columns in, %0d out", device, count,
-                               out_item.depart.size()));
+      ppr_log::error($sformatf(
+                     "D%0d latency: %0d columns in, %0d out", device, count, out_item.depart.size()
+                     ));
       return;
     end
     for (int k = 0; k < count; k++) begin
@@ -87,8 +88,8 @@ class ppr_latency_meter;
 
   function void report();
     if (free.measured > 0) begin
-      ppr_log::note($sformatf("D%0d forwarding latency histogram (cycles:blocks)%s", device,
-                              free.sprint()));
+      ppr_log::note($sformatf(
+                    "D%0d forwarding latency histogram (cycles:blocks)%s", device, free.sprint()));
       ppr_log::measure($sformatf("forward_latency_min_d%0d", device), real'(free.min_latency),
                        "cycles");
       ppr_log::measure($sformatf("forward_latency_max_d%0d", device), real'(free.max_latency),
@@ -98,11 +99,10 @@ class ppr_latency_meter;
       ppr_log::measure($sformatf("forward_blocks_d%0d", device), real'(free.measured), "blocks");
     end
     if (busy.measured > 0) begin
-      ppr_log::note($sformatf(
-                    "D%0d forwarding latency with a response pending (cycles:blocks)%s",
-                    device,
-                    busy.sprint()
-                    ));
+      ppr_log::note(
+          $sformatf(
+          "D%0d forwarding latency with a response pending (cycles:blocks)%s", device, busy.sprint()
+          ));
       ppr_log::measure($sformatf("forward_latency_pending_max_d%0d", device),
                        real'(busy.max_latency), "cycles");
       ppr_log::measure($sformatf("forward_blocks_pending_d%0d", device), real'(busy.measured),

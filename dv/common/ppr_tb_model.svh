@@ -9,100 +9,100 @@ typedef enum {
 } raw_state_e;
 
 class ppr_ref_device;
-  int                 device;
-  ppr_cfg_t           cfg;
-  ppr_scan_sb         sb;
-  ppr_link_rx         in_mon;
-  ppr_link_rx         out_mon;
-  ppr_latency_meter   meter;
+  int                                device;
+  ppr_cfg_t                          cfg;
+  ppr_scan_sb                        sb;
+  ppr_link_rx                        in_mon;
+  ppr_link_rx                        out_mon;
+  ppr_latency_meter                  meter;
 
   // Selection and error state
-  bit          [15:0] target_id;
-  bit                 match;
-  bit                 hold;
+  bit               [          15:0] target_id;
+  bit                                match;
+  bit                                hold;
 
   // Scan tables and the applied register fields
-  bit          [15:0] entry                [NUM_GROUPS+1];
-  bit          [15:0] bcast_entry;
-  int unsigned        ilv_log2;
-  int unsigned        round_bits;
-  bit          [31:0] group_set;
-  int unsigned        capture_pulses                       = 1;
+  bit               [          15:0] entry                [NUM_GROUPS+1];
+  bit               [          15:0] bcast_entry;
+  int unsigned                       ilv_log2;
+  int unsigned                       round_bits;
+  bit               [          31:0] group_set;
+  int unsigned                       capture_pulses                           = 1;
 
   // Applied registers as read back, reserved bits zero
-  bit          [15:0] link_reg;
-  bit          [31:0] scan_reg;
-  bit          [31:0] group_reg;
-  bit          [31:0] capture_reg;
-  bit          [ 1:0] mode_reg;
-  bit          [63:0] status_expect;
-  bit          [63:0] status_care;
-  int unsigned        reg_writes;
+  bit               [          15:0] link_reg;
+  bit               [          31:0] scan_reg;
+  bit               [          31:0] group_reg;
+  bit               [          31:0] capture_reg;
+  bit               [           1:0] mode_reg;
+  bit               [          63:0] status_expect;
+  bit               [          63:0] status_care;
+  int unsigned                       reg_writes;
 
   // Bridge controller
-  bit          [ 3:0] bridge_ir;
-  jtag_data_t         bridge_sr;
-  int unsigned        bridge_width;
-  bit                 bridge_paused;
-  int unsigned        bridge_scans;
-  bit                 bridge_tdo_unknown;
-  int unsigned        trst_packets;
-  bit          [31:0] last_resp_data       [$];
+  bit               [           3:0] bridge_ir;
+  jtag_data_t                        bridge_sr;
+  int unsigned                       bridge_width;
+  bit                                bridge_paused;
+  int unsigned                       bridge_scans;
+  bit                                bridge_tdo_unknown;
+  int unsigned                       trst_packets;
+  bit               [          31:0] last_resp_data       [           $];
 
   // RAW: records behind RAW wait until the loop has ended
-  raw_state_e         raw_state;
-  int unsigned        raw_count;
-  int unsigned        rawr_seen;
-  ppr_rx_item         raw_parked           [$];
-  bit                 raw_parked_selected  [$];
+  raw_state_e                        raw_state;
+  int unsigned                       raw_count;
+  int unsigned                       rawr_seen;
+  ppr_rx_item                        raw_parked           [           $];
+  bit                                raw_parked_selected  [           $];
 
   // Don't-care bits of an expected response, by column
-  bit          [31:0] resp_ignore          [ppr_pkt][$];
-  int unsigned        capture_timeouts;
-  ppr_chain           chains               [   NUM_CHANS];
-  int unsigned        scan_seq;
+  bit               [          31:0] resp_ignore          [     ppr_pkt] [$];
+  int unsigned                       capture_timeouts;
+  ppr_chain                          chains               [   NUM_CHANS];
+  int unsigned                       scan_seq;
 
   // Capture controllers that cannot answer, and the STATUS they leave
-  bit [NUM_GROUPS-1:0] starved;
-  int unsigned        partial_pulses       [  NUM_GROUPS];
-  bit                 status_timeout;
-  int unsigned        timeout_tile;
+  bit               [NUM_GROUPS-1:0] starved;
+  int unsigned                       partial_pulses       [  NUM_GROUPS];
+  bit                                status_timeout;
+  int unsigned                       timeout_tile;
 
   // Broadcast compare results and scan-out faults of the tile models
-  bit [NUM_CHANS-1:0] cmp_fail;
-  bit          [31:0] first_fail           [  NUM_GROUPS];
-  int unsigned        faults               [   NUM_CHANS][$];
-  int unsigned        bcast_scans;
+  bit               [ NUM_CHANS-1:0] cmp_fail;
+  bit               [          31:0] first_fail           [  NUM_GROUPS];
+  int unsigned                       faults               [   NUM_CHANS] [$];
+  int unsigned                       bcast_scans;
 
   // Expected output in order: forwarded stream and own responses
-  ppr_rx_item         fwd_q                [           $];
-  ppr_pkt             resp_q               [           $];
-  bit                 busy_at_input        [ppr_rx_item];
-  bit                 closed_early         [ppr_rx_item];
-  bit                 resp_optional        [    ppr_pkt];
+  ppr_rx_item                        fwd_q                [           $];
+  ppr_pkt                            resp_q               [           $];
+  bit                                busy_at_input        [ ppr_rx_item];
+  bit                                closed_early         [ ppr_rx_item];
+  bit                                resp_optional        [     ppr_pkt];
 
   // Reset windows
-  bit                 in_reset;
-  realtime            ignore_in_before;
-  realtime            ignore_out_before;
-  realtime            lost_from;
-  realtime            lost_to;
+  bit                                in_reset;
+  realtime                           ignore_in_before;
+  realtime                           ignore_out_before;
+  realtime                           lost_from;
+  realtime                           lost_to;
 
   // Statistics
-  int unsigned        holds;
-  int unsigned        error_word_allowance;
-  int unsigned        discards;
-  int unsigned        dropped_inputs;
-  int unsigned        responses_seen;
-  int unsigned        forwards_seen;
-  int unsigned        scans_executed;
-  int unsigned        acted;
-  realtime            resp_starts          [           $];
-  ppr_pkt             resp_log             [           $];
-  realtime            in_flow_times        [           $];
-  link_e              in_flow_states       [           $];
-  realtime            flow_times           [           $];
-  link_e              flow_states          [           $];
+  int unsigned                       holds;
+  int unsigned                       error_word_allowance;
+  int unsigned                       discards;
+  int unsigned                       dropped_inputs;
+  int unsigned                       responses_seen;
+  int unsigned                       forwards_seen;
+  int unsigned                       scans_executed;
+  int unsigned                       acted;
+  realtime                           resp_starts          [           $];
+  ppr_pkt                            resp_log             [           $];
+  realtime                           in_flow_times        [           $];
+  link_e                             in_flow_states       [           $];
+  realtime                           flow_times           [           $];
+  link_e                             flow_states          [           $];
 
   function new(int device, ppr_scan_sb sb);
     this.device = device;
@@ -115,7 +115,7 @@ class ppr_ref_device;
   endfunction
 
   function void reset_state();
-    raw_state   = RAW_OFF;
+    raw_state = RAW_OFF;
     raw_parked.delete();
     raw_parked_selected.delete();
     target_id   = 16'h0000;
@@ -190,7 +190,7 @@ class ppr_ref_device;
     faults[chan].push_back(index);
   endfunction
 
-  function bit sample(int unsigned chan, int unsigned index);
+  function bit sample (int unsigned chan, int unsigned index);
     bit value = chains[chan].scan_out();
     for (int i = 0; i < faults[chan].size(); i++) if (faults[chan][i] == index) value = ~value;
     return value;
@@ -321,8 +321,8 @@ class ppr_ref_device;
 
   // The waiting records execute in order once the loop has ended
   function void raw_end();
-    ppr_rx_item  parked  [$] = raw_parked;
-    bit          selected[$] = raw_parked_selected;
+    ppr_rx_item parked  [$] = raw_parked;
+    bit         selected[$] = raw_parked_selected;
     raw_state = RAW_OFF;
     raw_parked.delete();
     raw_parked_selected.delete();
@@ -615,7 +615,9 @@ class ppr_ref_device;
     end
 
     // A capture controller that never answers: the SCAN is abandoned
-    if (scan.flag(ICSU_C) && cfg.has_capture && (capture_timeouts > 0 || (starved & tiles) != 0)) begin
+    if (scan.flag(
+            ICSU_C
+        ) && cfg.has_capture && (capture_timeouts > 0 || (starved & tiles) != 0)) begin
       if (capture_timeouts > 0) capture_timeouts--;
       starved_tile = reference;
       for (int g = NUM_GROUPS - 1; g >= 0; g--) if (tiles[g] && starved[g]) starved_tile = g;
@@ -662,7 +664,7 @@ class ppr_ref_device;
         // Every channel presents its bit before the shift edge
         samples.delete();
         foreach (chans[x]) begin
-          samples.push_back(sample(chans[x], k));
+          samples.push_back(sample (chans[x], k));
           if (chans[x] / GROUP_CHANS == reference) reference_bits[slot_of[x]] = samples[x];
         end
 
@@ -677,8 +679,11 @@ class ppr_ref_device;
           if (!bcast || tile == reference) resp.set_bit(round * r + offset, samples[x]);
           if (bcast && mode_reg == 2'd1) fail = samples[x] != reference_bits[j];
           if (bcast && mode_reg == 2'd2)
-            fail = scan.get_bit(round * sub * r + 2 * r + offset)
-                   && samples[x] != scan.get_bit(round * sub * r + r + offset);
+            fail = scan.get_bit(
+                round * sub * r + 2 * r + offset
+            ) && samples[x] != scan.get_bit(
+                round * sub * r + r + offset
+            );
           if (fail) begin
             cmp_fail[c] = 1'b1;
             if (first_fail[tile] == '1) first_fail[tile] = k;
@@ -694,7 +699,7 @@ class ppr_ref_device;
     if (scan.flag(ICSU_U)) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!tiles[g]) continue;
-        exp       = new();
+        exp         = new();
         exp.seq     = scan_seq;
         exp.group   = g;
         exp.divider = divider();
@@ -825,7 +830,8 @@ class ppr_ref_device;
 
     // A response that the specification lets the device lose
     if (resp_q.size() > 0 && resp_optional.exists(resp_q[0])) begin
-      ppr_log::note($sformatf("D%0d did not return %s, which it may lose", device, resp_q[0].name()));
+      ppr_log::note($sformatf("D%0d did not return %s, which it may lose", device, resp_q[0].name()
+                    ));
       resp_optional.delete(resp_q.pop_front());
       ppr_log::checks--;
       on_output(item);

@@ -32,7 +32,7 @@ class ppr_scan_sb;
   bit              shift_log           [ NUM_CHANS][$];
 
   // Scan clock divider of the SCAN whose update each tile saw last
-  int unsigned     update_divider      [NUM_GROUPS]         = '{default: 2};
+  int unsigned     update_divider      [NUM_GROUPS]     = '{default: 2};
 
   // Property counters
   longint unsigned shifts_checked;

@@ -91,7 +91,9 @@ module ppr_tb_tiles
     always @(negedge tile_scan_update[g]) begin
       if (t_update >= 0.0 && core_rst_n === 1'b1) begin
         automatic realtime width = $realtime - t_update;
-        automatic realtime cycle = ppr_env::current == null ? 2 * CORE_PERIOD
+        automatic
+        realtime
+        cycle = ppr_env::current == null ? 2 * CORE_PERIOD
             : ppr_env::current.sbs[DEVICE].update_divider[g] * CORE_PERIOD;
         ppr_log::check(width > cycle - TOLERANCE && width < cycle + TOLERANCE, $sformatf(
                        "D%0d tile %0d: tile_scan_update high for %0.3f ns, not one scan cycle",
@@ -135,9 +137,9 @@ module ppr_tb_tiles
   bit      [NUM_CHANS-1:0] out_state;
   bit      [NUM_CHANS-1:0] clk_high;
   logic    [NUM_CHANS-1:0] in_seen = 'x;
-  realtime                 t_rise  [NUM_CHANS];
-  realtime                 t_fall  [NUM_CHANS];
-  realtime                 t_change[NUM_CHANS];
+  realtime                 t_rise        [NUM_CHANS];
+  realtime                 t_fall        [NUM_CHANS];
+  realtime                 t_change      [NUM_CHANS];
 
   assign chan_scan_out = scan_out;
 
@@ -164,10 +166,8 @@ module ppr_tb_tiles
     fell     = ~chan_clk & clk_high;
     clk_high = chan_clk;
     for (int w = 0; w < NUM_CHANS; w += 32) begin
-      if (rose[w+:32] != 0)
-        for (int c = w; c < w + 32; c++) if (rose[c]) rising(c);
-      if (fell[w+:32] != 0)
-        for (int c = w; c < w + 32; c++) if (fell[c]) falling(c);
+      if (rose[w+:32] != 0) for (int c = w; c < w + 32; c++) if (rose[c]) rising(c);
+      if (fell[w+:32] != 0) for (int c = w; c < w + 32; c++) if (fell[c]) falling(c);
     end
     // The whole state each time, as bits can rise in separate steps of one time
     if (rose != 0) scan_out <= out_state;
@@ -186,9 +186,9 @@ module ppr_tb_tiles
                        $realtime - t_change[c]
                        ));
       if (t_fall[c] >= 0.0 && $realtime - t_fall[c] < MIN_PULSE)
-        ppr_log::error($sformatf(
-                       "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c,
-                       $realtime - t_fall[c]));
+        ppr_log::error(
+            $sformatf(
+            "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall[c]));
       if (en_rise[g] >= 0.0 && $realtime - en_rise[g] < SETTLE_MAX
           && $realtime - en_rise[g] < settle() - TOLERANCE)
         ppr_log::error($sformatf(
@@ -215,9 +215,9 @@ module ppr_tb_tiles
     // A core reset may cut a pulse short
     if (core_rst_n === 1'b1 && tile_scan_en[c/GROUP_CHANS] === 1'b1 && t_rise[c] >= 0.0
         && $realtime - t_rise[c] < MIN_PULSE)
-      ppr_log::error($sformatf(
-                     "D%0d channel %0d: chan_clk high for only %0.3f ns", DEVICE, c,
-                     $realtime - t_rise[c]));
+      ppr_log::error(
+          $sformatf(
+          "D%0d channel %0d: chan_clk high for only %0.3f ns", DEVICE, c, $realtime - t_rise[c]));
     t_fall[c] = $realtime;
     if (clocks() != null && primed) clocks().chan_fall(c, $realtime);
   endfunction

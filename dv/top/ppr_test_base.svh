@@ -7,24 +7,24 @@ class ppr_test;
   ppr_env                       env;
   virtual ppr_tb_ctrl_if        vif;
   bit                           want_ring;
-  int unsigned                  min_checks                             = 50;
-  longint unsigned              max_cycles                             = 2_000_000;
-  int unsigned                  chain_min                              = 2;
-  int unsigned                  chain_max                              = 40;
-  int unsigned                  max_skew                               = 2;
-  real                          max_ppm                                = 100.0;
+  int unsigned                  min_checks                                   = 50;
+  longint unsigned              max_cycles                                   = 2_000_000;
+  int unsigned                  chain_min                                    = 2;
+  int unsigned                  chain_max                                    = 40;
+  int unsigned                  max_skew                                     = 2;
+  real                          max_ppm                                      = 100.0;
 
   // Link width after start-up, lane skew between the lanes of a link and
   // whether the ATE lanes take clock offsets of their own
-  int unsigned                  link_lanes                             = 1;
-  int unsigned                  lane_skew                              = 0;
-  bit                           lane_offsets                           = 1'b0;
+  int unsigned                  link_lanes                                   = 1;
+  int unsigned                  lane_skew                                    = 0;
+  bit                           lane_offsets                                 = 1'b0;
 
   // Tile functional clocks run all the time, not only around captures
-  bit                           free_tile_clocks                       = 1'b0;
+  bit                           free_tile_clocks                             = 1'b0;
 
   // Channel-select entries as the test expects each device to hold them
-  bit                    [15:0] shadow    [NUM_DEVICES][NUM_GROUPS+1];
+  bit                    [15:0] shadow          [NUM_DEVICES][NUM_GROUPS+1];
 
   function new(string name);
     this.name = name;
@@ -63,8 +63,8 @@ class ppr_test;
         int k = 1 + $urandom_range(link_lanes - 2);
         int unsigned most = l == 0 && lane_offsets && lane_skew > 16 ? lane_skew - 16 : lane_skew;
         for (int j = 1; j < link_lanes; j++)
-          if (env.lanes[l][j].skew_blocks > env.lanes[l][0].skew_blocks + most)
-            env.lanes[l][j].skew_blocks = env.lanes[l][0].skew_blocks + most;
+        if (env.lanes[l][j].skew_blocks > env.lanes[l][0].skew_blocks + most)
+          env.lanes[l][j].skew_blocks = env.lanes[l][0].skew_blocks + most;
         env.lanes[l][k].skew_blocks = env.lanes[l][0].skew_blocks + most;
       end
     // Logical lanes on physical lanes in a random order, which BOND announces
@@ -75,8 +75,8 @@ class ppr_test;
       foreach (order[k]) env.ate.lane_of[k] = order[k];
     end
     for (int k = 1; k < NUM_LANES; k++) begin
-      vif.lane_ppm[k] = lane_offsets ? (real'($urandom_range(2000)) / 1000.0 - 1.0) * max_ppm
-                                     : vif.ppm[0];
+      vif.lane_ppm[k] = lane_offsets ? (real'($urandom_range(2000)) / 1000.0 - 1.0) * max_ppm :
+          vif.ppm[0];
       vif.lane_phase_ps[k] = real'($urandom_range(CORE_PERIOD_PS - 1));
       vif.lane_clock_on[k] = 1'b1;
     end
@@ -112,8 +112,12 @@ class ppr_test;
     for (int l = 0; l <= env.last_link(); l++) begin
       text = {text, " "};
       for (int k = 0; k < link_lanes; k++)
-      text = {text, $sformatf("%s%0d/%0d", k ? "," : "", env.lanes[l][k].skew_blocks,
-                              env.lanes[l][k].offset_bits)};
+      text = {
+        text,
+        $sformatf(
+            "%s%0d/%0d", k ? "," : "", env.lanes[l][k].skew_blocks, env.lanes[l][k].offset_bits
+        )
+      };
     end
     ppr_log::note($sformatf("lane skew in blocks / offset in bits:%s", text));
     if (link_lanes > 1) begin
@@ -130,10 +134,10 @@ class ppr_test;
   // Power-up: resets, block lock and a BOND set
   // ---------------------------------------------------------------------------
   task start(output bit ready);
-    vif.core_rst_n  = '0;
-    vif.lane_rst_n  = '0;
-    vif.func_rst_n  = '0;
-    vif.func_stop   = '0;
+    vif.core_rst_n = '0;
+    vif.lane_rst_n = '0;
+    vif.func_rst_n = '0;
+    vif.func_stop  = '0;
     foreach (env.jtag[d]) env.jtag[d].init();
     vif.clock_on[0] = 1'b1;
     for (int d = 0; d < env.ndev; d++) vif.clock_on[d+1] = 1'b1;

@@ -110,9 +110,9 @@ class ppr_test_scan_duty extends ppr_test_bond_base;
     for (int i = 0; i < scans; i++) send(scan(0, SCAN_ID_ALL, icsu, cycles));
     quiet();
     bank.probe = -1;
-    ppr_log::check(bank.probe_times.size() == scans * cycles, $sformatf(
-                   "%s: %0d shifts on channel 0 for %0d", name, bank.probe_times.size(),
-                   scans * cycles));
+    ppr_log::check(
+        bank.probe_times.size() == scans * cycles, $sformatf(
+        "%s: %0d shifts on channel 0 for %0d", name, bank.probe_times.size(), scans * cycles));
     if (bank.probe_times.size() <= last) return;
     duty = 100.0 * real'(last - first) * scan_cycle
            / (bank.probe_times[last] - bank.probe_times[first]);
@@ -164,7 +164,7 @@ class ppr_test_scan_no_stall extends ppr_test_bond_base;
   endfunction
 
   virtual task corner();
-    bit            [15:0] entries    [$];
+    bit            [15:0] entries                                                  [$];
     ppr_chain_bank        bank = env.banks[0];
     int unsigned          cycles = MAX_PAYLOAD_FRAMES * COL_BITS / (NUM_CHANS / 2);
     realtime              scan_cycle = 2 * core_period(0);
@@ -290,8 +290,8 @@ class ppr_test_bond_idle_damage extends ppr_test_bond_base;
   endfunction
 
   virtual task corner();
-    bit          [15:0] entries[$];
-    ppr_pkt_chsel       victim;
+    bit           [15:0] entries[$];
+    ppr_pkt_chsel        victim;
 
     for (int lane = 0; lane < link_lanes; lane++) begin
       // The same entries again, so the tables hold whether it acts or not
@@ -307,8 +307,8 @@ class ppr_test_bond_idle_damage extends ppr_test_bond_base;
       env.ate.idle_period = ATE_IDLE_BLOCKS;
       env.wait_cycles(200);
       foreach (env.models[0].resp_q[i])
-        if (env.models[0].resp_q[i].code == RSP_CHSELECTR)
-          env.models[0].resp_optional[env.models[0].resp_q[i]] = 1'b1;
+      if (env.models[0].resp_q[i].code == RSP_CHSELECTR)
+        env.models[0].resp_optional[env.models[0].resp_q[i]] = 1'b1;
       env.ate.send_link(LINK_CLEAR);
       traffic(0, $sformatf("after a damaged IDLE block on lane %0d", lane));
     end
@@ -362,9 +362,10 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
     end
     quiet();
     env.ate.fill_words = 1'b0;
-    ppr_log::check(responses(0) == base_count + rounds, $sformatf(
-                   "%0d of %0d RESETRs with BOND sets among IDLE deletions",
-                   responses(0) - base_count, rounds));
+    ppr_log::check(
+        responses(0) == base_count + rounds, $sformatf(
+        "%0d of %0d RESETRs with BOND sets among IDLE deletions", responses(0) - base_count, rounds
+        ));
     ppr_log::measure("ate_lane_drift_max", real'(env.ate.drift_max), "blocks");
     traffic(0, "after the BOND rounds");
   endtask
@@ -386,7 +387,7 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
   virtual task corner();
     int unsigned words = env.mons[1].error_words;
     int unsigned holds = env.models[0].holds;
-    bit   [63:0] earlier;
+    bit [63:0] earlier;
     long_scans(0, 3);
 
     read_status(0, earlier);
@@ -407,7 +408,9 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
     traffic(0, "after lane 3 relocked");
     ppr_log::check(env.mons[1].error_words == words + 1 + env.models[0].holds - holds, $sformatf(
                    "%0d ERROR words for one loss of alignment and %0d entries into error hold",
-                   env.mons[1].error_words - words, env.models[0].holds - holds));
+                   env.mons[1].error_words - words,
+                   env.models[0].holds - holds
+                   ));
     check_aligned(earlier, "lane 3 relocked");
   endtask
 endclass
@@ -421,10 +424,10 @@ class ppr_test_bond_lane_reset extends ppr_test_bond_base;
   endfunction
 
   virtual task corner();
-    int          lane = 2;
-    int unsigned base_count;
-    int unsigned words = env.mons[1].error_words;
-    bit   [63:0] earlier;
+    int                 lane = 2;
+    int unsigned        base_count;
+    int unsigned        words = env.mons[1].error_words;
+    bit          [63:0] earlier;
     long_scans(0, 3);
 
     read_status(0, earlier);

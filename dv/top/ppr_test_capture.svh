@@ -90,22 +90,36 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
       ppr_capture_train train = clocks.trains[i];
       seen++;
       ppr_log::check(train.pulses() == pulses, $sformatf(
-                     "PULSES %0d SPACING %0d: channel %0d gave %0d pulses", pulses - 1, spacing,
-                     train.chan, train.pulses()));
+                     "PULSES %0d SPACING %0d: channel %0d gave %0d pulses",
+                     pulses - 1,
+                     spacing,
+                     train.chan,
+                     train.pulses()
+                     ));
       for (int k = 0; k + 1 < train.pulses(); k++) begin
         if (train.spacing(k) < step_min) step_min = train.spacing(k);
         if (train.spacing(k) > step_max) step_max = train.spacing(k);
       end
       for (int k = 0; k < train.falls.size(); k++)
-        if (train.falls[k] - train.rises[k] < high_min) high_min = train.falls[k] - train.rises[k];
+      if (train.falls[k] - train.rises[k] < high_min) high_min = train.falls[k] - train.rises[k];
     end
     ppr_log::check(seen == slots(0, SCAN_ID_ALL), $sformatf(
-                   "PULSES %0d SPACING %0d: trains on %0d of %0d channels", pulses - 1, spacing, seen,
-                   slots(0, SCAN_ID_ALL)));
+                   "PULSES %0d SPACING %0d: trains on %0d of %0d channels",
+                   pulses - 1,
+                   spacing,
+                   seen,
+                   slots(
+                       0, SCAN_ID_ALL
+                   )
+                   ));
     if (pulses > 1)
       ppr_log::check(step_min > space - 0.01 && step_max < space + 0.01, $sformatf(
-                     "PULSES %0d SPACING %0d: pulses %0.3f to %0.3f periods apart", pulses - 1,
-                     spacing, step_min, step_max));
+                     "PULSES %0d SPACING %0d: pulses %0.3f to %0.3f periods apart",
+                     pulses - 1,
+                     spacing,
+                     step_min,
+                     step_max
+                     ));
     ppr_log::measure($sformatf("capture_p%0d_s%0d_spacing", pulses - 1, spacing),
                      pulses > 1 ? step_max : 0.0, "periods");
     ppr_log::measure($sformatf("capture_p%0d_s%0d_high_min", pulses - 1, spacing), high_min / 1ns,
@@ -114,9 +128,14 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
 
   virtual task body();
     ppr_tile_clocks clocks = tiles();
-    clocks.keep_trains       = 1'b1;
-    ppr_log::note($sformatf("functional periods: tile %0d %0d ps, tile %0d %0d ps", TILE_A + 1,
-                            clocks.period_ps[TILE_A], TILE_B + 1, clocks.period_ps[TILE_B]));
+    clocks.keep_trains = 1'b1;
+    ppr_log::note($sformatf(
+                  "functional periods: tile %0d %0d ps, tile %0d %0d ps",
+                  TILE_A + 1,
+                  clocks.period_ps[TILE_A],
+                  TILE_B + 1,
+                  clocks.period_ps[TILE_B]
+                  ));
     enumerate();
     target(0);
     send(chsel(0, TILE_A + 1, '{16'h0081}));
@@ -147,7 +166,7 @@ class ppr_test_capture_many_tiles extends ppr_test_capture_base;
     ppr_tile_clocks clocks = tiles();
     int unsigned    trains;
 
-    clocks.keep_trains       = 1'b1;
+    clocks.keep_trains = 1'b1;
     enumerate();
     target(0);
     for (int g = 1; g <= NUM_GROUPS; g++) send(chsel(0, g, '{16'($urandom()) | 16'h0001}));
@@ -159,9 +178,9 @@ class ppr_test_capture_many_tiles extends ppr_test_capture_base;
     quiet();
 
     foreach (clocks.trains[i]) if (clocks.trains[i].pulses() == 3) trains++;
-    ppr_log::check(trains == 3 * slots(0, SCAN_ID_ALL), $sformatf(
-                   "%0d three-pulse trains on %0d channels in 3 captures", trains,
-                   slots(0, SCAN_ID_ALL)));
+    ppr_log::check(
+        trains == 3 * slots(0, SCAN_ID_ALL), $sformatf(
+        "%0d three-pulse trains on %0d channels in 3 captures", trains, slots(0, SCAN_ID_ALL)));
     ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
 endclass
@@ -209,9 +228,9 @@ class ppr_test_capture_stopped_clock extends ppr_test_capture_base;
     if (env.mons[1].error_words != words) begin
       realtime waited = $realtime - clocks.en_fall[TILE];
       ppr_log::measure("capture_timeout_to_error_word", waited / 1ns, "ns");
-      ppr_log::check(waited >= (200 - 2) * 2 * CORE_PERIOD, $sformatf(
-                     "ERROR word %0.1f ns after scan enable fell, TIMEOUT is 200 scan cycles",
-                     waited / 1ns));
+      ppr_log::check(
+          waited >= (200 - 2) * 2 * CORE_PERIOD, $sformatf(
+          "ERROR word %0.1f ns after scan enable fell, TIMEOUT is 200 scan cycles", waited / 1ns));
     end
     quiet();
 
@@ -266,9 +285,9 @@ class ppr_test_capture_func_reset extends ppr_test_capture_base;
     env.models[0].starved[TILE]        = 1'b1;
     env.models[0].partial_pulses[TILE] = 1;
     clocks.count_waived[TILE]          = 1'b1;
-    base_count = responses(0);
-    captures   = env.banks[0].captures;
-    words      = env.mons[1].error_words;
+    base_count                         = responses(0);
+    captures                           = env.banks[0].captures;
+    words                              = env.mons[1].error_words;
     send(scan(0, TILE + 1, 4'b0111, 9));
     wait_captures(0, 2);
     @(negedge vif.tile_clk[0][TILE]);
@@ -327,7 +346,7 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (!TILES[g] || g == reference) continue;
       for (int c = 0; c < GROUP_CHANS; c++)
-        env.banks[0].chains[g*GROUP_CHANS+c].copy_from(env.banks[0].chains[reference*GROUP_CHANS+c]);
+      env.banks[0].chains[g*GROUP_CHANS+c].copy_from(env.banks[0].chains[reference*GROUP_CHANS+c]);
     end
     env.models[0].sync_chains(env.banks[0]);
   endfunction
@@ -339,7 +358,8 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
   // Channel of slot j within a tile
   function int unsigned slot_chan(int unsigned j);
     int unsigned count;
-    for (int c = 0; c < GROUP_CHANS; c++) if (ENTRY[c]) begin
+    for (int c = 0; c < GROUP_CHANS; c++)
+    if (ENTRY[c]) begin
       if (count == j) return c;
       count++;
     end
@@ -358,8 +378,9 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
                                    bit mask_all = 1'b1);
     int unsigned sub = mode == 2'd2 ? 3 : 1;
     int unsigned r = n();
-    ppr_pkt_scan pkt = ppr_pkt_scan::make(SCAN_ID_BCAST, icsu, cycles,
-                                          ceil_div(cycles * sub * r, COL_BITS));
+    ppr_pkt_scan pkt = ppr_pkt_scan::make(
+        SCAN_ID_BCAST, icsu, cycles, ceil_div(cycles * sub * r, COL_BITS)
+    );
     if (mode != 2'd2) return pkt;
     for (int j = 0; j < r; j++) begin
       ppr_chain copy = new();
@@ -384,16 +405,24 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     pin_read(0, IR_COMPARE, value);
     model(0).pin_write(IR_COMPARE, value[1:0]);
     env.jtag[0].idle(8);
-    ppr_log::check(value[31:0] == expected[31:0], $sformatf(
-                   "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0],
-                   expected[31:0]));
+    ppr_log::check(
+        value[31:0] == expected[31:0], $sformatf(
+        "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0], expected[31:0]));
     for (int g = 0; g < NUM_GROUPS; g++) begin
       ppr_log::check(value[32+16*g+:16] == expected[32+16*g+:16], $sformatf(
-                     "%s: tile %0d FAIL %04h, expected %04h", what, g + 1, value[32+16*g+:16],
-                     expected[32+16*g+:16]));
+                     "%s: tile %0d FAIL %04h, expected %04h",
+                     what,
+                     g + 1,
+                     value[32+16*g+:16],
+                     expected[32+16*g+:16]
+                     ));
       ppr_log::check(value[544+32*g+:32] == expected[544+32*g+:32], $sformatf(
-                     "%s: tile %0d FIRST_FAIL %08h, expected %08h", what, g + 1,
-                     value[544+32*g+:32], expected[544+32*g+:32]));
+                     "%s: tile %0d FIRST_FAIL %08h, expected %08h",
+                     what,
+                     g + 1,
+                     value[544+32*g+:32],
+                     expected[544+32*g+:32]
+                     ));
     end
   endtask
 
@@ -420,10 +449,11 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     fault(31, slot_chan(0), 0);
     send(bcast_scan(4'b0111, 24, 2'd1));
     quiet();
-    ppr_log::check(fail_bits(4) == 16'h1 << slot_chan(1) && env.models[0].first_fail[4] == 7
-                   && fail_bits(8) == 16'h1 << slot_chan(3) && env.models[0].first_fail[8] == 3
-                   && fail_bits(31) == 16'h1 << slot_chan(0) && env.models[0].first_fail[31] == 0
-                   && fail_bits(reference) == 0 && fail_bits(16) == 0,
+    ppr_log::check(fail_bits(4) == 16'h1 << slot_chan(1
+                   ) && env.models[0].first_fail[4] == 7 && fail_bits(8) == 16'h1 << slot_chan(3
+                   ) && env.models[0].first_fail[8] == 3 && fail_bits(31) == 16'h1 << slot_chan(0
+                   ) && env.models[0].first_fail[31] == 0 && fail_bits(reference) == 0 && fail_bits(
+                   16) == 0,
                    "model flags after the tile faults differ from the hand-worked values");
     check_compare("mode 1, tile faults");
 
@@ -434,10 +464,11 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     fault(reference, slot_chan(2), 11);
     send(bcast_scan(4'b0011, 16, 2'd1));
     quiet();
-    ppr_log::check(env.models[0].first_fail[16] == 11 && env.models[0].first_fail[4] == 7
-                   && fail_bits(4) == (16'h1 << slot_chan(1) | 16'h1 << slot_chan(2))
-                   && fail_bits(16) == 16'h1 << slot_chan(2) && fail_bits(reference) == 0,
-                   "model flags after the reference fault differ from the hand-worked values");
+    ppr_log::check(
+        env.models[0].first_fail[16] == 11 && env.models[0].first_fail[4] == 7 && fail_bits(4
+        ) == (16'h1 << slot_chan(1) | 16'h1 << slot_chan(2)) && fail_bits(16) == 16'h1 << slot_chan(
+        2) && fail_bits(reference) == 0,
+        "model flags after the reference fault differ from the hand-worked values");
     check_compare("mode 1, two SCANs");
 
     // MODE rewritten with the value it holds clears the results, and one read
@@ -458,9 +489,9 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     pkt.set_bit(5 * 3 * n() + 2 * n() + 4, 1'b0);
     send(pkt);
     quiet();
-    ppr_log::check(fail_bits(8) == 16'h1 << slot_chan(0) && env.models[0].first_fail[8] == 2
-                   && fail_bits(16) == 0 && fail_bits(reference) == 0,
-                   "model flags in mode 2 differ from the hand-worked values");
+    ppr_log::check(fail_bits(8) == 16'h1 << slot_chan(0
+                   ) && env.models[0].first_fail[8] == 2 && fail_bits(16) == 0 && fail_bits(
+                   reference) == 0, "model flags in mode 2 differ from the hand-worked values");
     check_compare("mode 2, one masked fault");
 
     // A wrong expected bit fails every tile, the reference tile included
@@ -468,8 +499,8 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     pkt.set_bit(4 * 3 * n() + n() + 1, ~pkt.get_bit(4 * 3 * n() + n() + 1));
     send(pkt);
     quiet();
-    ppr_log::check(fail_bits(reference) == 16'h1 << slot_chan(1)
-                   && env.models[0].first_fail[reference] == 4,
+    ppr_log::check(fail_bits(reference) == 16'h1 << slot_chan(1
+                   ) && env.models[0].first_fail[reference] == 4,
                    "model did not fail the reference tile on a wrong expected bit");
     check_compare("mode 2, wrong expected bit");
 
@@ -500,18 +531,18 @@ class ppr_test_scan_duty_csu extends ppr_test_capture_base;
   endfunction
 
   virtual task body();
-    realtime t_first = -1.0ns;
-    realtime t_last;
-    longint  start_events;
-    longint  events;
+    realtime     t_first = -1.0ns;
+    realtime     t_last;
+    longint      start_events;
+    longint      events;
     int unsigned base_count;
-    real     duty;
+    real         duty;
 
     enumerate();
     target(0);
     select_groups(0, 1, NUM_GROUPS);
     quiet();
-    base_count = responses(0);
+    base_count   = responses(0);
     start_events = env.sbs[0].shift_events;
 
     repeat (SCANS) send(scan(0, SCAN_ID_ALL, 4'b0111, CYCLES));
@@ -552,7 +583,7 @@ class ppr_test_hold_deselected extends ppr_test;
 
   virtual task body();
     int unsigned words;
-    bit [15:0]   ids[$] = '{16'h0005, 16'h0001};
+    bit [15:0] ids[$] = '{16'h0005, 16'h0001};
     enumerate();
     target(0);
     send(chsel(0, 1, '{16'h0003}));
@@ -571,7 +602,9 @@ class ppr_test_hold_deselected extends ppr_test;
       quiet();
       ppr_log::check(env.mons[1].error_words == words, $sformatf(
                      "a deselected device sent %0d ERROR words for a failed TARGET to %04h",
-                     env.mons[1].error_words - words, ids[i]));
+                     env.mons[1].error_words - words,
+                     ids[i]
+                     ));
     end
     ppr_log::check(env.models[0].holds == 0, "the model entered error hold while deselected");
 

@@ -9,13 +9,13 @@ typedef enum {
 } raw_end_e;
 
 class ppr_test_raw_loop extends ppr_test;
-  int unsigned count      = 1;
-  raw_end_e    ending     = RAW_END_COUNT;
-  int          dev;
-  int unsigned extra      = 40;
-  int unsigned fake_count = 3;
-  int unsigned trst_sent  [NUM_LANES];
-  bit   [63:0] status_before;
+  int unsigned        count                      = 1;
+  raw_end_e           ending                     = RAW_END_COUNT;
+  int                 dev;
+  int unsigned        extra                      = 40;
+  int unsigned        fake_count                 = 3;
+  int unsigned        trst_sent     [NUM_LANES];
+  bit          [63:0] status_before;
 
   function new(string name);
     super.new(name);
@@ -124,8 +124,7 @@ class ppr_test_raw_loop extends ppr_test;
     for (int i = 0; i < 40000 && !done; i++) begin
       @(posedge vif.ate_clk);
       done = 1'b1;
-      for (int l = 0; l < lanes(); l++)
-        if (mon.raw_blocks[l].size() < sent[l].size()) done = 1'b0;
+      for (int l = 0; l < lanes(); l++) if (mon.raw_blocks[l].size() < sent[l].size()) done = 1'b0;
     end
     ppr_log::check(done, "the loop did not return every block before trst_n");
     env.wait_cycles(100);
@@ -182,9 +181,12 @@ class ppr_test_raw_loop extends ppr_test;
     end
     check_dropped();
     ppr_log::check(env.mons[dev].stray_cols == strays && env.mons[dev].code_errors == code_errors,
-                   $sformatf("D%0d passed on %0d stray columns and %0d code errors", dev - 1,
-                             env.mons[dev].stray_cols - strays,
-                             env.mons[dev].code_errors - code_errors));
+                   $sformatf(
+                   "D%0d passed on %0d stray columns and %0d code errors",
+                   dev - 1,
+                   env.mons[dev].stray_cols - strays,
+                   env.mons[dev].code_errors - code_errors
+                   ));
     check_loop(env.mons[dev].raw_blocks, mon.raw_blocks, "input");
   endtask
 
@@ -224,22 +226,28 @@ class ppr_test_raw_loop extends ppr_test;
           end
         end
       end
-      ppr_log::check(sent[l].size() >= expected, $sformatf(
-                     "lane %0d: only %0d blocks entered the loop for %0d", l, sent[l].size(),
-                     expected));
+      ppr_log::check(
+          sent[l].size() >= expected, $sformatf(
+          "lane %0d: only %0d blocks entered the loop for %0d", l, sent[l].size(), expected));
       for (int k = 0; k < got[l].size(); k++) begin
         if (k < sent[l].size() && got[l][k] == sent[l][k]) begin
           looped++;
           continue;
         end
         ppr_log::error($sformatf(
-                       "lane %0d: looped block %0d is %017h, %s block %017h", l, k, got[l][k],
-                       source, k < sent[l].size() ? sent[l][k] : 66'h0));
+                       "lane %0d: looped block %0d is %017h, %s block %017h",
+                       l,
+                       k,
+                       got[l][k],
+                       source,
+                       k < sent[l].size() ? sent[l][k] : 66'h0
+                       ));
         break;
       end
       ppr_log::check(looped == expected, $sformatf(
                      "lane %0d: %0d blocks looped, expected %0d", l, looped, expected));
-      ppr_log::note($sformatf("lane %0d: %0d blocks looped of %0d sent", l, looped, sent[l].size()));
+      ppr_log::note($sformatf("lane %0d: %0d blocks looped of %0d sent", l, looped, sent[l].size()
+                    ));
     end
   endfunction
 
@@ -248,11 +256,10 @@ class ppr_test_raw_loop extends ppr_test;
     for (int l = 0; l < lanes(); l++) begin
       bit [65:0] later[bit [65:0]];
       for (int k = env.mons[dev+1].raw_blocks[l].size(); k < sent[l].size(); k++)
-        later[sent[l][k]] = 1'b1;
+      later[sent[l][k]] = 1'b1;
       for (int k = 0; k < extra[l].size(); k++)
-        ppr_log::check(!later.exists(extra[l][k]), $sformatf(
-                       "lane %0d: block %017h came back after the loop had ended", l,
-                       extra[l][k]));
+      ppr_log::check(!later.exists(extra[l][k]), $sformatf(
+                     "lane %0d: block %017h came back after the loop had ended", l, extra[l][k]));
       ppr_log::note($sformatf("lane %0d: %0d later blocks from the device", l, extra[l].size()));
     end
   endfunction
@@ -270,7 +277,7 @@ class ppr_test_raw_loop extends ppr_test;
   task after_loop();
     int unsigned bonds = env.mons[env.last_link()].bond_items;
     int unsigned base_count;
-    bit   [63:0] status;
+    bit [63:0] status;
 
     env.ate.send_link(LINK_CLEAR);
     env.ate.send_bond();
@@ -294,8 +301,10 @@ class ppr_test_raw_loop extends ppr_test;
       if (d == 0) ppr_log::check(status[7:0] > 0, "D0 counted no code error in the raw pattern");
       if (d == dev)
         ppr_log::check(status[39:32] == status_before[39:32], $sformatf(
-                       "D%0d counted %0d losses of alignment around RAW", d,
-                       status[39:32] - status_before[39:32]));
+                       "D%0d counted %0d losses of alignment around RAW",
+                       d,
+                       status[39:32] - status_before[39:32]
+                       ));
     end
     ppr_log::check(env.models[dev].holds == 0, "error hold in the RAW test");
   endtask

@@ -140,9 +140,9 @@ class ppr_test_reset_tck extends ppr_test_reset_base;
   endfunction
 
   virtual task body();
-    ppr_tb_jtag jtag = env.jtag[0];
-    bit [31:0]  idcode;
-    bit         tdo;
+    ppr_tb_jtag        jtag = env.jtag[0];
+    bit         [31:0] idcode;
+    bit                tdo;
     start_traffic(3);
     wait_shifting(200);
     jtag.trst(5 * TCK_PERIOD_PS);
@@ -158,7 +158,8 @@ class ppr_test_reset_tck extends ppr_test_reset_base;
     end
     jtag.clock_tms(1'b1);
     jtag.clock_tms(1'b0);
-    ppr_log::check(jtag.state == JTAG_IDLE && jtag.tdo_en_errors == 0, "tdo_en wrong in the IDCODE read");
+    ppr_log::check(jtag.state == JTAG_IDLE && jtag.tdo_en_errors == 0,
+                   "tdo_en wrong in the IDCODE read");
     ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
                    "IDCODE read %08h after trst_n, expected %08h", idcode, CFG_BUILD.idcode));
     quiet();

@@ -20,7 +20,7 @@ class ppr_test_openocd_walk extends ppr_test;
     int          command;
     bit          quit;
     bit          tck_seen;
-    jtag_state_e  state = JTAG_RESET;
+    jtag_state_e state = JTAG_RESET;
     longint      edges;
     ppr_tb_jtag  jtag = env.jtag[0];
 
@@ -54,10 +54,10 @@ class ppr_test_openocd_walk extends ppr_test;
             state = jtag_next(state, pins[1]);
             edges++;
           end
-          tck_seen       = pins[2];
-          vif.tck[0]     = pins[2];
-          vif.tms[0]     = pins[1];
-          vif.tdi[0]     = pins[0];
+          tck_seen   = pins[2];
+          vif.tck[0] = pins[2];
+          vif.tms[0] = pins[1];
+          vif.tdi[0] = pins[0];
           #(jtag.period_ps / 2 * 1ps);
         end
         "R": void'(ppr_bitbang_send(vif.tdo[0] === 1'b1 ? "1" : "0"));
@@ -114,8 +114,13 @@ class ppr_test_tap_base extends ppr_test;
     jtag_data_t care = model(dev).reg_care(code);
     pin_read(dev, code, value);
     ppr_log::check(((value ^ expected) & care) == '0, $sformatf(
-                   "D%0d %s: pin read of register %h gave %h, expected %h", dev, what, code,
-                   value[63:0], expected[63:0]));
+                   "D%0d %s: pin read of register %h gave %h, expected %h",
+                   dev,
+                   what,
+                   code,
+                   value[63:0],
+                   expected[63:0]
+                   ));
     if (model(dev).writable(code)) model(dev).pin_write(code, value);
   endtask
 
@@ -123,7 +128,7 @@ class ppr_test_tap_base extends ppr_test;
   // Bridge: SCANs to ID 0 in the layout the model has applied
   // ---------------------------------------------------------------------------
   function ppr_pkt_scan bridge_scan(int dev, bit use_ir, bit [2:0] csu, int unsigned cycles,
-                                   jtag_data_t tdi);
+                                    jtag_data_t tdi);
     int unsigned i = model(dev).ilv();
     int unsigned r = model(dev).round_size(1);
     int unsigned frames = ceil_div(ceil_div(cycles, i) * r, COL_BITS);
@@ -153,34 +158,40 @@ class ppr_test_tap_base extends ppr_test;
     int unsigned count = responses(dev);
     bridge_access(dev, code, model(dev).reg_value(code));
     ppr_log::check(responses(dev) == count + 2, $sformatf(
-                   "D%0d: bridge read of register %h returned %0d of 2 SCANRs", dev, code,
-                   responses(dev) - count));
+                   "D%0d: bridge read of register %h returned %0d of 2 SCANRs",
+                   dev,
+                   code,
+                   responses(
+                       dev
+                   ) - count
+                   ));
   endtask
 
   // Payload bit k of the last SCANR seen, in the applied layout
   function bit resp_bit(int dev, int unsigned k);
-    int unsigned i = model(dev).ilv();
-    int unsigned position = (k / i) * model(dev).round_size(1) + k % i;
-    if (3 + position / 32 >= model(dev).last_resp_data.size()) return 1'b0;
-    return model(dev).last_resp_data[3+position/32][position%32];
+    int unsigned   i = model(dev).ilv();
+    int unsigned   position = (k / i) * model(dev).round_size(1) + k % i;
+    ppr_ref_device device = model(dev);
+    if (3 + position / 32 >= device.last_resp_data.size()) return 1'b0;
+    return device.last_resp_data[3+position/32][position%32];
   endfunction
 
   // ---------------------------------------------------------------------------
   // Random register values that keep the bridge layout legal
   // ---------------------------------------------------------------------------
   function jtag_data_t random_value(bit [3:0] code);
-    jtag_data_t value = '0;
+    jtag_data_t  value = '0;
     int unsigned ilv_log2;
     value[31:0] = $urandom();
     case (code)
       IR_LINK:    value[1:0] = $urandom_range(1) ? 2'd3 : 2'd0;
       IR_SCAN: begin
-        ilv_log2     = $urandom_range(3);
-        value[5:4]   = ilv_log2;
-        value[18:6]  = $urandom_range(1) ? 0 : $urandom_range(20, 1 << ilv_log2);
+        ilv_log2    = $urandom_range(3);
+        value[5:4]  = ilv_log2;
+        value[18:6] = $urandom_range(1) ? 0 : $urandom_range(20, 1 << ilv_log2);
       end
       IR_COMPARE: value[1:0] = $urandom_range(2);
-      default: ;
+      default:    ;
     endcase
     return value;
   endfunction
@@ -206,10 +217,10 @@ class ppr_test_tap_idcode extends ppr_test_tap_base;
   endfunction
 
   virtual task body();
-    ppr_tb_jtag jtag = env.jtag[0];
-    bit [31:0]  idcode;
-    bit         tdo;
-    bit [7:0]   marker = 8'hA5;
+    ppr_tb_jtag        jtag = env.jtag[0];
+    bit         [31:0] idcode;
+    bit                tdo;
+    bit         [ 7:0] marker = 8'hA5;
 
     // Test-Logic-Reset, then TMS 0, 1, 0, 0 straight into Shift-DR
     jtag.trst();
@@ -330,12 +341,12 @@ class ppr_test_reg_same_cycle extends ppr_test_tap_base;
 
     // The pin Update-DR lands at offsets around the bridge SCAN's execution
     for (int trial = 0; trial < 12; trial++) begin
-      bit [31:0]  pin_value = $urandom();
-      bit [31:0]  bridge_value = ~pin_value;
-      bit [31:0]  master;
-      jtag_data_t mirror;
-      jtag_data_t unused;
-      int         offset_ps = (trial - 6) * 173_000 + $urandom_range(2560);
+      bit         [31:0] pin_value = $urandom();
+      bit         [31:0] bridge_value = ~pin_value;
+      bit         [31:0] master;
+      jtag_data_t        mirror;
+      jtag_data_t        unused;
+      int                offset_ps = (trial - 6) * 173_000 + $urandom_range(2560);
 
       env.models[0].bridge_tdo_unknown = 1'b1;
       fork
@@ -361,17 +372,17 @@ class ppr_test_reg_same_cycle extends ppr_test_tap_base;
       jtag.idle(8);
       jtag.shift_dr(32, jtag_data_t'(master), mirror);
 
-      ppr_log::check(master == pin_value || master == bridge_value, $sformatf(
-                     "GROUP holds %08h after pin %08h and bridge %08h", master, pin_value,
-                     bridge_value));
+      ppr_log::check(
+          master == pin_value || master == bridge_value, $sformatf(
+          "GROUP holds %08h after pin %08h and bridge %08h", master, pin_value, bridge_value));
       ppr_log::check(mirror[31:0] == master, $sformatf(
                      "pin mirror %08h differs from the master copy %08h", mirror[31:0], master));
       if (master == bridge_value) outcomes[1]++;
       else if (master == pin_value) outcomes[0]++;
       model(0).apply_reg(IR_GROUP, jtag_data_t'(master));
     end
-    ppr_log::note($sformatf("pin value stayed %0d times, bridge value %0d times", outcomes[0],
-                            outcomes[1]));
+    ppr_log::note($sformatf(
+                  "pin value stayed %0d times, bridge value %0d times", outcomes[0], outcomes[1]));
     ppr_log::check(outcomes[0] > 0 && outcomes[1] > 0,
                    "the offsets did not cover both orders of the two writes");
   endtask
@@ -443,7 +454,7 @@ class ppr_test_interleave_regs extends ppr_test_tap_base;
   // Three shifts at round size 4: slot j of round k is payload bit 4k + j
   task example(bit [15:0] select, int unsigned used);
     ppr_pkt_scan pkt;
-    ppr_scan_sb  sb = env.sbs[0];
+    ppr_scan_sb sb = env.sbs[0];
     int unsigned prior[4];
     foreach (prior[j]) prior[j] = sb.shift_log[j].size();
     send(chsel(0, 1, '{select}));
@@ -455,12 +466,16 @@ class ppr_test_interleave_regs extends ppr_test_tap_base;
     quiet();
     for (int j = 0; j < used; j++) begin
       ppr_log::check(sb.shift_log[j].size() == prior[j] + 3, $sformatf(
-                     "example %04b: channel %0d shifted %0d times", select, j + 1,
-                     sb.shift_log[j].size() - prior[j]));
+                     "example %04b: channel %0d shifted %0d times",
+                     select,
+                     j + 1,
+                     sb.shift_log[j].size() - prior[j]
+                     ));
       for (int k = 0; k < 3 && prior[j] + k < sb.shift_log[j].size(); k++)
-        ppr_log::check(sb.shift_log[j][prior[j]+k] == pkt.get_bit(4 * k + j), $sformatf(
-                       "example %04b: channel %0d shift %0d is not payload bit %0d", select,
-                       j + 1, k, 4 * k + j));
+      ppr_log::check(
+          sb.shift_log[j][prior[j]+k] == pkt.get_bit(4 * k + j), $sformatf(
+          "example %04b: channel %0d shift %0d is not payload bit %0d", select, j + 1, k, 4 * k + j
+          ));
     end
   endtask
 
@@ -490,9 +505,9 @@ class ppr_test_interleave_regs extends ppr_test_tap_base;
     quiet();
     send(long_last);
     quiet();
-    ppr_log::check(sb.shift_log[0].size() == 32 && sb.shift_log[3].size() == 33, $sformatf(
-                   "CH0/CH3 example: %0d and %0d shifts", sb.shift_log[0].size(),
-                   sb.shift_log[3].size()));
+    ppr_log::check(
+        sb.shift_log[0].size() == 32 && sb.shift_log[3].size() == 33, $sformatf(
+        "CH0/CH3 example: %0d and %0d shifts", sb.shift_log[0].size(), sb.shift_log[3].size()));
     if (sb.shift_log[0].size() == 32 && sb.shift_log[3].size() == 33) begin
       for (int k = 0; k < 32; k++) begin
         ppr_log::check(sb.shift_log[0][k] == long_first.get_bit(2 * k), $sformatf(
@@ -557,9 +572,9 @@ class ppr_test_tap_trst extends ppr_test_tap_base;
   endtask
 
   virtual task body();
-    ppr_tb_jtag jtag = env.jtag[0];
-    jtag_data_t captured;
-    longint     start;
+    ppr_tb_jtag  jtag = env.jtag[0];
+    jtag_data_t  captured;
+    longint      start;
     int unsigned count;
 
     // trst_n in Shift-DR while a SCAN shifts
@@ -580,8 +595,7 @@ class ppr_test_tap_trst extends ppr_test_tap_base;
         model(0).test_reset();
       end
     join
-    ppr_log::check(env.sbs[0].shifts_checked < start + 16 * 300,
-                   "the SCAN ended before trst_n");
+    ppr_log::check(env.sbs[0].shifts_checked < start + 16 * 300, "the SCAN ended before trst_n");
     quiet();
     check_idcode("after trst_n");
     check_registers("after trst_n");
@@ -687,11 +701,11 @@ class ppr_test_tap_after_reset extends ppr_test_tap_base;
   endtask
 
   virtual task body();
-    ppr_tb_jtag  jtag = env.jtag[0];
-    realtime     t_assert;
-    bit          tdo;
-    bit [31:0]   idcode;
-    int unsigned count;
+    ppr_tb_jtag         jtag = env.jtag[0];
+    realtime            t_assert;
+    bit                 tdo;
+    bit          [31:0] idcode;
+    int unsigned        count;
 
     // Core reset, with every register at its reset value beforehand
     traffic(2);
@@ -770,8 +784,8 @@ class ppr_test_tap_after_reset extends ppr_test_tap_base;
     end
     jtag.clock_tms(1'b1);
     jtag.clock_tms(1'b0);
-    ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf(
-                   "IDCODE read %08h as trst_n ends", idcode));
+    ppr_log::check(idcode == CFG_BUILD.idcode, $sformatf("IDCODE read %08h as trst_n ends", idcode
+                   ));
     quiet();
     ppr_log::check(responses(0) == count + 3, "traffic lost across trst_n");
     check_registers("after trst_n");
@@ -782,14 +796,14 @@ endclass
 // STATUS counters and flags, each driven by its own error
 // -----------------------------------------------------------------------------
 class ppr_test_status_counters extends ppr_test_tap_base;
-  int unsigned crc_errors;
-  int unsigned format_errors;
-  int unsigned discards;
-  int unsigned align_losses;
-  int unsigned code_base;
-  bit          hold;
-  bit          timed_out;
-  bit [4:0]    timeout_tile;
+  int unsigned       crc_errors;
+  int unsigned       format_errors;
+  int unsigned       discards;
+  int unsigned       align_losses;
+  int unsigned       code_base;
+  bit                hold;
+  bit                timed_out;
+  bit          [4:0] timeout_tile;
 
   function new(string name);
     super.new(name);
@@ -801,29 +815,29 @@ class ppr_test_status_counters extends ppr_test_tap_base;
   endfunction
 
   task check_status(string what, bit aligned = 1'b1);
-    bit [63:0]   status;
+    bit [63:0] status;
     int unsigned code_errors = env.mons[0].code_errors - code_base;
     read_status(0, status);
     ppr_log::check(status[7:0] == saturated(code_errors), $sformatf(
                    "%s: CODE_ERRORS %0d, expected %0d", what, status[7:0], saturated(code_errors)));
     ppr_log::check(status[15:8] == saturated(crc_errors), $sformatf(
                    "%s: CRC_ERRORS %0d, expected %0d", what, status[15:8], saturated(crc_errors)));
-    ppr_log::check(status[23:16] == saturated(format_errors), $sformatf(
-                   "%s: FORMAT_ERRORS %0d, expected %0d", what, status[23:16],
-                   saturated(format_errors)));
+    ppr_log::check(
+        status[23:16] == saturated(format_errors), $sformatf(
+        "%s: FORMAT_ERRORS %0d, expected %0d", what, status[23:16], saturated(format_errors)));
     ppr_log::check(status[31:24] == saturated(discards), $sformatf(
                    "%s: DISCARDS %0d, expected %0d", what, status[31:24], saturated(discards)));
-    ppr_log::check(status[39:32] == saturated(align_losses), $sformatf(
-                   "%s: ALIGN_LOSSES %0d, expected %0d", what, status[39:32],
-                   saturated(align_losses)));
+    ppr_log::check(
+        status[39:32] == saturated(align_losses), $sformatf(
+        "%s: ALIGN_LOSSES %0d, expected %0d", what, status[39:32], saturated(align_losses)));
     ppr_log::check(status[47:40] == 0, $sformatf("%s: OVERFLOWS %0d", what, status[47:40]));
     ppr_log::check(status[48] == hold, $sformatf("%s: ERROR_HOLD %b", what, status[48]));
     ppr_log::check(status[49] == aligned && status[60:57] == {3'b000, aligned}, $sformatf(
                    "%s: ALIGNED %b and LOCKED %b", what, status[49], status[60:57]));
     ppr_log::check(status[50] == 1'b0, $sformatf("%s: XOFF set on an idle link", what));
     ppr_log::check(status[51] == timed_out && (!timed_out || status[56:52] == timeout_tile),
-                   $sformatf("%s: CAPTURE_TIMEOUT %b TIMEOUT_TILE %0d", what, status[51],
-                             status[56:52]));
+                   $sformatf(
+                   "%s: CAPTURE_TIMEOUT %b TIMEOUT_TILE %0d", what, status[51], status[56:52]));
   endtask
 
   task clear();
@@ -945,11 +959,11 @@ class ppr_test_status_timeout extends ppr_test_status_counters;
     if (CFG_BUILD.has_capture)
       for (int i = 0; i < 20000 && env.mons[1].error_words == words; i++) @(posedge vif.ate_clk);
     quiet();
-    vif.func_stop[0] = 1'b0;
+    vif.func_stop[0]               = 1'b0;
     env.models[0].capture_timeouts = 0;
-    hold         = CFG_BUILD.has_capture;
-    timed_out    = CFG_BUILD.has_capture;
-    timeout_tile = 5'd4;
+    hold                           = CFG_BUILD.has_capture;
+    timed_out                      = CFG_BUILD.has_capture;
+    timeout_tile                   = 5'd4;
     check_status("after a starved capture");
     clear();
     send(scan(0, 5, 4'b0111, 8));

@@ -162,7 +162,7 @@ module tb;
     if (env != null) begin
       env.mons[0].push_word(link_out[0][0], 0);
       link_out[0][0] <= env.lanes[0][0].tick(ate_block[0]);
-      ate_block[0] <= env.ate.tick();
+      ate_block[0]   <= env.ate.tick();
     end
   end
 
@@ -172,7 +172,7 @@ module tb;
       if (env != null) begin
         env.mons[0].push_word(link_out[0][l], l);
         link_out[0][l] <= env.lanes[0][l].tick(ate_block[l]);
-        ate_block[l] <= env.ate.lane_tick(l);
+        ate_block[l]   <= env.ate.lane_tick(l);
       end
     end
   end

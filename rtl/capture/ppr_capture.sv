@@ -128,8 +128,7 @@ module ppr_capture
     if (!core_rst_n) begin
       flush_q <= 1'b0;
     end else begin
-      flush_q <= drop || wake_q != '0
-          || (return_q != '0 && return_q != RETURN_W'(RETURN_CYCLES));
+      flush_q <= drop || wake_q != '0 || (return_q != '0 && return_q != RETURN_W'(RETURN_CYCLES));
     end
   end
 
@@ -173,22 +172,22 @@ module ppr_capture
   // ---------------------------------------------------------------------------
   // Functional side
   // ---------------------------------------------------------------------------
-  logic                func_arst_n;
-  logic                func_rst_sync_n;
-  logic                req_synced;
-  logic [   TAG_W-1:0] tag_synced;
-  logic                req_seen_q;
-  logic [   TAG_W-1:0] tag_seen_q;
-  logic                request_live;
-  logic                withdrawn;
-  func_state_e         state_q;
-  logic                func_sel_q;
-  logic                func_en_q;
-  logic                clk1_taken;
-  logic [         1:0] left_q;
-  logic [         5:0] gap_q;
-  logic [         5:0] spacing_q;
-  logic                train_done_q;
+  logic                    func_arst_n;
+  logic                    func_rst_sync_n;
+  logic                    req_synced;
+  logic        [TAG_W-1:0] tag_synced;
+  logic                    req_seen_q;
+  logic        [TAG_W-1:0] tag_seen_q;
+  logic                    request_live;
+  logic                    withdrawn;
+  func_state_e             state_q;
+  logic                    func_sel_q;
+  logic                    func_en_q;
+  logic                    clk1_taken;
+  logic        [      1:0] left_q;
+  logic        [      5:0] gap_q;
+  logic        [      5:0] spacing_q;
+  logic                    train_done_q;
 
   assign func_arst_n = func_rst_n && !flush_q;
 
@@ -372,16 +371,17 @@ module ppr_capture
   assert property (@(posedge core_clk) disable iff (!core_rst_n) req_q |=> req_q -> $stable(tag_q));
 
   a_train_inside_switch :
-  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n)
-      func_en_q |-> func_sel_q);
+  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) func_en_q |-> func_sel_q);
 
   a_ack_after_train :
-  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n)
-      $rose(ack_q) |-> !func_sel_q && !func_en_q && !clk1_taken);
+  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) $rose(
+      ack_q
+  ) |-> !func_sel_q && !func_en_q && !clk1_taken);
 
   a_func_known :
-  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n)
-      !$isunknown({state_q, ack_q, func_sel_q, func_en_q}));
+  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) !$isunknown(
+      {state_q, ack_q, func_sel_q, func_en_q}
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -376,14 +376,14 @@ module ppr_cmd_exec
   logic               capture_resolved;
 
   // The bridge counts as part of the engine
-  assign idle_ok      = scan_idle && bridge_idle && guard_q == '0;
+  assign idle_ok = scan_idle && bridge_idle && guard_q == '0;
   assign check_bridge = check_in.id == SCAN_ID_BRIDGE;
   // An abandoned SCAN puts the executor in error hold under a streaming record,
   // so nothing checked behind it may be issued
   assign issue        = check_done && check_pass && !scan_desc_valid && resp_room &&
       !capture_pending_q && !hold_q && !scan_abandon &&
       (!check_bridge || (idle_ok && !bridge_job_valid));
-  assign reject       = check_done && !check_pass;
+  assign reject = check_done && !check_pass;
 
   // The engine reports exactly one outcome per capturing SCAN, in SCAN order,
   // and only one such SCAN is unresolved at a time.
@@ -605,11 +605,11 @@ module ppr_cmd_exec
     endcase
   end
 
-  assign header_pop  = done;
+  assign header_pop = done;
 
   // Response entries
-  assign resp_push = issue || emit_load;
-  assign resp_drop = scan_abandon;
+  assign resp_push  = issue || emit_load;
+  assign resp_drop  = scan_abandon;
 
   always_comb begin
     if (issue) begin
@@ -661,38 +661,38 @@ module ppr_cmd_exec
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      state_q          <= ST_HEAD;
-      hold_q           <= 1'b0;
-      head_issued_q    <= 1'b0;
-      head_rejected_q  <= 1'b0;
-      next_issued_q    <= 1'b0;
-      next_rejected_q  <= 1'b0;
-      tables_pending_q <= 1'b0;
-      bridge_entry_q   <= 1'b0;
-      bridge_busy_q    <= 1'b0;
+      state_q           <= ST_HEAD;
+      hold_q            <= 1'b0;
+      head_issued_q     <= 1'b0;
+      head_rejected_q   <= 1'b0;
+      next_issued_q     <= 1'b0;
+      next_rejected_q   <= 1'b0;
+      tables_pending_q  <= 1'b0;
+      bridge_entry_q    <= 1'b0;
+      bridge_busy_q     <= 1'b0;
       capture_pending_q <= 1'b0;
-      raw_wait_q       <= 1'b0;
-      apply_wait_q     <= '0;
-      bridge_job_valid <= 1'b0;
-      bridge_job       <= '0;
-      guard_q          <= '0;
-      desc_next_q      <= 1'b0;
-      scan_desc_valid  <= 1'b0;
-      scan_desc        <= '0;
-      resp_head_q      <= '0;
-      resp_tail_q      <= '0;
-      resp_count_q     <= '0;
-      emit_index_q     <= '0;
-      chs_queued_q     <= 1'b0;
-      entry_q          <= '0;
-      gather_q         <= '0;
-      chs_q            <= '0;
-      tap_reset_valid  <= 1'b0;
-      tap_reset_trst   <= 1'b0;
-      layout_error     <= 1'b0;
-      abandon_error    <= 1'b0;
-      fail_mark        <= 1'b0;
-      clear_mark       <= 1'b0;
+      raw_wait_q        <= 1'b0;
+      apply_wait_q      <= '0;
+      bridge_job_valid  <= 1'b0;
+      bridge_job        <= '0;
+      guard_q           <= '0;
+      desc_next_q       <= 1'b0;
+      scan_desc_valid   <= 1'b0;
+      scan_desc         <= '0;
+      resp_head_q       <= '0;
+      resp_tail_q       <= '0;
+      resp_count_q      <= '0;
+      emit_index_q      <= '0;
+      chs_queued_q      <= 1'b0;
+      entry_q           <= '0;
+      gather_q          <= '0;
+      chs_q             <= '0;
+      tap_reset_valid   <= 1'b0;
+      tap_reset_trst    <= 1'b0;
+      layout_error      <= 1'b0;
+      abandon_error     <= 1'b0;
+      fail_mark         <= 1'b0;
+      clear_mark        <= 1'b0;
     end else begin
       state_q <= state_next;
       hold_q  <= hold_next || scan_abandon;
@@ -723,15 +723,15 @@ module ppr_cmd_exec
 
       // Bridge job, entry and occupancy
       if (issue && check_bridge) begin
-        bridge_job_valid           <= 1'b1;
-        bridge_job                 <= '0;
-        bridge_job.desc.id         <= SCAN_ID_BRIDGE;
-        bridge_job.desc.icsu       <= check_s_col[27:24];
-        bridge_job.desc.frames     <= check_in.frames;
-        bridge_job.desc.cycles     <= check_in.cycles;
-        bridge_job.sel[0]          <= 1'b1;
-        bridge_job.ilv             <= ilv;
-        bridge_job.round_bits      <= (round_bits == '0) ? ROUND_BITS_W'(1) << ilv : round_bits;
+        bridge_job_valid       <= 1'b1;
+        bridge_job             <= '0;
+        bridge_job.desc.id     <= SCAN_ID_BRIDGE;
+        bridge_job.desc.icsu   <= check_s_col[27:24];
+        bridge_job.desc.frames <= check_in.frames;
+        bridge_job.desc.cycles <= check_in.cycles;
+        bridge_job.sel[0]      <= 1'b1;
+        bridge_job.ilv         <= ilv;
+        bridge_job.round_bits  <= (round_bits == '0) ? ROUND_BITS_W'(1) << ilv : round_bits;
       end else if (bridge_job_valid && bridge_job_ready) begin
         bridge_job_valid <= 1'b0;
       end
@@ -859,8 +859,12 @@ module ppr_cmd_exec
   assert property (scan_desc_valid && !scan_desc_ready |=> scan_desc_valid && $stable(scan_desc));
   assert property (issue |-> !hold_q);
   assert property (payload_valid && !payload_ready |=> payload_valid && $stable(payload));
-  assert property (bridge_job_valid && !bridge_job_ready |=> bridge_job_valid && $stable(bridge_job));
-  assert property (bridge_pay_valid && !bridge_pay_ready |=> bridge_pay_valid && $stable(bridge_pay));
+  assert property (bridge_job_valid && !bridge_job_ready |=> bridge_job_valid && $stable(
+      bridge_job
+  ));
+  assert property (bridge_pay_valid && !bridge_pay_ready |=> bridge_pay_valid && $stable(
+      bridge_pay
+  ));
   assert property (resp_valid && !resp_ready |=> resp_valid && $stable(resp));
   // One hand-over per check, and a descriptor before its payload
   assert property (!(issue && reject));

@@ -355,9 +355,9 @@ module ppr_cmd_ingress
   logic overflow_now;
   logic overflow_word;
 
-  assign overflow_2    = buffer_overflow && restart_2_q;
-  assign overflow_1    = buffer_overflow && !restart_2_q && restart_1_q;
-  assign overflow_now  = buffer_overflow && !restart_2_q && !restart_1_q;
+  assign overflow_2 = buffer_overflow && restart_2_q;
+  assign overflow_1 = buffer_overflow && !restart_2_q && restart_1_q;
+  assign overflow_now = buffer_overflow && !restart_2_q && !restart_1_q;
   assign overflow_word = (overflow_2 && !held_2_q) || (overflow_1 && !held_1_q) ||
       (overflow_now && !hold_q);
 
@@ -404,8 +404,8 @@ module ppr_cmd_ingress
     end
 
     any_fail    = (old_verdict && old_kind == VERDICT_FAIL) || (new_verdict && new_kind == VERDICT_FAIL);
-    hold_pre    = hold_q || overflow_now;
-    hold_mid    = s1_restart ? 1'b0 : hold_pre;
+    hold_pre = hold_q || overflow_now;
+    hold_mid = s1_restart ? 1'b0 : hold_pre;
     format_next = 2'(cur_record_q && s1_end_old && s1_good_old && !s1_ok_old) +
         2'(new_record && s1_end_new && s1_good_new && !s1_ok_new);
   end
@@ -449,37 +449,37 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      target_id_q   <= '0;
-      match_q       <= 1'b0;
-      cur_record_q  <= 1'b0;
+      target_id_q    <= '0;
+      match_q        <= 1'b0;
+      cur_record_q   <= 1'b0;
       cur_selected_q <= 1'b0;
-      cur_forward_q <= 1'b0;
-      cur_code_q    <= '0;
-      cur_id_q      <= '0;
-      hold_q        <= 1'b0;
-      restart_1_q   <= 1'b0;
-      restart_2_q   <= 1'b0;
-      held_1_q      <= 1'b0;
-      held_2_q      <= 1'b0;
-      carry_valid_q <= 1'b0;
-      carry_first_q <= 1'b0;
-      carry_data_q  <= '0;
-      fwd           <= '0;
-      rec_wr_valid  <= 1'b0;
-      rec_wr        <= '0;
-      verdict       <= '0;
-      error_words   <= '0;
-      format_errors <= '0;
-      good_record   <= 1'b0;
+      cur_forward_q  <= 1'b0;
+      cur_code_q     <= '0;
+      cur_id_q       <= '0;
+      hold_q         <= 1'b0;
+      restart_1_q    <= 1'b0;
+      restart_2_q    <= 1'b0;
+      held_1_q       <= 1'b0;
+      held_2_q       <= 1'b0;
+      carry_valid_q  <= 1'b0;
+      carry_first_q  <= 1'b0;
+      carry_data_q   <= '0;
+      fwd            <= '0;
+      rec_wr_valid   <= 1'b0;
+      rec_wr         <= '0;
+      verdict        <= '0;
+      error_words    <= '0;
+      format_errors  <= '0;
+      good_record    <= 1'b0;
     end else begin
       target_id_q <= target_next;
       match_q     <= match_next;
       if (s1_start) begin
-        cur_record_q  <= new_record;
+        cur_record_q   <= new_record;
         cur_selected_q <= selected_mid;
-        cur_forward_q <= new_forward;
-        cur_code_q    <= new_code;
-        cur_id_q      <= new_id;
+        cur_forward_q  <= new_forward;
+        cur_code_q     <= new_code;
+        cur_id_q       <= new_id;
       end
       hold_q      <= hold_mid || any_fail || hold_set;
       error_words <= 2'(overflow_word) + 2'((any_fail || hold_set) && !hold_mid);

@@ -356,12 +356,12 @@ module ppr_deskew
   logic bonded_read;
 
   assign heads_ready = &lane_ok;
-  assign set0_idle   = (pos0_idle & lane_active) != '0;
-  assign set1_ready  = (pos1_valid | ~lane_active) == '1;
-  assign set1_idle   = (pos1_idle & lane_active) != '0;
-  assign set1_bond   = (pos1_bond & lane_active) != '0;
-  assign set0_mixed  = set0_idle && (pos0_control & lane_active) != '0;
-  assign set1_mixed  = set1_idle && (pos1_control & lane_active) != '0;
+  assign set0_idle = (pos0_idle & lane_active) != '0;
+  assign set1_ready = (pos1_valid | ~lane_active) == '1;
+  assign set1_idle = (pos1_idle & lane_active) != '0;
+  assign set1_bond = (pos1_bond & lane_active) != '0;
+  assign set0_mixed = set0_idle && (pos0_control & lane_active) != '0;
+  assign set1_mixed = set1_idle && (pos1_control & lane_active) != '0;
   assign bonded_read = !mode_x1 && !restart && aligned_q && !lane_loss && heads_ready;
   assign use_pos1    = bonded_read && set0_idle && !set0_mixed && set1_ready && !set1_mixed
                        && (set1_idle || !set1_bond);

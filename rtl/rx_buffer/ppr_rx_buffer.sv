@@ -44,18 +44,18 @@ module ppr_rx_buffer
   ppr_rx_buffer_write #(
       .CFG(CFG)
   ) u_write (
-      .core_clk    (core_clk),
-      .core_rst_n  (core_rst_n),
-      .rec_wr_valid(rec_wr_valid),
-      .rec_wr      (rec_wr),
-      .verdict     (verdict),
-      .read_col    (read_col),
-      .write_col   (write_col),
-      .commit_col  (commit_col),
-      .ram_wr_valid(ram_wr_valid),
-      .ram_wr_word (ram_wr_word),
-      .ram_wr_data (ram_wr_data),
-      .overflow    (overflow),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .rec_wr_valid   (rec_wr_valid),
+      .rec_wr         (rec_wr),
+      .verdict        (verdict),
+      .read_col       (read_col),
+      .write_col      (write_col),
+      .commit_col     (commit_col),
+      .ram_wr_valid   (ram_wr_valid),
+      .ram_wr_word    (ram_wr_word),
+      .ram_wr_data    (ram_wr_data),
+      .overflow       (overflow),
       .record_overflow(record_overflow)
   );
 

@@ -51,9 +51,9 @@ module ppr_rx_buffer_prefetch
 
   // A write wins a bank conflict. With the read first, a consumer at half a
   // word per cycle locks both pointers to one parity and the FIFO never fills.
-  assign used     = wr_ptr_q - rd_ptr_q;
+  assign used = wr_ptr_q - rd_ptr_q;
   assign in_ready = 32'(used) < DEPTH;
-  assign wr_fire  = in_valid && in_ready;
+  assign wr_fire = in_valid && in_ready;
   assign rd_fire  = used != '0 && 32'(out_count_q) + 32'(inflight_q) < OUT_DEPTH &&
       !(wr_fire && rd_ptr_q[0] == wr_ptr_q[0]);
 

@@ -42,9 +42,9 @@ module ppr_scan_collect
 
     // Compare results; the clear is read only when compare is built
     // verilator lint_off UNUSEDSIGNAL
-    input  logic                                      compare_clear,
+    input  logic                                       compare_clear,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [ NUM_CHANS-1:0]                     cmp_fail,
+    output logic [ NUM_CHANS-1:0]                      cmp_fail,
     output logic [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail
 );
 

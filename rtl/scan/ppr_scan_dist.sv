@@ -39,13 +39,13 @@ module ppr_scan_dist
     output logic  payload_ready,
 
     // Collector
-    output logic                          job_valid,
-    output job_t                          job,
-    input  logic                          job_ready,
-    output logic                          sample,
-    output logic [GROUP_CHANS-1:0]        sample_expected,
-    output logic [GROUP_CHANS-1:0]        sample_mask,
-    input  logic                          collect_idle,
+    output logic                   job_valid,
+    output job_t                   job,
+    input  logic                   job_ready,
+    output logic                   sample,
+    output logic [GROUP_CHANS-1:0] sample_expected,
+    output logic [GROUP_CHANS-1:0] sample_mask,
+    input  logic                   collect_idle,
 
     // Capture outcome of every SCAN with C
     output logic                          capture_done,
@@ -234,24 +234,24 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------
-  logic      [ CTX_PTR_W-1:0] job_idx;
-  logic      [ NUM_CHANS-1:0] job_sel;
-  logic      [NUM_GROUPS-1:0] job_tiles;
-  job_t                       job_q;
-  logic                       job_gated;
-  logic                       capture_ok;
-  logic                       capture_abandoned;
+  logic [ CTX_PTR_W-1:0] job_idx;
+  logic [ NUM_CHANS-1:0] job_sel;
+  logic [NUM_GROUPS-1:0] job_tiles;
+  job_t                  job_q;
+  logic                  job_gated;
+  logic                  capture_ok;
+  logic                  capture_abandoned;
 
   // With capture controllers the job of a SCAN with capture goes to the
   // collector only once its capture is acknowledged, and never when the
   // capture times out, so the collector writes no payload for an abandoned
   // SCAN.
-  assign job_idx   = job_ptr_q[CTX_PTR_W-1:0];
+  assign job_idx = job_ptr_q[CTX_PTR_W-1:0];
   assign job_gated = CFG.has_capture && ctx_q[job_idx].desc.icsu[ICSU_C]
       && !(job_ptr_q == seq_ptr_q && capture_ok);
   assign job_skip  = CFG.has_capture && job_ptr_q != wr_ptr_q && job_ptr_q == seq_ptr_q
       && capture_abandoned && !job_valid_q;
-  assign job_load  = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready) && !job_gated;
+  assign job_load = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready) && !job_gated;
 
   ppr_scan_select u_job_select (
       .id       (ctx_q[job_idx].desc.id),
@@ -410,43 +410,43 @@ module ppr_scan_dist
       .CFG       (CFG),
       .FIFO_DEPTH(FIFO_DEPTH)
   ) u_shift (
-      .core_clk        (core_clk),
-      .core_rst_n      (core_rst_n),
-      .func_clk        (func_clk),
-      .func_rst_n      (func_rst_n),
-      .divider         (regs.divider),
-      .se_settle       (regs.se_settle),
-      .pulses          (regs.pulses),
-      .spacing         (regs.spacing),
-      .timeout         (regs.capture_timeout),
-      .entry           (entry),
-      .bcast           (bcast),
-      .group_set       (regs.group_set),
-      .vec_valid       (net_valid),
-      .vec_data        (net_data),
-      .vec_last        (net_last),
-      .vec_pop         (vec_pop),
-      .scan_valid      (seq_valid),
-      .scan_id         (ctx_q[seq_idx].desc.id),
-      .scan_capture    (ctx_q[seq_idx].desc.icsu[ICSU_C]),
-      .scan_shift      (ctx_q[seq_idx].desc.icsu[ICSU_S]),
-      .scan_update     (ctx_q[seq_idx].desc.icsu[ICSU_U]),
-      .scan_cycles     (ctx_q[seq_idx].desc.cycles),
-      .scan_job_done   (seq_job_done),
-      .scan_done       (seq_done),
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .func_clk         (func_clk),
+      .func_rst_n       (func_rst_n),
+      .divider          (regs.divider),
+      .se_settle        (regs.se_settle),
+      .pulses           (regs.pulses),
+      .spacing          (regs.spacing),
+      .timeout          (regs.capture_timeout),
+      .entry            (entry),
+      .bcast            (bcast),
+      .group_set        (regs.group_set),
+      .vec_valid        (net_valid),
+      .vec_data         (net_data),
+      .vec_last         (net_last),
+      .vec_pop          (vec_pop),
+      .scan_valid       (seq_valid),
+      .scan_id          (ctx_q[seq_idx].desc.id),
+      .scan_capture     (ctx_q[seq_idx].desc.icsu[ICSU_C]),
+      .scan_shift       (ctx_q[seq_idx].desc.icsu[ICSU_S]),
+      .scan_update      (ctx_q[seq_idx].desc.icsu[ICSU_U]),
+      .scan_cycles      (ctx_q[seq_idx].desc.cycles),
+      .scan_job_done    (seq_job_done),
+      .scan_done        (seq_done),
       .capture_ok       (capture_ok),
       .capture_abandoned(capture_abandoned),
       .capture_done     (capture_done),
       .scan_abandon     (scan_abandon),
       .capture_timeout  (capture_timeout),
       .timeout_tile     (timeout_tile),
-      .sample          (sample),
-      .shift_active    (shift_active),
-      .chan_clk        (chan_clk),
-      .chan_scan_in    (chan_scan_in),
-      .tile_scan_en    (tile_scan_en),
-      .tile_scan_update(tile_scan_update),
-      .idle            (shift_idle)
+      .sample           (sample),
+      .shift_active     (shift_active),
+      .chan_clk         (chan_clk),
+      .chan_scan_in     (chan_scan_in),
+      .tile_scan_en     (tile_scan_en),
+      .tile_scan_update (tile_scan_update),
+      .idle             (shift_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -471,16 +471,16 @@ module ppr_scan_dist
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic       [CTX_PTR_W:0] ctx_count;
-  logic       [CTX_PTR_W:0] ext_ahead;
-  logic       [CTX_PTR_W:0] job_ahead;
-  logic       [CTX_PTR_W:0] done_ahead;
+  logic  [CTX_PTR_W:0] ctx_count;
+  logic  [CTX_PTR_W:0] ext_ahead;
+  logic  [CTX_PTR_W:0] job_ahead;
+  logic  [CTX_PTR_W:0] done_ahead;
 
-  logic                     desc_waits_q;
-  desc_t                    desc_before_q;
-  logic                     job_waits_q;
-  job_t                     job_before_q;
-  regs_t                    regs_before_q;
+  logic                desc_waits_q;
+  desc_t               desc_before_q;
+  logic                job_waits_q;
+  job_t                job_before_q;
+  regs_t               regs_before_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

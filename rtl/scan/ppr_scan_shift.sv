@@ -671,14 +671,12 @@ module ppr_scan_shift
       CFG.has_capture ? !plan_capture_q : state_q != SEQ_WAIT && state_q != SEQ_RETURN);
 
   a_no_scan_edge_in_capture :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      chan_any_q |-> cap_idle == '1);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) chan_any_q |-> cap_idle == '1);
 
   // One capture outcome per capturing SCAN, and a done is never followed by
   // an abandon of the same SCAN
   a_done_or_abandon :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !(done_q && abandon_q));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !(done_q && abandon_q));
 
   a_no_abandon_after_done :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -84,12 +84,12 @@ module ppr_tx
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  word_t        slot_word;
-  link_e        slot_link;
-  logic   [1:0] slot_blk;
-  lanes_e       slot_lanes;
-  logic         rawr_sent;
-  logic  [31:0] rawr_count;
+  word_t         slot_word;
+  link_e         slot_link;
+  logic   [ 1:0] slot_blk;
+  lanes_e        slot_lanes;
+  logic          rawr_sent;
+  logic   [31:0] rawr_count;
 
   ppr_tx_arb #(
       .CFG  (CFG),

@@ -179,7 +179,7 @@ module ppr_tx_arb
 
   // From a RAWR until the end of the loop no item is taken and the slots hold
   // IDLE, which the encoder replaces with the looped blocks.
-  logic frozen;
+  logic                  frozen;
 
   assign frozen   = raw_active || rawr_armed_q;
   assign gap      = !fwd_valid && queue_count_q == '0;
@@ -227,11 +227,11 @@ module ppr_tx_arb
   logic response_idle_due;
   logic resend_due;
 
-  assign hold        = desel_pending && !release_q;
-  assign flow_xoff   = own_xoff || rx_xoff_q || hold;
-  assign flow_change = flow_xoff != flow_sent_q;
-  assign idle_due    = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
-  assign resend_due  = flow_count_q >= FLOW_BITS'(FLOW_WORDS);
+  assign hold              = desel_pending && !release_q;
+  assign flow_xoff         = own_xoff || rx_xoff_q || hold;
+  assign flow_change       = flow_xoff != flow_sent_q;
+  assign idle_due          = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
+  assign resend_due        = flow_count_q >= FLOW_BITS'(FLOW_WORDS);
 
   assign response_idle_due = idle_count_q >= IDLE_BITS'(RESPONSE_IDLE_BLOCKS);
 
@@ -356,7 +356,7 @@ module ppr_tx_arb
     end else begin
       if (rawr_start) begin
         rawr_armed_q <= 1'b1;
-        rawr_count   <= {
+        rawr_count <= {
           frame_word[1].data[7:0],
           frame_word[1].data[15:8],
           frame_word[1].data[23:16],

@@ -15,12 +15,12 @@ module tb;
   // Clocks and resets
   // ---------------------------------------------------------------------------
   // Tile 0 runs at 600 MHz, the others at periods and phases drawn per seed.
-  logic                 core_clk;
-  logic                 core_rst_n;
-  logic [TILES-1:0]     func_clk;
-  logic [TILES-1:0]     func_rst_n;
-  bit   [TILES-1:0]     func_stop;
-  realtime              func_period [TILES];
+  logic                core_clk;
+  logic                core_rst_n;
+  logic    [TILES-1:0] func_clk;
+  logic    [TILES-1:0] func_rst_n;
+  bit      [TILES-1:0] func_stop;
+  realtime             func_period[TILES];
 
   initial begin
     core_clk = 1'b0;
@@ -99,7 +99,7 @@ module tb;
   // the tile is not capturing. Every pulse asked for must appear.
   bit     [TILES-1:0] busy;
   bit                 phase;
-  longint             scan_asked [TILES];
+  longint             scan_asked[TILES];
 
   always @(posedge core_clk) begin
     phase <= !phase;
@@ -126,7 +126,7 @@ module tb;
   realtime rise_time  [TILES];
   realtime fall_time  [TILES];
   int      train_len  [TILES];
-  int      trains     [TILES][$];
+  int      trains     [TILES] [$];
   longint  scan_seen  [TILES];
 
   function automatic realtime min_phase(int tile);
@@ -146,8 +146,8 @@ module tb;
     always @(posedge tile_clk[tile]) begin
       automatic realtime now = $realtime;
       if (core_rst_n === 1'b1) begin
-        check(fall_time[tile] < 0 || now - fall_time[tile] > min_phase(tile) - TOLERANCE,
-              $sformatf("tile %0d: low phase of %0.3f ns", tile, now - fall_time[tile]));
+        check(fall_time[tile] < 0 || now - fall_time[tile] > min_phase(tile) - TOLERANCE, $sformatf(
+              "tile %0d: low phase of %0.3f ns", tile, now - fall_time[tile]));
         if (window[tile]) begin
           if (train_len[tile] != 0) begin
             automatic realtime gap = now - rise_time[tile];
@@ -156,7 +156,13 @@ module tb;
             end else begin
               check(near(gap, spacing_eff(tile) * func_period[tile]), $sformatf(
                     "tile %0d: pulses %0.3f ns apart, want %0d x %0.3f ns",
-                    tile, gap, spacing_eff(tile), func_period[tile]));
+                    tile,
+                    gap,
+                    spacing_eff(
+                        tile
+                    ),
+                    func_period[tile]
+                    ));
             end
           end
           train_len[tile]++;
@@ -172,7 +178,8 @@ module tb;
       if (core_rst_n === 1'b1 && rise_time[tile] >= 0 && !cut_allowed[tile]) begin
         automatic realtime want = window[tile] ? func_period[tile] / 2 : CORE_PERIOD / 2;
         check(near(now - rise_time[tile], want), $sformatf(
-              "tile %0d: high phase of %0.3f ns, want %0.3f ns", tile, now - rise_time[tile], want));
+              "tile %0d: high phase of %0.3f ns, want %0.3f ns", tile, now - rise_time[tile], want
+              ));
       end
       fall_time[tile] = now;
     end
@@ -259,8 +266,12 @@ module tb;
     busy[tile] = 1'b1;
     repeat (3) @(posedge core_clk);
     check(scan_asked[tile] - asked == scan_seen[tile] - seen && scan_asked[tile] != asked,
-          $sformatf("tile %0d: %0d scan pulses asked, %0d seen", tile, scan_asked[tile] - asked,
-                    scan_seen[tile] - seen));
+          $sformatf(
+          "tile %0d: %0d scan pulses asked, %0d seen",
+          tile,
+          scan_asked[tile] - asked,
+          scan_seen[tile] - seen
+          ));
     busy[tile] = 1'b0;
   endtask
 
@@ -382,9 +393,10 @@ module tb;
       end
       request(tile, TIMEOUT_CYCLES, ok);
     join
-    check(ok && trains[tile].size() == 2 && trains[tile][0] >= 2 && trains[tile][0] <= 3
-          && trains[tile][1] == 4, $sformatf(
-          "tile %0d: reset mid-train gave %p, acknowledged %0b", tile, trains[tile], ok));
+    check(
+        ok && trains[tile].size() == 2 && trains[tile][0] >= 2 && trains[tile][0] <= 3
+          && trains[tile][1] == 4,
+        $sformatf("tile %0d: reset mid-train gave %p, acknowledged %0b", tile, trains[tile], ok));
     scan_pulses_flow(tile);
 
     fork

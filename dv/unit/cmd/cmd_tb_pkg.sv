@@ -7,7 +7,7 @@ package cmd_tb_pkg;
   import "DPI-C" function int unsigned ppr_crc32_col(
     input int unsigned crc,
     input int unsigned col,
-    input int n
+    input int          n
   );
 
   localparam int unsigned START_SPACING = 8;
@@ -92,10 +92,10 @@ package cmd_tb_pkg;
   // A response may start only after the engine has reported captures_before
   // captures, which counts every SCAN with C up to its own record.
   class exp_resp;
-    logic [31:0] cols[$];
-    int unsigned payload_cols;
-    int unsigned captures_before;
-    bit          capture_scan;
+    logic        [31:0] cols            [$];
+    int unsigned        payload_cols;
+    int unsigned        captures_before;
+    bit                 capture_scan;
   endclass
 
   class exp_record;

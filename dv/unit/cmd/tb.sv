@@ -95,68 +95,68 @@ module tb;
   ppr_cmd #(
       .CFG(CFG)
   ) u_dut (
-      .core_clk       (core_clk),
-      .core_rst_n     (core_rst_n),
-      .frm            (frm),
-      .fwd            (fwd),
-      .rec_wr_valid   (rec_wr_valid),
-      .rec_wr         (rec_wr),
-      .verdict        (verdict),
-      .buffer_overflow(record_overflow),
-      .rec_valid      (rec_valid),
-      .rec            (rec),
-      .rec_ready      (rec_ready),
-      .scan_desc_valid(scan_desc_valid),
-      .scan_desc      (scan_desc),
-      .scan_desc_ready(scan_desc_ready),
-      .payload_valid  (payload_valid),
-      .payload        (payload),
-      .payload_ready  (payload_ready),
-      .chsel_valid    (chsel_valid),
-      .chsel          (chsel),
-      .sel_count      (sel_count),
-      .scan_idle      (scan_idle),
-      .capture_done   (capture_done),
-      .scan_abandon   (scan_abandon),
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .frm             (frm),
+      .fwd             (fwd),
+      .rec_wr_valid    (rec_wr_valid),
+      .rec_wr          (rec_wr),
+      .verdict         (verdict),
+      .buffer_overflow (record_overflow),
+      .rec_valid       (rec_valid),
+      .rec             (rec),
+      .rec_ready       (rec_ready),
+      .scan_desc_valid (scan_desc_valid),
+      .scan_desc       (scan_desc),
+      .scan_desc_ready (scan_desc_ready),
+      .payload_valid   (payload_valid),
+      .payload         (payload),
+      .payload_ready   (payload_ready),
+      .chsel_valid     (chsel_valid),
+      .chsel           (chsel),
+      .sel_count       (sel_count),
+      .scan_idle       (scan_idle),
+      .capture_done    (capture_done),
+      .scan_abandon    (scan_abandon),
       .bridge_job_valid(bridge_job_valid),
-      .bridge_job     (bridge_job),
+      .bridge_job      (bridge_job),
       .bridge_job_ready(bridge_job_ready),
       .bridge_pay_valid(bridge_pay_valid),
-      .bridge_pay     (bridge_pay),
+      .bridge_pay      (bridge_pay),
       .bridge_pay_ready(bridge_pay_ready),
-      .bridge_idle    (bridge_idle),
-      .regs           (regs),
-      .reg_apply_req  (reg_apply_req),
-      .reg_apply_grant(reg_apply_grant),
-      .resp_valid     (resp_valid),
-      .resp           (resp),
-      .resp_ready     (resp_ready),
-      .error_word     (error_word),
-      .tap_reset_valid(tap_reset_valid),
-      .tap_reset_trst (tap_reset_trst),
-      .raw_active     (raw_active),
-      .selected       (selected),
-      .target_id      (target_id),
-      .error_hold     (error_hold),
-      .desel_pending  (desel_pending),
-      .format_error   (format_error)
+      .bridge_idle     (bridge_idle),
+      .regs            (regs),
+      .reg_apply_req   (reg_apply_req),
+      .reg_apply_grant (reg_apply_grant),
+      .resp_valid      (resp_valid),
+      .resp            (resp),
+      .resp_ready      (resp_ready),
+      .error_word      (error_word),
+      .tap_reset_valid (tap_reset_valid),
+      .tap_reset_trst  (tap_reset_trst),
+      .raw_active      (raw_active),
+      .selected        (selected),
+      .target_id       (target_id),
+      .error_hold      (error_hold),
+      .desel_pending   (desel_pending),
+      .format_error    (format_error)
   );
 
   ppr_rx_buffer #(
       .CFG(CFG)
   ) u_rx_buffer (
-      .core_clk    (core_clk),
-      .core_rst_n  (core_rst_n),
-      .rec_wr_valid(rec_wr_valid),
-      .rec_wr      (rec_wr),
-      .verdict     (verdict),
-      .rec_valid   (rec_valid),
-      .rec         (rec),
-      .rec_ready   (rec_ready),
-      .xoff        (xoff),
-      .overflow    (overflow),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .rec_wr_valid   (rec_wr_valid),
+      .rec_wr         (rec_wr),
+      .verdict        (verdict),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_ready      (rec_ready),
+      .xoff           (xoff),
+      .overflow       (overflow),
       .record_overflow(record_overflow),
-      .free_words  (free_words)
+      .free_words     (free_words)
   );
 
   // ---------------------------------------------------------------------------
@@ -331,7 +331,8 @@ module tb;
         drain = $urandom_range(0, 12);
       end
     end
-    check(!(scan_desc_valid && scan_desc_ready && bridge_active), "SCAN handed to the engine while the bridge runs");
+    check(!(scan_desc_valid && scan_desc_ready && bridge_active),
+          "SCAN handed to the engine while the bridge runs");
     if (count_payload_gaps && !payload_valid) payload_gap_count++;
 
     // Zero-frame SCANs have no payload beat
@@ -425,8 +426,10 @@ module tb;
       apply_quiet = 3;
     end else if (apply_quiet != 0) begin
       apply_quiet--;
-      check(!(scan_desc_valid && scan_desc_ready) && !chsel_valid && !tap_reset_valid &&
-                !(bridge_job_valid && bridge_job_ready), "record started next to a grant");
+      check(
+          !(scan_desc_valid && scan_desc_ready) && !chsel_valid && !tap_reset_valid &&
+                !(bridge_job_valid && bridge_job_ready),
+          "record started next to a grant");
     end
   endtask
 
@@ -497,8 +500,11 @@ module tb;
     // records has been reported
     if (resp_cols.size() == 0 && model.resps.size() != 0) begin
       check(captures_fired >= model.resps[0].captures_before, $sformatf(
-            "response %h started with %0d of %0d captures reported", resp.data, captures_fired,
-            model.resps[0].captures_before));
+            "response %h started with %0d of %0d captures reported",
+            resp.data,
+            captures_fired,
+            model.resps[0].captures_before
+            ));
       if (model.resps[0].capture_scan && !scan_idle) early_scanrs++;
     end
     if (resp_cols.size() == 0) resp_payload_cols = resp.payload_cols;
@@ -540,19 +546,19 @@ module tb;
   // ---------------------------------------------------------------------------
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
-      frm             <= '0;
-      scan_desc_ready <= 1'b0;
-      payload_ready   <= 1'b0;
-      resp_ready      <= 1'b0;
-      scan_idle       <= 1'b1;
-      sel_count       <= '0;
-      capture_done    <= 1'b0;
-      scan_abandon    <= 1'b0;
+      frm              <= '0;
+      scan_desc_ready  <= 1'b0;
+      payload_ready    <= 1'b0;
+      resp_ready       <= 1'b0;
+      scan_idle        <= 1'b1;
+      sel_count        <= '0;
+      capture_done     <= 1'b0;
+      scan_abandon     <= 1'b0;
       bridge_job_ready <= 1'b0;
       bridge_pay_ready <= 1'b0;
-      bridge_idle     <= 1'b1;
-      reg_apply_req   <= 1'b0;
-      raw_active      <= 1'b0;
+      bridge_idle      <= 1'b1;
+      reg_apply_req    <= 1'b0;
+      raw_active       <= 1'b0;
     end else begin
       int unsigned slot;
       logic [CHAN_COUNT_W-1:0] sum;
@@ -624,7 +630,7 @@ module tb;
         if (raw_start_delay != 0) begin
           raw_start_delay--;
         end else begin
-          raw_active  <= 1'b1;
+          raw_active <= 1'b1;
           raw_pending = 0;
         end
       end else if (raw_active) begin
@@ -736,7 +742,8 @@ module tb;
     else if (pick < 75) p = fitting_scan(busy_group(), $urandom_range(1, 300));
     else if (pick < 85) p = pkt_raw_code(8'h81 + 8'($urandom_range(0, 6)), $urandom_range(0, 6));
     else if (pick < 88) p = pkt_raw_code(8'h20, $urandom_range(0, 3));
-    else if (pick < 90) p = pkt_raw_code(CMD_RAW, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2) : 1);
+    else if (pick < 90)
+      p = pkt_raw_code(CMD_RAW, ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2) : 1);
     else if (pick < 94) p = pkt_short(CMD_CONFIG, 16'h0000);
     else p = fitting_scan(busy_group(), $urandom_range(1, 100), 4'b1011);
 
@@ -1050,8 +1057,8 @@ module tb;
     model.add_clear(null, 1'b0);
     run_phase("bridge");
     check(bridge_jobs_seen >= 4, $sformatf("only %0d bridge jobs", bridge_jobs_seen));
-    regs       = REGS_RESET;
-    model.regs = regs;
+    regs         = REGS_RESET;
+    model.regs   = regs;
 
     // Register writes granted at record boundaries under random traffic
     apply_enable = 1;
@@ -1147,7 +1154,8 @@ module tb;
       capture_mode = CAPTURE_LATE;
       resp_mode    = READY_ALWAYS;
       for (int i = 0; i < 10; i++) begin
-        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 60), (i % 2 == 0) ? 4'b0110 : 4'b0111));
+        model.add_packet(fitting_scan(8'd9, $urandom_range(1, 60), (i % 2 == 0) ? 4'b0110 : 4'b0111
+                         ));
         model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
         if (i % 3 == 0) model.add_packet(fitting_scan(8'd9, $urandom_range(1, 20)));
       end
@@ -1173,7 +1181,8 @@ module tb;
       check(model.abandons - abandons_before == (CFG.has_capture ? 8 : 0), $sformatf(
             "%0d SCANs abandoned after a done, expected 8", model.abandons - abandons_before));
       if (CFG.has_capture) begin
-        check(early_scanrs > early_before, "no SCANR of a capturing SCAN left before the engine emptied");
+        check(early_scanrs > early_before,
+              "no SCANR of a capturing SCAN left before the engine emptied");
         check(overlaps > overlaps_before, "no SCAN handed over behind a capturing SCAN in flight");
       end
       $display("capture order: %0d early SCANRs, %0d hand-overs behind a capturing SCAN",

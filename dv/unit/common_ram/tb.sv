@@ -27,8 +27,8 @@ module tb;
       .WIDTH (256),
       .CYCLES(CYCLES)
   ) u_sp_1024x256 (
-      .clk(clk),
-      .done(done[0]),
+      .clk   (clk),
+      .done  (done[0]),
       .checks(checks[0]),
       .errors(errors[0])
   );
@@ -37,8 +37,8 @@ module tb;
       .WIDTH (256),
       .CYCLES(CYCLES)
   ) u_sp_256x256 (
-      .clk(clk),
-      .done(done[1]),
+      .clk   (clk),
+      .done  (done[1]),
       .checks(checks[1]),
       .errors(errors[1])
   );
@@ -47,8 +47,8 @@ module tb;
       .WIDTH (512),
       .CYCLES(CYCLES)
   ) u_sp_256x512 (
-      .clk(clk),
-      .done(done[2]),
+      .clk   (clk),
+      .done  (done[2]),
       .checks(checks[2]),
       .errors(errors[2])
   );
@@ -57,8 +57,8 @@ module tb;
       .WIDTH (66),
       .CYCLES(CYCLES)
   ) u_sp_16x66 (
-      .clk(clk),
-      .done(done[3]),
+      .clk   (clk),
+      .done  (done[3]),
       .checks(checks[3]),
       .errors(errors[3])
   );
@@ -71,8 +71,8 @@ module tb;
       .WIDTH (256),
       .CYCLES(CYCLES)
   ) u_1r1w_1024x256 (
-      .clk(clk),
-      .done(done[4]),
+      .clk   (clk),
+      .done  (done[4]),
       .checks(checks[4]),
       .errors(errors[4])
   );
@@ -81,8 +81,8 @@ module tb;
       .WIDTH (256),
       .CYCLES(CYCLES)
   ) u_1r1w_256x256 (
-      .clk(clk),
-      .done(done[5]),
+      .clk   (clk),
+      .done  (done[5]),
       .checks(checks[5]),
       .errors(errors[5])
   );
@@ -91,8 +91,8 @@ module tb;
       .WIDTH (74),
       .CYCLES(CYCLES)
   ) u_1r1w_96x74 (
-      .clk(clk),
-      .done(done[6]),
+      .clk   (clk),
+      .done  (done[6]),
       .checks(checks[6]),
       .errors(errors[6])
   );
@@ -101,8 +101,8 @@ module tb;
       .WIDTH (74),
       .CYCLES(CYCLES)
   ) u_1r1w_64x74 (
-      .clk(clk),
-      .done(done[7]),
+      .clk   (clk),
+      .done  (done[7]),
       .checks(checks[7]),
       .errors(errors[7])
   );
@@ -111,8 +111,8 @@ module tb;
       .WIDTH (40),
       .CYCLES(CYCLES)
   ) u_1r1w_32x40 (
-      .clk(clk),
-      .done(done[8]),
+      .clk   (clk),
+      .done  (done[8]),
       .checks(checks[8]),
       .errors(errors[8])
   );

@@ -259,10 +259,9 @@ module tb;
       end
     end
     $display("reset_sync: %0d checks, %0d errors", reset_checks, reset_errors);
-    $display(
-        "resets: %0d of domain a, %0d of domain b; pulses %0d and %0d; mux switches %0d",
-        resets_a, resets_b, u_sync_pulse_ab.received, u_sync_pulse_ba.received,
-        u_clock.switches);
+    $display("resets: %0d of domain a, %0d of domain b; pulses %0d and %0d; mux switches %0d",
+             resets_a, resets_b, u_sync_pulse_ab.received, u_sync_pulse_ba.received,
+             u_clock.switches);
     if (total_errors == 0 && enough) begin
       $display("TEST PASSED");
     end else begin

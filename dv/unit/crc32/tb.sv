@@ -7,7 +7,7 @@ module tb;
   import "DPI-C" function int unsigned ppr_crc32_col(
     input int unsigned crc,
     input int unsigned col,
-    input int n
+    input int          n
   );
 
   localparam int unsigned NUM_PACKETS = 3000;

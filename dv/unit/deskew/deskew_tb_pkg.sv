@@ -7,7 +7,7 @@ package deskew_tb_pkg;
   import "DPI-C" function int unsigned ppr_crc32_col(
     input int unsigned crc,
     input int unsigned col,
-    input int n
+    input int          n
   );
 
   localparam int unsigned WORD_BLOCKS = WORD_COLS / BLOCK_COLS;
@@ -379,7 +379,7 @@ package deskew_tb_pkg;
 
   typedef struct {
     set_kind_e   kind;
-    block_t      blk       [NUM_LANES];
+    block_t      blk[NUM_LANES];
     int unsigned item;
     int unsigned word_part;
   } bset_t;
@@ -442,38 +442,38 @@ package deskew_tb_pkg;
 
   class bond_stim;
     // Output of all phases
-    cycle_t        cycles        [$];
-    btoken_t       tokens        [$];
-    int unsigned   losses             = 0;
+    cycle_t      cycles          [        $];
+    btoken_t     tokens          [        $];
+    int unsigned losses                       = 0;
 
     // Coverage
-    int unsigned   words              = 0;
-    int unsigned   bonds_aligned      = 0;
-    int unsigned   bonds_rejected     = 0;
-    int unsigned   inserted           = 0;
-    int unsigned   deleted            = 0;
-    int unsigned   damaged            = 0;
-    int unsigned   splits             = 0;
-    int unsigned   partial_bonds      = 0;
-    int unsigned   lock_events        = 0;
-    int unsigned   stalls             = 0;
-    int unsigned   slips              = 0;
-    int unsigned   slip_losses        = 0;
-    int unsigned   max_skew_aligned   = 0;
+    int unsigned words                        = 0;
+    int unsigned bonds_aligned                = 0;
+    int unsigned bonds_rejected               = 0;
+    int unsigned inserted                     = 0;
+    int unsigned deleted                      = 0;
+    int unsigned damaged                      = 0;
+    int unsigned splits                       = 0;
+    int unsigned partial_bonds                = 0;
+    int unsigned lock_events                  = 0;
+    int unsigned stalls                       = 0;
+    int unsigned slips                        = 0;
+    int unsigned slip_losses                  = 0;
+    int unsigned max_skew_aligned             = 0;
 
     // Phase, following an x1 link
-    lanes_e        mode               = LANES_X1;
-    int unsigned   n                  = 4;
-    int unsigned   perm          [NUM_LANES];
-    int unsigned   skew          [NUM_LANES];
-    bset_t         sets          [$];
-    item_t         items         [$];
-    lane_event_t   events        [$];
-    int unsigned   ins_permille       = 0;
-    int unsigned   del_permille       = 0;
-    bit            aligned_at_end     = 0;
-    bit            slip_pending       = 0;
-    bit            relax_pending      = 0;
+    lanes_e      mode                         = LANES_X1;
+    int unsigned n                            = 4;
+    int unsigned perm            [NUM_LANES];
+    int unsigned skew            [NUM_LANES];
+    bset_t       sets            [        $];
+    item_t       items           [        $];
+    lane_event_t events          [        $];
+    int unsigned ins_permille                 = 0;
+    int unsigned del_permille                 = 0;
+    bit          aligned_at_end               = 0;
+    bit          slip_pending                 = 0;
+    bit          relax_pending                = 0;
 
     // Logical lane of every set block goes to physical lane perm[k]
     function void start_phase(lanes_e value, int unsigned max_skew, bit zero_and_max = 1);
@@ -497,8 +497,8 @@ package deskew_tb_pkg;
       end
       if (zero_and_max) begin
         int unsigned low = $urandom_range(n - 1);
-        skew[perm[low]]           = 0;
-        skew[perm[(low + 1) % n]] = max_skew;
+        skew[perm[low]]       = 0;
+        skew[perm[(low+1)%n]] = max_skew;
       end
     endfunction
 
@@ -511,15 +511,16 @@ package deskew_tb_pkg;
       sets.push_back(s);
     endfunction
 
-    function void new_item(item_kind_e kind, link_e link, word_t word, bit good, int unsigned first);
+    function void new_item(item_kind_e kind, link_e link, word_t word, bit good,
+                           int unsigned first);
       item_t it;
-      it.kind      = kind;
-      it.link      = link;
-      it.word      = word;
-      it.good      = good;
-      it.odd_lane  = NUM_LANES;
-      it.slipped   = 0;
-      it.relaxed   = relax_pending;
+      it.kind     = kind;
+      it.link     = link;
+      it.word     = word;
+      it.good     = good;
+      it.odd_lane = NUM_LANES;
+      it.slipped  = 0;
+      it.relaxed  = relax_pending;
       // The first BOND or link-word set after a slip finds the lane out of place
       if (kind inside {ITEM_BOND, ITEM_LINK}) begin
         it.slipped   = slip_pending;
@@ -532,7 +533,7 @@ package deskew_tb_pkg;
 
     function void add_word();
       word_t       w;
-      block_t      blk   [NUM_LANES];
+      block_t      blk                 [NUM_LANES];
       int unsigned first = sets.size();
       for (int unsigned c = 0; c < WORD_COLS; c++) w[c] = plain_col();
       // Block b of the word goes to logical lane b mod n as its block b / n
@@ -567,7 +568,7 @@ package deskew_tb_pkg;
 
     // A link word on every lane but one, which carries a data block
     function void add_split();
-      block_t      blk [NUM_LANES];
+      block_t      blk                                                   [NUM_LANES];
       link_e       link = link_e'($urandom_range(LINK_CLEAR, LINK_XOFF));
       int unsigned odd = $urandom_range(n - 1);
       for (int unsigned k = 0; k < NUM_LANES; k++) begin
@@ -579,15 +580,17 @@ package deskew_tb_pkg;
     endfunction
 
     // fields[k] is the LANE field sent on logical lane k
-    function void add_bond_fields(int unsigned fields[NUM_LANES], bit good, int unsigned bad_crc_lane = NUM_LANES);
-      block_t      head  [NUM_LANES];
-      block_t      tail  [NUM_LANES];
+    function void add_bond_fields(int unsigned fields[NUM_LANES], bit good,
+                                  int unsigned bad_crc_lane = NUM_LANES);
+      block_t      head                [NUM_LANES];
+      block_t      tail                [NUM_LANES];
       int unsigned first = sets.size();
       for (int unsigned k = 0; k < NUM_LANES; k++) begin
-        logic [7:0]  lane = 8'(fields[k]);
+        logic [ 7:0] lane = 8'(fields[k]);
         logic [31:0] crc = bond_crc(lane);
         if (k == bad_crc_lane) crc ^= 32'(1) << $urandom_range(31);
-        head[k] = column_block(make_col(COL_S, {lane, 8'h00, CMD_BOND, CHAR_SOP}), make_col(COL_D, crc));
+        head[k] =
+            column_block(make_col(COL_S, {lane, 8'h00, CMD_BOND, CHAR_SOP}), make_col(COL_D, crc));
         tail[k] = column_block(make_col(COL_T, COL_DATA_T), make_col(COL_P, COL_DATA_P));
       end
       add_set(SET_BOND_HEAD, head);
@@ -617,8 +620,8 @@ package deskew_tb_pkg;
       int unsigned odd = $urandom_range(n - 1);
       for (int unsigned k = 0; k < NUM_LANES; k++) fields[k] = k;
       add_bond_fields(fields, 0);
-      sets[sets.size()-2].blk[odd] = column_block(plain_col(), plain_col());
-      sets[sets.size()-1].blk[odd] = column_block(plain_col(), plain_col());
+      sets[sets.size()-2].blk[odd]   = column_block(plain_col(), plain_col());
+      sets[sets.size()-1].blk[odd]   = column_block(plain_col(), plain_col());
       items[items.size()-1].odd_lane = odd;
       partial_bonds++;
     endfunction
@@ -629,7 +632,8 @@ package deskew_tb_pkg;
       add_bond_fields(fields, 0, $urandom_range(n - 1));
     endfunction
 
-    function void add_random(int unsigned count, int unsigned idle_pct = 8, int unsigned link_pct = 6);
+    function void add_random(int unsigned count, int unsigned idle_pct = 8,
+                             int unsigned link_pct = 6);
       repeat (count) begin
         int unsigned pick = $urandom_range(99);
         if (pick < idle_pct) begin
@@ -686,15 +690,15 @@ package deskew_tb_pkg;
     // Schedule of one phase
     // -------------------------------------------------------------------------
     function void finish_phase(bit expect_bonds_feasible = 1);
-      int unsigned    start = cycles.size();
-      longint         drive         [NUM_LANES][$];
-      cycle_t         lane_cycles   [NUM_LANES][$];
-      bit             lane_locked   [NUM_LANES][$];
-      int             shift         [NUM_LANES];
-      int unsigned    holdoff       [NUM_LANES];
-      longint         disrupt_at    [$];
-      bit             disrupt_exact [$];
-      int unsigned    total = 0;
+      int unsigned start = cycles.size();
+      longint      drive                 [NUM_LANES] [$];
+      cycle_t      lane_cycles           [NUM_LANES] [$];
+      bit          lane_locked           [NUM_LANES] [$];
+      int          shift                 [NUM_LANES];
+      int unsigned holdoff               [NUM_LANES];
+      longint      disrupt_at            [        $];
+      bit          disrupt_exact         [        $];
+      int unsigned total = 0;
 
       for (int unsigned p = 0; p < NUM_LANES; p++) begin
         shift[p]   = 0;
@@ -737,7 +741,8 @@ package deskew_tb_pkg;
             end else if (events[e].lane == p && events[e].before_set == s) begin
               int unsigned skip = 0;
               // A stall is felt once the blocks ahead of it are out
-              disrupt_at.push_back(start + lane_cycles[p].size()
+              disrupt_at.push_back(
+                  start + lane_cycles[p].size()
                                    + (events[e].kind == LANE_STALL ? LATENCY_BONDED : 0));
               disrupt_exact.push_back(events[e].kind == LANE_UNLOCK);
               repeat (events[e].cycles) begin
@@ -761,12 +766,13 @@ package deskew_tb_pkg;
           // An inserted IDLE ahead of the block, at most two ahead of the others
           if (ins_permille != 0 && $urandom_range(999) < ins_permille) begin
             int min_shift = shift[perm[0]];
-            for (int unsigned j = 1; j < n; j++) if (shift[perm[j]] < min_shift) min_shift = shift[perm[j]];
+            for (int unsigned j = 1; j < n; j++)
+            if (shift[perm[j]] < min_shift) min_shift = shift[perm[j]];
             if (shift[p] - min_shift < 2) begin
               cycle_t c = '0;
-              c.valid[p]          = 1'b1;
-              c.blk[p]            = link_block(LINK_IDLE);
-              c.blk[p].eb_insert  = 1'b1;
+              c.valid[p]         = 1'b1;
+              c.blk[p]           = link_block(LINK_IDLE);
+              c.blk[p].eb_insert = 1'b1;
               lane_cycles[p].push_back(c);
               lane_locked[p].push_back(1);
               shift[p]++;
@@ -776,10 +782,12 @@ package deskew_tb_pkg;
 
           // A sent IDLE deleted, its mark on the next block
           if (holdoff[p] != 0) holdoff[p]--;
-          if (del_permille != 0 && b.link == LINK_IDLE && holdoff[p] == 0
-              && $urandom_range(999) < del_permille) begin
+          if (del_permille != 0 && b.link == LINK_IDLE && holdoff[p] == 0 && $urandom_range(
+                  999
+              ) < del_permille) begin
             int max_shift = shift[perm[0]];
-            for (int unsigned j = 1; j < n; j++) if (shift[perm[j]] > max_shift) max_shift = shift[perm[j]];
+            for (int unsigned j = 1; j < n; j++)
+            if (shift[perm[j]] > max_shift) max_shift = shift[perm[j]];
             if (max_shift - shift[p] < 2) begin
               drive[p].push_back(-1);
               mark = 1;
@@ -842,11 +850,11 @@ package deskew_tb_pkg;
       // Keys are twice the output cycle; a disruption at cycle c sorts after
       // every item that is out by cycle c and ahead of the rest
       typedef struct {
-        longint      key;
-        int          item;
-        int          disrupt;
+        longint key;
+        int     item;
+        int     disrupt;
       } ev_t;
-      ev_t    evs     [$];
+      ev_t    evs         [$];
       bit     aligned = 0;
       longint spread;
 
@@ -947,7 +955,7 @@ package deskew_tb_pkg;
     endfunction
 
     // Gap cycles with no blocks, then a LINK value or a core reset
-    function void transition(lanes_e value, bit core_rst);
+    function void link_change(lanes_e value, bit core_rst);
       repeat (4) begin
         cycle_t c = '0;
         c.lanes  = mode;
@@ -959,8 +967,8 @@ package deskew_tb_pkg;
         // that x1 does not align in between
         repeat (3) begin
           cycle_t c = '0;
-          c.rst    = 1'b1;
-          c.lanes  = value;
+          c.rst   = 1'b1;
+          c.lanes = value;
           cycles.push_back(c);
         end
         repeat (3) begin

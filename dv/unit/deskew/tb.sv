@@ -251,19 +251,38 @@ module tb;
   function automatic void expect_btoken(token_kind_e kind, link_e evt, word_t word);
     btoken_t exp;
     if (next_btoken >= bstim.tokens.size()) begin
-      check(0, $sformatf("bonded cycle %0d: %s %s beyond the %0d expected items", bcycle,
-                         kind.name(), evt.name(), bstim.tokens.size()));
+      check(0, $sformatf(
+            "bonded cycle %0d: %s %s beyond the %0d expected items",
+            bcycle,
+            kind.name(),
+            evt.name(),
+            bstim.tokens.size()
+            ));
       return;
     end
     exp = bstim.tokens[next_btoken];
-    check(kind == exp.kind && (kind != TOKEN_EVENT || evt == exp.evt)
-          && (kind != TOKEN_WORD || word == exp.word), $sformatf(
-          "bonded cycle %0d item %0d: %s %s, expected %s %s at cycle %0d", bcycle, next_btoken,
-          kind.name(), evt.name(), exp.kind.name(), exp.evt.name(), exp.cycle));
+    check(
+        kind == exp.kind && (kind != TOKEN_EVENT || evt == exp.evt)
+          && (kind != TOKEN_WORD || word == exp.word),
+        $sformatf(
+        "bonded cycle %0d item %0d: %s %s, expected %s %s at cycle %0d",
+        bcycle,
+        next_btoken,
+        kind.name(),
+        evt.name(),
+        exp.kind.name(),
+        exp.evt.name(),
+        exp.cycle
+        ));
     if (exp.exact) begin
       check(longint'(bcycle) == exp.cycle, $sformatf(
-            "bonded item %0d (%s %s): at cycle %0d, expected %0d", next_btoken, exp.kind.name(),
-            exp.evt.name(), bcycle, exp.cycle));
+            "bonded item %0d (%s %s): at cycle %0d, expected %0d",
+            next_btoken,
+            exp.kind.name(),
+            exp.evt.name(),
+            bcycle,
+            exp.cycle
+            ));
     end else begin
       late_btokens++;
     end
@@ -275,7 +294,7 @@ module tb;
 
     // x4 from core reset: full skew, IDLE changes both ways, damaged IDLE,
     // split set, lock loss on one lane, repeated LANE while aligned
-    bstim.transition(LANES_X4, 1);
+    bstim.link_change(LANES_X4, 1);
     bstim.start_phase(LANES_X4, 64);
     bstim.ins_permille = 20;
     bstim.del_permille = 300;
@@ -310,7 +329,7 @@ module tb;
 
     // LINK change to x2: repeated LANE rejected before alignment, one lane
     // reset alone, damaged IDLE
-    bstim.transition(LANES_X2, 0);
+    bstim.link_change(LANES_X2, 0);
     bstim.start_phase(LANES_X2, 64);
     bstim.ins_permille = 20;
     bstim.del_permille = 300;
@@ -336,7 +355,7 @@ module tb;
     bstim.finish_phase();
 
     // LINK change back to x4, then the latest lane stalls until a FIFO overflows
-    bstim.transition(LANES_X4, 0);
+    bstim.link_change(LANES_X4, 0);
     bstim.start_phase(LANES_X4, $urandom_range(64, 20));
     bstim.ins_permille = 0;
     bstim.del_permille = 0;
@@ -348,14 +367,14 @@ module tb;
 
     // A BOND set skewed past what the FIFOs hold never aligns. A second set
     // would be matched against the first one of the late lane.
-    bstim.transition(LANES_X4, 1);
+    bstim.link_change(LANES_X4, 1);
     bstim.start_phase(LANES_X4, 120);
     bstim.add_bond();
     bstim.add_random(300);
     bstim.finish_phase(0);
 
     // Lock loss on lane 3 in the middle of the stream
-    bstim.transition(LANES_X4, 1);
+    bstim.link_change(LANES_X4, 1);
     bstim.start_phase(LANES_X4, $urandom_range(64));
     bstim.ins_permille = 10;
     bstim.del_permille = 200;
@@ -369,7 +388,7 @@ module tb;
 
     // One lane slips by whole IDLE blocks while aligned. The next BOND set or
     // link-word set meets IDLE on that lane, a loss, and BOND realigns.
-    bstim.transition(LANES_X4, 1);
+    bstim.link_change(LANES_X4, 1);
     bstim.start_phase(LANES_X4, 40);
     bstim.add_bond();
     bstim.add_random(100);
@@ -391,7 +410,7 @@ module tb;
     bstim.add_random(100);
     bstim.finish_phase();
 
-    bstim.transition(LANES_X2, 0);
+    bstim.link_change(LANES_X2, 0);
     bstim.start_phase(LANES_X2, 30);
     bstim.add_bond();
     bstim.add_random(100);
@@ -408,7 +427,7 @@ module tb;
     // Random skews and lane orders
     for (int unsigned i = 0; i < 8; i++) begin
       mode = (i % 2) ? LANES_X2 : LANES_X4;
-      bstim.transition(mode, i % 3 == 0);
+      bstim.link_change(mode, i % 3 == 0);
       bstim.start_phase(mode, $urandom_range(64), $urandom_range(1));
       bstim.ins_permille = $urandom_range(30);
       bstim.del_permille = $urandom_range(400);
@@ -422,7 +441,7 @@ module tb;
       bstim.add_random(100);
       bstim.finish_phase();
     end
-    bstim.transition(LANES_X4, 0);
+    bstim.link_change(LANES_X4, 0);
   endfunction
 
   task automatic run_bonded();

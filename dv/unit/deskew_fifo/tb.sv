@@ -58,7 +58,7 @@ module tb;
   int unsigned max_level = 0;
   int unsigned double_pops = 0;
   int unsigned empty_run = 0;
-  int unsigned born        [$];
+  int unsigned born               [$];
   int unsigned quiet = 0;
   int unsigned held_writes = 0;
   int unsigned double_reads = 0;

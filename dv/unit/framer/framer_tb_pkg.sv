@@ -7,7 +7,7 @@ package framer_tb_pkg;
   import "DPI-C" function int unsigned ppr_crc32_col(
     input int unsigned crc,
     input int unsigned col,
-    input int n
+    input int          n
   );
 
   localparam int unsigned MAX_PACKET_COLS = 1032;

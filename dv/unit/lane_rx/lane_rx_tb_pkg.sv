@@ -361,7 +361,12 @@ package lane_rx_tb_pkg;
     function void close_gap(tx_block t);
       tb_stats::check(gap_idle_out - gap_inserted + gap_deleted == gap_idle_expected, $sformatf(
                       "%s: %0d IDLE out, %0d marked inserted, %0d deletion marks, %0d IDLE sent",
-                      name, gap_idle_out, gap_inserted, gap_deleted, gap_idle_expected));
+                      name,
+                      gap_idle_out,
+                      gap_inserted,
+                      gap_deleted,
+                      gap_idle_expected
+                      ));
       inserted_marks += gap_inserted;
       deleted_marks += gap_deleted;
       gap_inserted = 0;
@@ -410,8 +415,9 @@ package lane_rx_tb_pkg;
 
       // IDLE, sent or inserted
       if (blk.link == LINK_IDLE) begin
-        tb_stats::check(block_source::strip_marks(blk) == block_source::idle_expected()
-                        && !code_err, $sformatf("%s: malformed IDLE %p", name, blk));
+        tb_stats::check(block_source::strip_marks(blk
+                        ) == block_source::idle_expected() && !code_err, $sformatf(
+                        "%s: malformed IDLE %p", name, blk));
         gap_idle_out++;
         gap_inserted += blk.eb_insert;
         gap_deleted += blk.eb_delete;
@@ -431,8 +437,9 @@ package lane_rx_tb_pkg;
           end
           while (expected_q.size() != 0) begin
             t = expected_q.pop_front();
-            if (!t.barrier && t.sent_at >= resync_after
-                && t.expected == block_source::strip_marks(blk)) begin
+            if (!t.barrier && t.sent_at >= resync_after && t.expected == block_source::strip_marks(
+                    blk
+                )) begin
               break;
             end
             t = null;

@@ -411,8 +411,8 @@ module tb;
       tb_stats::check(
           sb.window_net >= drift - 1.5 && sb.window_net <= drift + 1.5, $sformatf(
           "%s lane%0d: IDLE net %0d for a drift of %.1f blocks", label, l, sb.window_net, drift));
-      $display("%s lane%0d: %0d insertion marks, %0d deletion marks", label, l,
-               sb.inserted_marks, sb.deleted_marks);
+      $display("%s lane%0d: %0d insertion marks, %0d deletion marks", label, l, sb.inserted_marks,
+               sb.deleted_marks);
       if (drift > 2.0) begin
         tb_stats::check(sb.inserted_marks > 0, $sformatf(
                         "%s lane%0d: no insertion mark for a drift of %.1f", label, l, drift));

@@ -52,28 +52,28 @@ module tb;
   // ---------------------------------------------------------------------------
   // Clocks, resets and design
   // ---------------------------------------------------------------------------
-  logic                                 core_clk = 1'b0;
-  logic                                 core_rst_n = 1'b1;
-  logic [NUM_LANES-1:0]                 rx_clk = '0;
-  logic [NUM_LANES-1:0]                 rx_rst_n = '1;
-  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] rx_data = '0;
+  logic                                      core_clk = 1'b0;
+  logic                                      core_rst_n = 1'b1;
+  logic      [NUM_LANES-1:0]                 rx_clk = '0;
+  logic      [NUM_LANES-1:0]                 rx_rst_n = '1;
+  logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] rx_data = '0;
 
-  logic [NUM_LANES-1:0]                 blk_valid;
-  block_t [NUM_LANES-1:0]               blk;
-  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] blk_plain;
-  link_e [NUM_LANES-1:0]                blk_link;
-  logic [NUM_LANES-1:0]                 locked;
+  logic      [NUM_LANES-1:0]                 blk_valid;
+  block_t    [NUM_LANES-1:0]                 blk;
+  logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] blk_plain;
+  link_e     [NUM_LANES-1:0]                 blk_link;
+  logic      [NUM_LANES-1:0]                 locked;
 
-  lanes_e                               lanes = LANES_X1;
-  logic                                 resp_valid = 1'b0;
-  resp_col_t                            resp = '0;
-  logic                                 resp_ready;
-  logic                                 pay_ready;
-  logic                                 fwd_ready;
-  logic                                 tap_reset = 1'b0;
-  logic                                 raw_active;
-  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data;
-  logic                                 flow_xoff;
+  lanes_e                                    lanes = LANES_X1;
+  logic                                      resp_valid = 1'b0;
+  resp_col_t                                 resp = '0;
+  logic                                      resp_ready;
+  logic                                      pay_ready;
+  logic                                      fwd_ready;
+  logic                                      tap_reset = 1'b0;
+  logic                                      raw_active;
+  logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data;
+  logic                                      flow_xoff;
 
   always #(CORE_PERIOD / 2) core_clk = ~core_clk;
 
@@ -163,8 +163,8 @@ module tb;
   // ATE lanes
   // ---------------------------------------------------------------------------
   // Each lane sends its queue and IDLE when the queue is empty
-  line_t       ate_queue [NUM_LANES][$];
-  logic [57:0] ate_state [NUM_LANES];
+  line_t        ate_queue[NUM_LANES] [$];
+  logic  [57:0] ate_state[NUM_LANES];
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_ate
     initial begin
@@ -201,15 +201,15 @@ module tb;
   // ---------------------------------------------------------------------------
   // Compares the non-IDLE blocks of each active lane with the lane's expected
   // list, from the word after the RAWR until the loop has ended.
-  logic [57:0] mon_state [NUM_LANES];
-  line_t       expected  [NUM_LANES][$];
-  int unsigned looped    [NUM_LANES];
-  bit          rawr_seen = 0;
-  logic [31:0] rawr_count;
-  bit          comparing = 0;
-  int          skip = 0;
-  bit          wait_rawr = 0;
-  int unsigned active_lanes = 1;
+  logic        [57:0] mon_state        [NUM_LANES];
+  line_t              expected         [NUM_LANES] [$];
+  int unsigned        looped           [NUM_LANES];
+  bit                 rawr_seen = 0;
+  logic        [31:0] rawr_count;
+  bit                 comparing = 0;
+  int                 skip = 0;
+  bit                 wait_rawr = 0;
+  int unsigned        active_lanes = 1;
 
   initial begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -232,8 +232,8 @@ module tb;
               check(0, $sformatf("lane %0d sent an unexpected block %h", l, plain[l]));
             end else begin
               automatic line_t exp = expected[l].pop_front();
-              check(plain[l] == exp,
-                    $sformatf("lane %0d looped %h, expected %h", l, plain[l], exp));
+              check(plain[l] == exp, $sformatf("lane %0d looped %h, expected %h", l, plain[l], exp
+                    ));
               looped[l]++;
             end
           end
@@ -276,7 +276,7 @@ module tb;
 
   task automatic run_case(lanes_e mode, logic [31:0] count, end_e how);
     int unsigned n;
-    int unsigned want [NUM_LANES];
+    int unsigned want  [NUM_LANES];
     longint      start;
 
     $display("case: %s COUNT %0d ended by %s", mode.name(), count, how.name());
@@ -339,11 +339,11 @@ module tb;
     comparing = 0;
     for (int l = 0; l < active_lanes; l++) begin
       if (how == END_TAP) begin
-        check(looped[l] >= TAP_RESET_AFTER / 2,
-              $sformatf("lane %0d looped only %0d blocks", l, looped[l]));
+        check(looped[l] >= TAP_RESET_AFTER / 2, $sformatf(
+              "lane %0d looped only %0d blocks", l, looped[l]));
       end else begin
-        check(looped[l] == want[l],
-              $sformatf("lane %0d looped %0d blocks, expected %0d", l, looped[l], want[l]));
+        check(looped[l] == want[l], $sformatf(
+              "lane %0d looped %0d blocks, expected %0d", l, looped[l], want[l]));
       end
     end
     // The ATE sends only IDLE from here until the next RAWR has arrived

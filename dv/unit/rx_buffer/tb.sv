@@ -45,18 +45,18 @@ module tb;
   ppr_rx_buffer #(
       .CFG(CFG)
   ) u_dut (
-      .core_clk    (core_clk),
-      .core_rst_n  (core_rst_n),
-      .rec_wr_valid(rec_wr_valid),
-      .rec_wr      (rec_wr),
-      .verdict     (verdict),
-      .rec_valid   (rec_valid),
-      .rec         (rec),
-      .rec_ready   (rec_ready),
-      .xoff        (xoff),
-      .overflow    (overflow),
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .rec_wr_valid   (rec_wr_valid),
+      .rec_wr         (rec_wr),
+      .verdict        (verdict),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_ready      (rec_ready),
+      .xoff           (xoff),
+      .overflow       (overflow),
       .record_overflow(record_overflow),
-      .free_words  (free_words)
+      .free_words     (free_words)
   );
 
   // ---------------------------------------------------------------------------
@@ -72,20 +72,20 @@ module tb;
   bit          check_lower;
   bit          check_link;
   bit          relaxed;
-  bit          xoff_hist         [REACTION_CYCLES+1];
+  bit          xoff_hist             [REACTION_CYCLES+1];
   longint      pending_cols;
   longint      words_sent;
   int unsigned delivered_entries;
   int unsigned overflow_count;
   int unsigned record_overflow_count;
-  bit          write_hist[3];
+  bit          write_hist            [                3];
   int unsigned replaced;
   int unsigned xoff_rises;
   int unsigned xon_falls;
   int unsigned blocked_cycles;
   int unsigned max_used;
   bit          xoff_prev;
-  longint      pending_hist      [                6];
+  longint      pending_hist          [                6];
   bit          count_bank;
   longint      bank_writes;
   longint      bank_reads;
@@ -326,21 +326,21 @@ module tb;
   initial begin
     longint start;
     int unsigned overflow_before;
-    errors            = 0;
-    checks            = 0;
-    cycle             = 0;
-    pending_cols      = 0;
-    words_sent        = 0;
-    delivered_entries = 0;
-    overflow_count    = 0;
+    errors                = 0;
+    checks                = 0;
+    cycle                 = 0;
+    pending_cols          = 0;
+    words_sent            = 0;
+    delivered_entries     = 0;
+    overflow_count        = 0;
     record_overflow_count = 0;
     foreach (write_hist[i]) write_hist[i] = 1'b0;
-    replaced          = 0;
-    xoff_rises        = 0;
-    xon_falls         = 0;
-    blocked_cycles    = 0;
-    max_used          = 0;
-    xoff_prev         = 1'b0;
+    replaced       = 0;
+    xoff_rises     = 0;
+    xon_falls      = 0;
+    blocked_cycles = 0;
+    max_used       = 0;
+    xoff_prev      = 1'b0;
     foreach (xoff_hist[i]) xoff_hist[i] = 1'b0;
     foreach (pending_hist[i]) pending_hist[i] = 0;
     link        = new();

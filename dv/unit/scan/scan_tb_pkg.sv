@@ -69,14 +69,14 @@ package scan_tb_pkg;
     int unsigned                  round_bits;
     int unsigned                  rounds;
     int unsigned                  start_col;
-    logic        [  COL_BITS-1:0] cols       [$];
-    logic        [  COL_BITS-1:0] resp_cols  [$];
+    logic        [  COL_BITS-1:0] cols        [$];
+    logic        [  COL_BITS-1:0] resp_cols   [$];
 
     // Slot order: channel numbers, or for broadcast the channels of the
     // reference tile. Every selected channel in chans, with its slot.
-    int unsigned                  slots      [$];
-    int unsigned                  chans      [$];
-    int unsigned                  chan_slot  [$];
+    int unsigned                  slots       [$];
+    int unsigned                  chans       [$];
+    int unsigned                  chan_slot   [$];
     logic        [NUM_GROUPS-1:0] tiles;
     int                           reference;
 
@@ -85,8 +85,8 @@ package scan_tb_pkg;
     // keyed by shift * GROUP_CHANS + slot, besides a random share of each
     int unsigned                  compare;
     bit                           split;
-    bit                           flip       [int];
-    bit                           unmask     [int];
+    bit                           flip[int];
+    bit                           unmask[int];
     int unsigned                  flip_pct;
     int unsigned                  unmask_pct;
 

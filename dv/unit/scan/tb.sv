@@ -16,54 +16,54 @@ module tb;
   // ---------------------------------------------------------------------------
   // Devices under test
   // ---------------------------------------------------------------------------
-  logic                        core_clk;
-  logic                        core_rst_n;
-  regs_t                       regs;
-  logic                        chsel_valid;
-  chsel_wr_t                   chsel;
-  sel_count_t                  sel_count;
-  logic                        scan_idle;
-  logic                        scan_desc_valid;
-  scan_desc_t                  scan_desc;
-  logic                        scan_desc_ready;
-  logic                        payload_valid;
-  colword_t                    payload;
-  logic                        payload_ready;
-  logic                        job_valid;
-  scan_job_t                   job;
-  logic                        job_ready;
-  logic                        sample;
-  logic       [GROUP_CHANS-1:0] sample_expected;
-  logic       [GROUP_CHANS-1:0] sample_mask;
-  logic                        collect_idle;
-  logic       [ NUM_CHANS-1:0] chan_clk;
-  logic       [ NUM_CHANS-1:0] chan_scan_in;
-  logic       [ NUM_CHANS-1:0] chan_scan_out;
-  logic       [NUM_GROUPS-1:0] tile_scan_en;
-  logic       [NUM_GROUPS-1:0] tile_scan_update;
-  logic                        shift_active;
-  logic                        collect_wr_valid;
-  colword_t                    collect_wr;
-  logic                        collect_wr_ready;
-  logic                        pay_valid;
-  colword_t                    pay;
-  logic                        pay_ready;
-  logic       [           1:0] pay_complete;
-  logic                        pay_released;
-  logic                        compare_clear;
-  logic       [ NUM_CHANS-1:0] cmp_fail;
-  logic       [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
+  logic                                              core_clk;
+  logic                                              core_rst_n;
+  regs_t                                             regs;
+  logic                                              chsel_valid;
+  chsel_wr_t                                         chsel;
+  sel_count_t                                        sel_count;
+  logic                                              scan_idle;
+  logic                                              scan_desc_valid;
+  scan_desc_t                                        scan_desc;
+  logic                                              scan_desc_ready;
+  logic                                              payload_valid;
+  colword_t                                          payload;
+  logic                                              payload_ready;
+  logic                                              job_valid;
+  scan_job_t                                         job;
+  logic                                              job_ready;
+  logic                                              sample;
+  logic       [GROUP_CHANS-1:0]                      sample_expected;
+  logic       [GROUP_CHANS-1:0]                      sample_mask;
+  logic                                              collect_idle;
+  logic       [  NUM_CHANS-1:0]                      chan_clk;
+  logic       [  NUM_CHANS-1:0]                      chan_scan_in;
+  logic       [  NUM_CHANS-1:0]                      chan_scan_out;
+  logic       [ NUM_GROUPS-1:0]                      tile_scan_en;
+  logic       [ NUM_GROUPS-1:0]                      tile_scan_update;
+  logic                                              shift_active;
+  logic                                              collect_wr_valid;
+  colword_t                                          collect_wr;
+  logic                                              collect_wr_ready;
+  logic                                              pay_valid;
+  colword_t                                          pay;
+  logic                                              pay_ready;
+  logic       [            1:0]                      pay_complete;
+  logic                                              pay_released;
+  logic                                              compare_clear;
+  logic       [  NUM_CHANS-1:0]                      cmp_fail;
+  logic       [ NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
 
   // ---------------------------------------------------------------------------
   // Functional clocks
   // ---------------------------------------------------------------------------
   // Unrelated periods from 600 MHz down and unrelated phases, one per tile
-  logic [NUM_GROUPS-1:0] func_clk;
-  logic [NUM_GROUPS-1:0] func_rst_n;
-  logic                  capture_done;
-  logic                  scan_abandon;
-  logic                  capture_timeout;
-  logic [           4:0] timeout_tile;
+  logic       [ NUM_GROUPS-1:0]                      func_clk;
+  logic       [ NUM_GROUPS-1:0]                      func_rst_n;
+  logic                                              capture_done;
+  logic                                              scan_abandon;
+  logic                                              capture_timeout;
+  logic       [            4:0]                      timeout_tile;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_func_clock
     localparam realtime HALF_PERIOD = 0.8335ns + group * 0.0173ns;
@@ -191,14 +191,14 @@ module tb;
   // the events every channel and tile must still see, in order.
   entries_t                      m_entry;
   logic        [GROUP_CHANS-1:0] m_bcast;
-  scan_chain                     model_chain     [NUM_CHANS];
-  int                            exp_q           [NUM_CHANS] [$];
-  scan_chain                     exp_latch       [NUM_CHANS] [$];
-  scan_txn                       desc_q          [        $];
-  scan_txn                       resp_q          [        $];
-  colword_t                      beat_q          [        $];
-  string                         scan_name       [        $];
-  logic        [   COL_BITS-1:0] got_cols        [int]       [$];
+  scan_chain                     model_chain     [ NUM_CHANS];
+  int                            exp_q           [ NUM_CHANS] [$];
+  scan_chain                     exp_latch       [ NUM_CHANS] [$];
+  scan_txn                       desc_q          [         $];
+  scan_txn                       resp_q          [         $];
+  colword_t                      beat_q          [         $];
+  string                         scan_name       [         $];
+  logic        [   COL_BITS-1:0] got_cols        [int]        [$];
   bit                            keep_cols       [int];
   int unsigned                   scan_count;
   int unsigned                   resp_expected;
@@ -211,10 +211,10 @@ module tb;
   longint                        grid_ps;
 
   // Compare results as the reference chains give them
-  bit                            m_fail          [NUM_CHANS];
+  bit                            m_fail          [ NUM_CHANS];
   bit                            m_found         [NUM_GROUPS];
   int unsigned                   m_first         [NUM_GROUPS];
-  int unsigned                   stat_compared   [3];
+  int unsigned                   stat_compared   [         3];
   longint                        stat_misses;
   int unsigned                   cmp_flip_pct;
   int unsigned                   cmp_unmask_pct;
@@ -231,7 +231,7 @@ module tb;
   int unsigned                   stat_update;
   int unsigned                   stat_round_set;
   int unsigned                   stat_max_frames;
-  int unsigned                   stat_ilv        [        4];
+  int unsigned                   stat_ilv        [         4];
   longint                        job_holds;
   longint                        write_holds;
   int unsigned                   complete_max;
@@ -277,7 +277,8 @@ module tb;
       expected[slot] = outs[txn.slots[slot]];
       mask[slot] = 1'b1;
       if (txn.compare == 2) begin
-        if (txn.flip.exists(key) || $urandom_range(99) < txn.flip_pct) expected[slot] = !expected[slot];
+        if (txn.flip.exists(key) || $urandom_range(99) < txn.flip_pct)
+          expected[slot] = !expected[slot];
         if (txn.unmask.exists(key) || $urandom_range(99) < txn.unmask_pct) mask[slot] = 1'b0;
         txn.set_payload_bit(txn.payload_index(slot, shift, 1), expected[slot]);
         txn.set_payload_bit(txn.payload_index(slot, shift, 2), mask[slot]);
@@ -308,8 +309,9 @@ module tb;
       if (cmp_fail[chan] !== m_fail[chan]) begin
         differ++;
         if (differ <= 4) begin
-          fail($sformatf("%s: fail flag of chan %0d is %b, want %b", name, chan, cmp_fail[chan],
-                         m_fail[chan]));
+          fail($sformatf(
+               "%s: fail flag of chan %0d is %b, want %b", name, chan, cmp_fail[chan], m_fail[chan]
+               ));
         end
       end
     end
@@ -350,10 +352,10 @@ module tb;
         int unsigned slot;
         bit          data_in;
         bit          data_out;
-        chan     = txn.chans[index];
-        slot     = txn.chan_slot[index];
-        data_in  = txn.shift_bit(slot, shift);
-        data_out = model_chain[chan].shift(data_in);
+        chan       = txn.chans[index];
+        slot       = txn.chan_slot[index];
+        data_in    = txn.shift_bit(slot, shift);
+        data_out   = model_chain[chan].shift(data_in);
         outs[chan] = data_out;
         exp_q[chan].push_back(token(txn.index, data_in ? EVENT_ONE : EVENT_ZERO));
         if (chan == txn.slots[slot]) txn.set_response_bit(slot, shift, data_out);
@@ -516,7 +518,8 @@ module tb;
 
   always @(posedge core_clk) begin
     if (core_rst_n && !in_reset) begin
-      if (u_scan_collect.fifo_count > sample_fifo_peak) sample_fifo_peak = u_scan_collect.fifo_count;
+      if (u_scan_collect.fifo_count > sample_fifo_peak)
+        sample_fifo_peak = u_scan_collect.fifo_count;
       if (collect_wr_valid && collect_wr_ready && collect_wr.last) resp_written++;
       if (collect_wr_valid && !collect_wr_ready) write_holds++;
       if (job_valid && !job_ready) job_holds++;
@@ -729,12 +732,12 @@ module tb;
                                       int unsigned round_bits, logic [NUM_GROUPS-1:0] group_set,
                                       int unsigned se_settle);
     regs_t value;
-    value            = REGS_RESET;
-    value.divider    = 4'(divider);
-    value.ilv        = 2'(ilv);
-    value.round_bits = ROUND_BITS_W'(round_bits);
-    value.group_set  = group_set;
-    value.se_settle  = 4'(se_settle);
+    value              = REGS_RESET;
+    value.divider      = 4'(divider);
+    value.ilv          = 2'(ilv);
+    value.round_bits   = ROUND_BITS_W'(round_bits);
+    value.group_set    = group_set;
+    value.se_settle    = 4'(se_settle);
     value.compare_mode = regs.compare_mode;
     return value;
   endfunction
@@ -1010,9 +1013,10 @@ module tb;
             widest / CORE_PS
             ));
     end
-    $display("%s: %0d SCANs, D %0d, I %0d, N %0d, R %0d, %0d shifts, %0d gaps, widest %0d core cycles",
-             name, scans, divider, 1 << ilv, $countones(entry), round_bits, total, gaps,
-             widest / CORE_PS);
+    $display(
+        "%s: %0d SCANs, D %0d, I %0d, N %0d, R %0d, %0d shifts, %0d gaps, widest %0d core cycles",
+        name, scans, divider, 1 << ilv, $countones(entry), round_bits, total, gaps,
+        widest / CORE_PS);
     watch_chan = -1;
   endtask
 
@@ -1219,13 +1223,17 @@ module tb;
           shift
           ));
     check(cmp_first_fail[group] === want, $sformatf(
-          "%s: tile %0d first failing shift %0h, want %0h", name, group + 1, cmp_first_fail[group],
-          want));
+          "%s: tile %0d first failing shift %0h, want %0h",
+          name,
+          group + 1,
+          cmp_first_fail[group],
+          want
+          ));
   endfunction
 
   task automatic compare_directed();
     logic        [NUM_GROUPS-1:0] tiles;
-    logic        [          15:0] entries    [$];
+    logic        [          15:0] entries      [$];
     int unsigned                  ref_tile;
     int unsigned                  tile_a;
     int unsigned                  tile_b;
@@ -1305,7 +1313,7 @@ module tb;
     place_fault(tile_a, chan_a, masked_shift);
     place_fault(tile_b, chan_b, 21);
     txn = make_scan(SCAN_ID_BCAST, 4'b0010, 40, 2, 1'b1);
-    txn.flip_pct   = 0;
+    txn.flip_pct = 0;
     txn.unmask_pct = 0;
     txn.unmask[masked_shift*GROUP_CHANS+chan_a] = 1'b1;
     send_scan(txn);
@@ -1318,7 +1326,7 @@ module tb;
     write_mode(2);
     mirror_chains(40);
     txn = make_scan(SCAN_ID_BCAST, 4'b0010, 40, 5, 1'b0);
-    txn.flip_pct   = 0;
+    txn.flip_pct = 0;
     txn.unmask_pct = 0;
     txn.flip[13*GROUP_CHANS+chan_b] = 1'b1;
     send_scan(txn);
@@ -1340,9 +1348,21 @@ module tb;
         repeat (3) begin
           place_fault(tile_a, $urandom_range(GROUP_CHANS - 1), $urandom_range(7));
           place_fault(tile_b, $urandom_range(GROUP_CHANS - 1), $urandom_range(7));
-          txn = make_scan(SCAN_ID_BCAST, {1'b0, 1'($urandom()), 1'b1, 1'($urandom())},
-                          $urandom_range(70, 1), $urandom_range(WORD_COLS - 1), $urandom_range(1));
-          txn.flip_pct   = 1;
+          txn = make_scan(
+              SCAN_ID_BCAST,
+              {
+                1'b0, 1'($urandom()), 1'b1, 1'($urandom())
+              },
+              $urandom_range(
+                  70, 1
+              ),
+              $urandom_range(
+                  WORD_COLS - 1
+              ),
+              $urandom_range(
+                  1)
+          );
+          txn.flip_pct = 1;
           txn.unmask_pct = 30;
           send_scan(txn);
         end
@@ -1355,10 +1375,10 @@ module tb;
   // Shift-only broadcast SCANs on 32 tiles x 16 channels at D = 2 keep every
   // scan cycle a shift with compare on, as without it.
   task automatic compare_duty(int unsigned mode, int unsigned ilv, bit gapless);
-    logic   [15:0] entries[$];
-    int unsigned   total;
-    int unsigned   gaps;
-    longint        widest;
+    logic        [15:0] entries[$];
+    int unsigned        total;
+    int unsigned        gaps;
+    longint             widest;
     entries = '{16'hFFFF};
     write_tables(GROUP_BCAST, entries);
     write_regs(scan_regs(2, ilv, 0, '1, 2));
@@ -1370,9 +1390,9 @@ module tb;
     total = 0;
     for (int index = 0; index < 8; index++) begin
       scan_txn txn;
-      txn = make_scan(SCAN_ID_BCAST, 4'b0010, $urandom_range(200, 40), $urandom_range(WORD_COLS - 1),
-                      1'b0);
-      txn.flip_pct   = 0;
+      txn = make_scan(SCAN_ID_BCAST, 4'b0010, $urandom_range(200, 40),
+                      $urandom_range(WORD_COLS - 1), 1'b0);
+      txn.flip_pct = 0;
       txn.unmask_pct = 10;
       total += txn.desc.cycles;
       send_scan(txn);
@@ -1382,12 +1402,15 @@ module tb;
     widest = scan_ps();
     for (int index = 1; index < watch_ps.size(); index++) begin
       if (watch_ps[index] - watch_ps[index-1] != scan_ps()) gaps++;
-      if (watch_ps[index] - watch_ps[index-1] > widest) widest = watch_ps[index] - watch_ps[index-1];
+      if (watch_ps[index] - watch_ps[index-1] > widest)
+        widest = watch_ps[index] - watch_ps[index-1];
     end
     check(watch_ps.size() == total, "compare duty: shift count of the watched channel");
-    $display("compare duty, mode %0d, I %0d: %0d shifts, duty %0.4f, %0d gaps, widest %0d core cycles",
-             mode, 1 << ilv, total, real'(total * scan_ps()) / real'(watch_ps[$] - watch_ps[0] + scan_ps()),
-             gaps, widest / CORE_PS);
+    $display(
+        "compare duty, mode %0d, I %0d: %0d shifts, duty %0.4f, %0d gaps, widest %0d core cycles",
+        mode, 1 << ilv, total,
+        real'(total * scan_ps()) / real'(watch_ps[$] - watch_ps[0] + scan_ps()), gaps,
+        widest / CORE_PS);
     if (gapless) begin
       check(gaps == 0, $sformatf("compare duty, mode %0d, I %0d: %0d gaps", mode, 1 << ilv, gaps));
     end
@@ -1466,32 +1489,32 @@ module tb;
   endtask
 
   initial begin
-    errors          = 0;
-    checks          = 0;
-    cycle           = 0;
-    scan_count      = 0;
-    resp_expected   = 0;
-    resp_written    = 0;
-    desc_gap_pct    = 0;
-    payload_gap_pct = 0;
-    read_pct        = 100;
-    read_stall      = 1'b0;
-    watch_chan      = -1;
-    shift_edges     = 0;
-    capture_edges   = 0;
-    job_holds       = 0;
-    write_holds     = 0;
-    complete_max    = 0;
-    scan_en_held    = '1;
-    regs            = REGS_RESET;
-    compare_clear   = 1'b0;
-    cmp_flip_pct    = 0;
-    cmp_unmask_pct  = 0;
-    stat_misses     = 0;
+    errors           = 0;
+    checks           = 0;
+    cycle            = 0;
+    scan_count       = 0;
+    resp_expected    = 0;
+    resp_written     = 0;
+    desc_gap_pct     = 0;
+    payload_gap_pct  = 0;
+    read_pct         = 100;
+    read_stall       = 1'b0;
+    watch_chan       = -1;
+    shift_edges      = 0;
+    capture_edges    = 0;
+    job_holds        = 0;
+    write_holds      = 0;
+    complete_max     = 0;
+    scan_en_held     = '1;
+    regs             = REGS_RESET;
+    compare_clear    = 1'b0;
+    cmp_flip_pct     = 0;
+    cmp_unmask_pct   = 0;
+    stat_misses      = 0;
     sample_fifo_peak = 0;
-    chsel           = '0;
-    scan_desc       = '0;
-    payload         = '0;
+    chsel            = '0;
+    scan_desc        = '0;
+    payload          = '0;
     for (int chan = 0; chan < NUM_CHANS; chan++) begin
       chain[chan]         = new(random_length());
       model_chain[chan]   = chain[chan].clone();
@@ -1509,7 +1532,8 @@ module tb;
                  16'($urandom()) | 16'h0002);
 
     // Padded rounds and short last rounds that the extraction keeps up with
-    back_to_back("back to back, I 8, padded to 1024", 10, 9, 90, 4'b0010, 1'b1, 2, 3, 16'hFFFF, 1024);
+    back_to_back("back to back, I 8, padded to 1024", 10, 9, 90, 4'b0010, 1'b1, 2, 3, 16'hFFFF,
+                 1024);
     back_to_back("back to back, I 4, padded to 768", 10, 5, 60, 4'b0010, 1'b1, 2, 2,
                  16'($urandom()) | 16'h0010, 768);
     back_to_back("back to back, I 1, padded to 768, D 4", 10, 3, 40, 4'b0010, 1'b1, 4, 0,
@@ -1524,8 +1548,8 @@ module tb;
       compare_duty(2, 2, 1'b1);
       compare_duty(2, 3, 1'b1);
     end
-    cmp_flip_pct   = 2;
-    cmp_unmask_pct = 20;
+    cmp_flip_pct    = 2;
+    cmp_unmask_pct  = 20;
 
     desc_gap_pct    = 20;
     payload_gap_pct = 30;

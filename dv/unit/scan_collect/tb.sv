@@ -36,29 +36,29 @@ module tb;
   // ---------------------------------------------------------------------------
   // Devices under test
   // ---------------------------------------------------------------------------
-  logic                      job_valid = 1'b0;
-  scan_job_t                 job = '0;
-  logic                      job_ready;
-  logic                      sample = 1'b0;
-  logic      [NUM_CHANS-1:0] chan_scan_out = '0;
-  logic                      collect_wr_valid;
-  colword_t                  collect_wr;
-  logic                      collect_wr_ready;
-  logic                      collect_idle;
-  logic                      released;
-  logic                      buffer_wr_valid;
-  logic                      buffer_wr_ready;
-  logic                      rd_valid;
-  colword_t                  rd;
-  logic                      rd_ready = 1'b0;
-  logic      [          1:0] complete;
-  logic                      gate_open = 1'b1;
-  regs_t                     regs = REGS_RESET;
-  logic      [GROUP_CHANS-1:0] sample_expected = '0;
-  logic      [GROUP_CHANS-1:0] sample_mask = '0;
-  logic                      compare_clear = 1'b0;
-  logic      [NUM_CHANS-1:0] cmp_fail;
-  logic      [NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
+  logic                                             job_valid = 1'b0;
+  scan_job_t                                        job = '0;
+  logic                                             job_ready;
+  logic                                             sample = 1'b0;
+  logic      [  NUM_CHANS-1:0]                      chan_scan_out = '0;
+  logic                                             collect_wr_valid;
+  colword_t                                         collect_wr;
+  logic                                             collect_wr_ready;
+  logic                                             collect_idle;
+  logic                                             released;
+  logic                                             buffer_wr_valid;
+  logic                                             buffer_wr_ready;
+  logic                                             rd_valid;
+  colword_t                                         rd;
+  logic                                             rd_ready = 1'b0;
+  logic      [            1:0]                      complete;
+  logic                                             gate_open = 1'b1;
+  regs_t                                            regs = REGS_RESET;
+  logic      [GROUP_CHANS-1:0]                      sample_expected = '0;
+  logic      [GROUP_CHANS-1:0]                      sample_mask = '0;
+  logic                                             compare_clear = 1'b0;
+  logic      [  NUM_CHANS-1:0]                      cmp_fail;
+  logic      [ NUM_GROUPS-1:0][FIRST_FAIL_BITS-1:0] cmp_first_fail;
 
   ppr_scan_collect #(
       .CFG(CFG)
@@ -679,12 +679,11 @@ module tb;
   // long as the distribution model keeps up with its extraction, which
   // every layout here does at one round per I scan cycles or better.
   task automatic padded_gap();
-    scan_item                 items  [$];
-    logic     [NUM_CHANS-1:0] sel;
-    longint                   span;
-    longint                   missed;
-    int unsigned              layouts[4][3] = '{'{3, 1024, 57}, '{2, 768, 29}, '{1, 768, 33},
-                                                 '{3, 512, 9}};
+    scan_item items[$];
+    logic [NUM_CHANS-1:0] sel;
+    longint span;
+    longint missed;
+    int unsigned layouts[4][3] = '{'{3, 1024, 57}, '{2, 768, 29}, '{1, 768, 33}, '{3, 512, 9}};
     sel = '0;
     for (int g = 0; g < 4; g++) sel[GROUP_CHANS*$urandom_range(NUM_GROUPS-1)+:GROUP_CHANS] = '1;
     if ($countones(sel) < 32) sel[GROUP_CHANS-1:0] = '1;
@@ -693,9 +692,15 @@ module tb;
       int unsigned cycles;
       pick   = i % 4;
       cycles = layouts[pick][2] + 8 * $urandom_range(3);
-      items.push_back(custom($sformatf("padded, I %0d, R %0d", 1 << layouts[pick][0],
-                                       layouts[pick][1]), sel, layouts[pick][0], layouts[pick][1],
-                             cycles));
+      items.push_back(custom(
+                      $sformatf(
+                          "padded, I %0d, R %0d", 1 << layouts[pick][0], layouts[pick][1]
+                      ),
+                      sel,
+                      layouts[pick][0],
+                      layouts[pick][1],
+                      cycles
+                      ));
     end
     items[0].pause = 40;
     first_sample_cycle = -1;

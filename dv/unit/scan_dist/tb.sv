@@ -16,43 +16,43 @@ module tb;
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                        core_clk;
-  logic                        core_rst_n;
-  regs_t                       regs;
-  logic                        chsel_valid;
-  chsel_wr_t                   chsel;
-  sel_count_t                  sel_count;
-  logic                        scan_idle;
-  logic                        scan_desc_valid;
-  scan_desc_t                  scan_desc;
-  logic                        scan_desc_ready;
-  logic                        payload_valid;
-  colword_t                    payload;
-  logic                        payload_ready;
-  logic                        job_valid;
-  scan_job_t                   job;
-  logic                        job_ready;
-  logic                        sample;
+  logic                         core_clk;
+  logic                         core_rst_n;
+  regs_t                        regs;
+  logic                         chsel_valid;
+  chsel_wr_t                    chsel;
+  sel_count_t                   sel_count;
+  logic                         scan_idle;
+  logic                         scan_desc_valid;
+  scan_desc_t                   scan_desc;
+  logic                         scan_desc_ready;
+  logic                         payload_valid;
+  colword_t                     payload;
+  logic                         payload_ready;
+  logic                         job_valid;
+  scan_job_t                    job;
+  logic                         job_ready;
+  logic                         sample;
   logic       [GROUP_CHANS-1:0] sample_expected;
   logic       [GROUP_CHANS-1:0] sample_mask;
-  logic                        collect_idle;
-  logic       [ NUM_CHANS-1:0] chan_clk;
-  logic       [ NUM_CHANS-1:0] chan_scan_in;
-  logic       [NUM_GROUPS-1:0] tile_scan_en;
-  logic       [NUM_GROUPS-1:0] tile_scan_update;
-  logic                        shift_active;
+  logic                         collect_idle;
+  logic       [  NUM_CHANS-1:0] chan_clk;
+  logic       [  NUM_CHANS-1:0] chan_scan_in;
+  logic       [ NUM_GROUPS-1:0] tile_scan_en;
+  logic       [ NUM_GROUPS-1:0] tile_scan_update;
+  logic                         shift_active;
 
   // ---------------------------------------------------------------------------
   // Functional clocks
   // ---------------------------------------------------------------------------
   // Unrelated periods from 600 MHz down and unrelated phases, one per tile
-  logic [NUM_GROUPS-1:0] func_clk;
-  logic [NUM_GROUPS-1:0] func_rst_n;
-  logic                  capture_done;
-  logic                  scan_abandon;
-  logic                  capture_timeout;
-  logic [           4:0] timeout_tile;
-  bit   [NUM_GROUPS-1:0] func_stop;
+  logic       [ NUM_GROUPS-1:0] func_clk;
+  logic       [ NUM_GROUPS-1:0] func_rst_n;
+  logic                         capture_done;
+  logic                         scan_abandon;
+  logic                         capture_timeout;
+  logic       [            4:0] timeout_tile;
+  bit         [ NUM_GROUPS-1:0] func_stop;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_func_clock
     localparam realtime HALF_PERIOD = 0.8335ns + group * 0.0173ns;
@@ -184,7 +184,9 @@ module tb;
     // A capture controller gives its whole train
     if (txn.desc.icsu[ICSU_C]) begin
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
-        for (int unsigned pulse = 0; pulse <= (CFG_BUILD.has_capture ? regs.pulses : 0); pulse++) begin
+        for (
+            int unsigned pulse = 0; pulse <= (CFG_BUILD.has_capture ? regs.pulses : 0); pulse++
+        ) begin
           if (txn.sel[chan]) exp_q[chan].push_back(TOKEN_CAPTURE);
         end
       end
@@ -259,7 +261,7 @@ module tb;
     longint edges;
   } outcome_t;
 
-  outcome_t    outcome_q[$];
+  outcome_t    outcome_q       [$];
   longint      train_edges;
   longint      train_edges_due;
   int unsigned capture_dones;
@@ -472,8 +474,8 @@ module tb;
     // Capture pulses come from the functional clock when the controllers are built
     if (tile_scan_en[group] || !CFG_BUILD.has_capture) begin
       if (grid_ps < 0) grid_ps = now;
-      check((now - grid_ps) % scan_ps() == 0, $sformatf("chan %0d: edge off the scan clock grid",
-                                                        chan));
+      check((now - grid_ps) % scan_ps() == 0, $sformatf(
+            "chan %0d: edge off the scan clock grid", chan));
     end
     if (!tile_scan_en[group] && CFG_BUILD.has_capture) begin
       capture_edges++;
@@ -630,7 +632,7 @@ module tb;
     outcomes_seen   = 0;
     train_edges     = 0;
     train_edges_due = 0;
-    grid_ps = -1;
+    grid_ps         = -1;
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -959,7 +961,7 @@ module tb;
   // abandoned with no edge, no update and no job, its payload is drained,
   // and the SCANs around it run as usual. The trains have three pulses.
   int unsigned abandons;
-  logic [4:0]  last_timeout_tile;
+  logic [4:0] last_timeout_tile;
 
   always @(posedge core_clk) begin
     if (core_rst_n && !in_reset && scan_abandon) begin
@@ -970,10 +972,10 @@ module tb;
   end
 
   task automatic capture_timeout_phase();
-    regs_t         value;
-    logic   [15:0] entries[$];
-    int unsigned   earlier;
-    scan_txn       lost;
+    regs_t              value;
+    logic        [15:0] entries [$];
+    int unsigned        earlier;
+    scan_txn            lost;
     value                 = scan_regs(3, 1, 0, '0, 1);
     value.capture_timeout = 12'd40;
     value.pulses          = 2'd2;
@@ -982,7 +984,7 @@ module tb;
     for (int group = 0; group < NUM_GROUPS; group++) entries.push_back(random_entry() | 16'h0001);
     write_tables(8'd1, entries);
     wait_idle();
-    earlier          = abandons;
+    earlier = abandons;
     send_scan(make_scan(8'd6, 4'b0111, 40, 3, 1'b0));
     wait_idle();
     func_stop[5] = 1'b1;

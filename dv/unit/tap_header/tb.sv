@@ -20,7 +20,7 @@ module tb;
 
   // Shift and mask of a field, found by setting it to all ones in the settings
   function automatic void expect_field(string prefix, reg_sel_e sel, regs_t ones);
-    logic [REG_WORD_BITS-1:0] mask = reg_words_of(ones)[sel];
+    logic [REG_WORD_BITS-1:0] mask = reg_words_of(ones) [sel];
     int shift = 0;
     while (shift < REG_WORD_BITS && !mask[shift]) shift++;
     expect_value({prefix, "_SHIFT"}, shift);
@@ -30,10 +30,10 @@ module tb;
   // ---------------------------------------------------------------------------
   // STATUS layout from the counters themselves
   // ---------------------------------------------------------------------------
-  logic                   core_clk = 1'b0;
-  logic                   core_rst_n;
-  status_evt_t            evt;
-  logic [STATUS_BITS-1:0] status;
+  logic                          core_clk = 1'b0;
+  logic                          core_rst_n;
+  status_evt_t                   evt;
+  logic        [STATUS_BITS-1:0] status;
 
   always #1.28 core_clk = !core_clk;
 
@@ -103,9 +103,9 @@ module tb;
     expect_value("PPR_GROUP_RESET", REG_WORDS_RESET[REG_GROUP]);
     ones = '0;
     ones.group_set = 1;
-    expect_value("PPR_GROUP_TILE(1)", reg_words_of(ones)[REG_GROUP]);
+    expect_value("PPR_GROUP_TILE(1)", reg_words_of(ones) [REG_GROUP]);
     ones.group_set = 32'h8000_0000;
-    expect_value("PPR_GROUP_TILE(32)", reg_words_of(ones)[REG_GROUP]);
+    expect_value("PPR_GROUP_TILE(32)", reg_words_of(ones) [REG_GROUP]);
     ones = '0;
     ones.pulses = '1;
     expect_field("PPR_CAPTURE_PULSES", REG_CAPTURE, ones);

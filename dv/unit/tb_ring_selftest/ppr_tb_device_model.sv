@@ -30,25 +30,25 @@ module ppr_tb_device_model
 
   // The stand-in acts on whole packets with its own copy of the reference
   // model, so it checks the harness and not the model.
-  ppr_link_rx    rx;
-  ppr_collect    inbox;
-  ppr_ate_tx     tx;
-  ppr_scan_sb    engine;
-  ppr_ref_device model;
-  int            device;
-  int unsigned   holds_sent;
-  bit            synced;
-  bit            xoff;
+  ppr_link_rx                  rx;
+  ppr_collect                  inbox;
+  ppr_ate_tx                   tx;
+  ppr_scan_sb                  engine;
+  ppr_ref_device               model;
+  int                          device;
+  int unsigned                 holds_sent;
+  bit                          synced;
+  bit                          xoff;
 
   // ---------------------------------------------------------------------------
   // Pin TAP over the stand-in's model registers
   // ---------------------------------------------------------------------------
-  jtag_state_e         tap_state;
-  logic [IR_BITS-1:0] tap_ir;
-  logic [IR_BITS-1:0] ir_shift;
-  jtag_data_t         dr_shift;
-  int unsigned        trst_seen;
-  int unsigned        link_lanes = 1;
+  jtag_state_e                 tap_state;
+  logic          [IR_BITS-1:0] tap_ir;
+  logic          [IR_BITS-1:0] ir_shift;
+  jtag_data_t                  dr_shift;
+  int unsigned                 trst_seen;
+  int unsigned                 link_lanes = 1;
 
   // A RESET TRST acts at the next TCK edge here, not at once
   always @(posedge tck or negedge trst_n) begin
@@ -77,7 +77,7 @@ module ppr_tb_device_model
             tx.set_lanes(link_lanes);
           end
         end
-        default: ;
+        default:         ;
       endcase
       tap_state <= jtag_next(tap_state, tms);
     end

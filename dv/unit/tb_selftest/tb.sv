@@ -129,7 +129,8 @@ module tb;
           expected[i] = raw[i] ^ serial[38] ^ serial[57];
           serial      = {serial[56:0], expected[i]};
         end
-        ppr_log::check(line == expected, $sformatf("scrambled block %0d differs from the serial form", n));
+        ppr_log::check(line == expected, $sformatf(
+                       "scrambled block %0d differs from the serial form", n));
       end
     end
     foreach (links[i]) begin
@@ -385,7 +386,8 @@ module tb;
     if (retimes) begin
       ppr_log::check(lane.idles_repeated + lane.idles_dropped > changed + 20, $sformatf(
                      "only %0d IDLE blocks repeated or dropped",
-                     lane.idles_repeated + lane.idles_dropped - changed));
+                     lane.idles_repeated + lane.idles_dropped - changed
+                     ));
       ppr_log::check(rx.lock_losses == lock_losses, "block lock lost while the lane was retimed");
     end
 

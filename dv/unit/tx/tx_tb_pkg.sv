@@ -8,7 +8,7 @@ package tx_tb_pkg;
   import "DPI-C" function int unsigned ppr_crc32_col(
     input int unsigned crc,
     input int unsigned col,
-    input int n
+    input int          n
   );
 
   // ---------------------------------------------------------------------------
