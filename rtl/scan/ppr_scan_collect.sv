@@ -374,62 +374,32 @@ module ppr_scan_collect
   // to 16 cycles each are owed when the next SCAN starts, and its samples
   // arrive at most every other cycle, so 96 samples plus the burst itself
   // must fit. 128 entries leave room for that without holding any job.
-  // The head is read
-  // again every cycle, so the RAM output holds it until it is taken. A sample
-  // becomes the head one cycle after its write, because a read of the row
-  // written in the same cycle returns the old data.
-  logic [SAMPLE_DEPTH-1:0] fifo_first_q;
-  logic [SAMPLE_DEPTH-1:0] fifo_last_q;
-  logic [  SAMPLE_PTR_W:0] fifo_wr_ptr_q;
-  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_q;
-  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_next;
-  logic [  SAMPLE_PTR_W:0] fifo_count;
-  logic                    fifo_head_valid_q;
-  logic                    fifo_head_first;
-  logic                    fifo_read;
-  logic [   NUM_CHANS-1:0] fifo_head_data;
-  logic                    compress_ready;
+  logic                  fifo_head_valid;
+  logic                  fifo_head_first;
+  logic                  fifo_head_last;
+  logic [ NUM_CHANS-1:0] fifo_head_data;
+  logic [SAMPLE_PTR_W:0] fifo_count;
+  logic                  compress_ready;
 
-  assign fifo_count = fifo_wr_ptr_q - fifo_rd_ptr_q;
-  assign fifo_head_first = fifo_first_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]];
-  assign pop = fifo_head_valid_q && compress_ready && (!fifo_head_first || head_ready);
+  assign pop = fifo_head_valid && compress_ready && (!fifo_head_first || head_ready);
   assign pop_first = pop && fifo_head_first;
-  assign fifo_rd_ptr_next = fifo_rd_ptr_q + (SAMPLE_PTR_W + 1)'(pop);
-  assign fifo_read = fifo_wr_ptr_q != fifo_rd_ptr_next;
 
-  ppr_ram_1r1w #(
-      .DEPTH(SAMPLE_DEPTH),
-      .WIDTH(NUM_CHANS)
-  ) u_sample_ram (
-      .clk    (core_clk),
-      .wr_en  (sample),
-      .wr_addr(fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]),
-      .wr_data(chan_scan_out),
-      .rd_en  (fifo_read),
-      .rd_addr(fifo_rd_ptr_next[SAMPLE_PTR_W-1:0]),
-      .rd_data(fifo_head_data)
+  ppr_scan_sample_fifo #(
+      .SAMPLE_DEPTH(SAMPLE_DEPTH)
+  ) u_sample_fifo (
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .sample         (sample),
+      .chan_scan_out  (chan_scan_out),
+      .sample_first   (sample_first),
+      .sample_last    (sample_last),
+      .fifo_head_valid(fifo_head_valid),
+      .fifo_head_first(fifo_head_first),
+      .fifo_head_last (fifo_head_last),
+      .fifo_head_data (fifo_head_data),
+      .pop            (pop),
+      .fifo_count     (fifo_count)
   );
-
-  always_ff @(posedge core_clk) begin
-    if (sample) begin
-      fifo_first_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]] <= sample_first;
-      fifo_last_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]]  <= sample_last;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      fifo_wr_ptr_q     <= '0;
-      fifo_rd_ptr_q     <= '0;
-      fifo_head_valid_q <= 1'b0;
-    end else begin
-      if (sample) begin
-        fifo_wr_ptr_q <= fifo_wr_ptr_q + 1'b1;
-      end
-      fifo_rd_ptr_q     <= fifo_rd_ptr_next;
-      fifo_head_valid_q <= fifo_read;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Compress network
@@ -457,7 +427,7 @@ module ppr_scan_collect
 
   assign in_side = '{
           first: fifo_head_first,
-          last: fifo_last_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]],
+          last: fifo_head_last,
           layout: fifo_head_first ? job_layout : layout_q
       };
 
@@ -508,208 +478,32 @@ module ppr_scan_collect
   // Broadcast compare
   // ---------------------------------------------------------------------------
   // Every sample of a compared SCAN is checked on its way into the sample
-  // FIFO, so the compare never waits for the payload path. The sample stage
-  // holds the sample with its job, the mismatch stage compares every channel,
-  // and the result stage sets the fail flags and first failing shifts.
-  localparam int unsigned SHIFT_IDX_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS);
+  // FIFO, so the compare never waits for the payload path.
 
   logic cmp_busy;
 
   if (CFG.has_compare) begin : g_compare
-    typedef struct packed {
-      logic [1:0]             mode;
-      logic [GROUP_CHANS-1:0] entry;
-      logic [NUM_GROUPS-1:0]  tiles;
-      logic [NUM_GROUPS-1:0]  ref_tile;
-    } cmp_job_t;
-
-    cmp_job_t                   cmp_job_q [JOB_DEPTH];
-    cmp_job_t                   push_job;
-    cmp_job_t                   tag_job;
-    logic     [SHIFT_IDX_W-1:0] shift_q;
-    logic     [GROUP_CHANS-1:0] entry_any;
-    logic     [ NUM_GROUPS-1:0] tiles_any;
-
-    // Job side
-    always_comb begin
-      entry_any = '0;
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        entry_any |= job.sel[group*GROUP_CHANS+:GROUP_CHANS];
-        tiles_any[group] = |job.sel[group*GROUP_CHANS+:GROUP_CHANS];
-      end
-      push_job.mode = job_bcast && (regs.compare_mode == CMP_TILE
-                                    || regs.compare_mode == CMP_EXPECTED) ? regs.compare_mode : CMP_OFF;
-      push_job.entry = entry_any;
-      push_job.tiles = tiles_any;
-      push_job.ref_tile = tiles_any & ~(tiles_any - 1'b1);
-    end
-
-    always_ff @(posedge core_clk) begin
-      if (job_push) begin
-        cmp_job_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= push_job;
-      end
-    end
-
-    assign tag_job = cmp_job_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
-
-    // Shift of each sample, from 0 at the first shift of its SCAN
-    always_ff @(posedge core_clk or negedge core_rst_n) begin
-      if (!core_rst_n) begin
-        shift_q <= '0;
-      end else if (sample) begin
-        shift_q <= sample_last ? '0 : shift_q + 1'b1;
-      end
-    end
-
-    // Sample stage
-    logic                       one_valid_q;
-    logic     [  NUM_CHANS-1:0] one_data_q;
-    logic     [GROUP_CHANS-1:0] one_expected_q;
-    logic     [GROUP_CHANS-1:0] one_mask_q;
-    cmp_job_t                   one_job_q;
-    logic     [SHIFT_IDX_W-1:0] one_shift_q;
-
-    always_ff @(posedge core_clk or negedge core_rst_n) begin
-      if (!core_rst_n) begin
-        one_valid_q <= 1'b0;
-      end else begin
-        one_valid_q <= sample && tag_job.mode != CMP_OFF;
-      end
-    end
-
-    always_ff @(posedge core_clk) begin
-      if (sample) begin
-        one_data_q     <= chan_scan_out;
-        one_expected_q <= sample_expected;
-        one_mask_q     <= sample_mask;
-        one_job_q      <= tag_job;
-        one_shift_q    <= shift_q;
-      end
-    end
-
-    // Mismatch stage
-    logic [GROUP_CHANS-1:0] reference_bits;
-    logic [GROUP_CHANS-1:0] golden;
-    logic [GROUP_CHANS-1:0] care;
-    logic [  NUM_CHANS-1:0] miss;
-    logic                   two_valid_q;
-    logic [  NUM_CHANS-1:0] two_miss_q;
-    logic [SHIFT_IDX_W-1:0] two_shift_q;
-
-    always_comb begin
-      reference_bits = '0;
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        reference_bits |= one_data_q[group*GROUP_CHANS+:GROUP_CHANS]
-            & {GROUP_CHANS{one_job_q.ref_tile[group]}};
-      end
-      if (one_job_q.mode == CMP_TILE) begin
-        golden = reference_bits;
-        care   = one_job_q.entry;
-      end else begin
-        golden = one_expected_q;
-        care   = one_job_q.entry & one_mask_q;
-      end
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        miss[group*GROUP_CHANS+:GROUP_CHANS] = (one_data_q[group*GROUP_CHANS+:GROUP_CHANS] ^ golden)
-            & care & {GROUP_CHANS{one_job_q.tiles[group]}};
-      end
-    end
-
-    always_ff @(posedge core_clk or negedge core_rst_n) begin
-      if (!core_rst_n) begin
-        two_valid_q <= 1'b0;
-      end else begin
-        two_valid_q <= one_valid_q;
-      end
-    end
-
-    always_ff @(posedge core_clk) begin
-      if (one_valid_q) begin
-        two_miss_q  <= miss;
-        two_shift_q <= one_shift_q;
-      end
-    end
-
-    // Result stage
-    // A clear in the same cycle as a mismatch wins, since MODE is written
-    // only with the engine empty.
-    logic [ NUM_CHANS-1:0]                  fail_q;
-    logic [NUM_GROUPS-1:0]                  found_q;
-    logic [NUM_GROUPS-1:0][SHIFT_IDX_W-1:0] first_q;
-    logic [NUM_GROUPS-1:0]                  tile_miss;
-
-    always_comb begin
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        tile_miss[group] = two_valid_q && |two_miss_q[group*GROUP_CHANS+:GROUP_CHANS];
-      end
-    end
-
-    always_ff @(posedge core_clk or negedge core_rst_n) begin
-      if (!core_rst_n) begin
-        fail_q  <= '0;
-        found_q <= '0;
-      end else if (compare_clear) begin
-        fail_q  <= '0;
-        found_q <= '0;
-      end else if (two_valid_q) begin
-        fail_q  <= fail_q | two_miss_q;
-        found_q <= found_q | tile_miss;
-      end
-    end
-
-    always_ff @(posedge core_clk) begin
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        if (tile_miss[group] && !found_q[group]) begin
-          first_q[group] <= two_shift_q;
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        cmp_first_fail[group] = found_q[group] ? FIRST_FAIL_BITS'(first_q[group]) : '1;
-      end
-    end
-
-    assign cmp_fail = fail_q;
-    assign cmp_busy = one_valid_q || two_valid_q;
-
-`ifndef SYNTHESIS
-    // The checks read the reset as data, which lint reports as mixed use
-    // verilator lint_off SYNCASYNCNET
-    a_compare_known :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
-        {one_valid_q, two_valid_q, fail_q, found_q, compare_clear}
-    ));
-
-    a_compare_job_known :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        sample && tag_job.mode != CMP_OFF |-> !$isunknown(
-        tag_job
-    ));
-
-    a_expected_known :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        sample && tag_job.mode == CMP_EXPECTED |-> !$isunknown(
-        {sample_expected & tag_job.entry, sample_mask}
-    ));
-
-    a_compare_tiles :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n)
-        job_push && push_job.mode != CMP_OFF |-> tiles_any == regs.group_set && entry_any != '0);
-
-    logic [NUM_GROUPS-1:0] fail_tiles;
-
-    always_comb begin
-      for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-        fail_tiles[group] = |fail_q[group*GROUP_CHANS+:GROUP_CHANS];
-      end
-    end
-
-    a_first_fail_with_flags :
-    assert property (@(posedge core_clk) disable iff (!core_rst_n) fail_tiles == found_q);
-    // verilator lint_on SYNCASYNCNET
-`endif
+    ppr_scan_compare #(
+        .JOB_DEPTH(JOB_DEPTH)
+    ) u_compare (
+        .core_clk       (core_clk),
+        .core_rst_n     (core_rst_n),
+        .regs           (regs),
+        .job_push       (job_push),
+        .job_sel        (job.sel),
+        .job_bcast      (job_bcast),
+        .job_wr_ptr     (job_wr_ptr_q[JOB_PTR_W-1:0]),
+        .job_tag_ptr    (job_tag_ptr_q[JOB_PTR_W-1:0]),
+        .sample         (sample),
+        .sample_last    (sample_last),
+        .chan_scan_out  (chan_scan_out),
+        .sample_expected(sample_expected),
+        .sample_mask    (sample_mask),
+        .compare_clear  (compare_clear),
+        .cmp_fail       (cmp_fail),
+        .cmp_first_fail (cmp_first_fail),
+        .cmp_busy       (cmp_busy)
+    );
   end else begin : g_no_compare
     assign cmp_fail       = '0;
     assign cmp_first_fail = '1;
@@ -779,10 +573,6 @@ module ppr_scan_collect
   assert property (@(posedge core_clk) disable iff (!core_rst_n) released |-> owed_q != '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    extra_samples_q <= EXTRA_W'(EXTRA_SAMPLES) && OWED_W'(extra_count) == owed_extra);
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   sample |-> fifo_count < (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   fifo_count <= (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
 
   // Payload handshake
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
