@@ -12,12 +12,10 @@ module ppr_scan_shift
 
     // Tile functional clocks and train settings, read by the capture
     // controllers only, which a build may leave out
-    // verilator lint_off UNUSEDSIGNAL
     input logic [NUM_GROUPS-1:0] func_clk,
     input logic [NUM_GROUPS-1:0] func_rst_n,
     input logic [           1:0] pulses,
     input logic [           5:0] spacing,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Settings, static while a SCAN is in flight
     input logic [            3:0]                  divider,
@@ -62,633 +60,117 @@ module ppr_scan_shift
     output logic idle
 );
 
-  localparam int unsigned SHIFT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned DIV_W = 4;
-  localparam int unsigned TIMER_W = 12;
-  localparam int unsigned TILE_W = $clog2(NUM_GROUPS);
 
-  typedef enum logic [2:0] {
-    SEQ_IDLE   = 3'd0,
-    SEQ_LOW    = 3'd1,
-    SEQ_HIGH   = 3'd2,
-    SEQ_SHIFT  = 3'd3,
-    SEQ_WAIT   = 3'd4,
-    SEQ_RETURN = 3'd5
-  } seq_state_e;
+  // FIFO and sequencer
+  logic [       PTR_W:0] fifo_count;
+  logic [ NUM_CHANS-1:0] head_data;
+  logic                  head_last;
+  logic                  draining;
+  logic                  pop;
+  logic                  drain;
 
-  // ---------------------------------------------------------------------------
-  // Scan clock phase
-  // ---------------------------------------------------------------------------
-  // A scan cycle is D core cycles, phase 0 to D-1. Every output changes at
-  // the core edge that opens phase 0, chan_clk rises at the edge that opens
-  // phase 1, and the next scan cycle is planned in phase D-2.
-  logic [DIV_W-1:0] div_last;
-  logic [DIV_W-1:0] phase_q;
-  logic             plan_tick;
-  logic             apply_tick;
-
-  assign div_last   = divider < DIV_W'(2) ? DIV_W'(1) : divider - 1'b1;
-  assign plan_tick  = phase_q == div_last - 1'b1;
-  assign apply_tick = phase_q >= div_last;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= apply_tick ? '0 : phase_q + 1'b1;
-    end
-  end
+  // Sequencer and capture outcome
+  logic                  plan_tick;
+  logic                  apply_tick;
+  logic                  waiting;
+  logic [NUM_GROUPS-1:0] plan_start;
+  logic [NUM_GROUPS-1:0] cap_missing;
+  logic                  abandon;
+  logic                  ok;
+  logic                  abandoned;
 
   // ---------------------------------------------------------------------------
   // Shift FIFO
   // ---------------------------------------------------------------------------
-  // All channels shift together, so one pair of pointers serves every channel.
-  logic [ NUM_CHANS-1:0] fifo_q      [FIFO_DEPTH];
-  logic [FIFO_DEPTH-1:0] fifo_last_q;
-  logic [       PTR_W:0] wr_ptr_q;
-  logic [       PTR_W:0] rd_ptr_q;
-  logic [       PTR_W:0] fifo_count;
-  logic                  pop;
-  logic                  drop;
-  logic                  drain_q;
-
-  assign fifo_count = wr_ptr_q - rd_ptr_q;
-
-  always_ff @(posedge core_clk) begin
-    if (vec_valid) begin
-      fifo_q[wr_ptr_q[PTR_W-1:0]]      <= vec_data;
-      fifo_last_q[wr_ptr_q[PTR_W-1:0]] <= vec_last;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-    end else begin
-      wr_ptr_q <= wr_ptr_q + (PTR_W + 1)'(vec_valid);
-      rd_ptr_q <= rd_ptr_q + (PTR_W + 1)'(pop || drop);
-    end
-  end
-
-  assign vec_pop = pop || drop;
-
-  // Vectors of an abandoned SCAN are dropped at the core rate, up to the one
-  // tagged last.
-  assign drop = drain_q && fifo_count != '0;
+  ppr_scan_shift_fifo #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .core_clk  (core_clk),
+      .core_rst_n(core_rst_n),
+      .vec_valid (vec_valid),
+      .vec_data  (vec_data),
+      .vec_last  (vec_last),
+      .vec_pop   (vec_pop),
+      .pop       (pop),
+      .plan_tick (plan_tick),
+      .drain     (drain),
+      .fifo_count(fifo_count),
+      .head_data (head_data),
+      .head_last (head_last),
+      .draining  (draining)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  // One step per scan cycle plans the next one: SE low and its settle, the
-  // capture pulse, SE high and its settle, then the shifts. The update of a
-  // SCAN is owed to the scan cycle after its last edge, which carries no
-  // edge of its own but may already hold the next SCAN's SE low.
-  seq_state_e                  state_q;
-  seq_state_e                  state_d;
-  seq_state_e                  state_now;
-  logic       [     DIV_W-1:0] settle_q;
-  logic       [     DIV_W-1:0] settle_d;
-  logic       [     DIV_W-1:0] settle_now;
-  logic       [   SHIFT_W-1:0] shifts_q;
-  logic       [   SHIFT_W-1:0] shifts_d;
-  logic       [   SHIFT_W-1:0] shifts_now;
-  logic                        upd_owed_q;
-  logic                        upd_owed_d;
-  logic       [NUM_GROUPS-1:0] upd_tiles_q;
-  logic       [NUM_GROUPS-1:0] upd_tiles_d;
-  logic                        start;
-  logic                        done;
-  logic       [ NUM_CHANS-1:0] cur_sel;
-  logic       [NUM_GROUPS-1:0] cur_tiles;
-
-  // Capture handshakes
-  logic       [NUM_GROUPS-1:0] cap_acked;
-  logic       [NUM_GROUPS-1:0] cap_idle;
-  logic       [NUM_GROUPS-1:0] cap_missing;
-  logic       [   TIMER_W-1:0] timer_q;
-  logic       [   TIMER_W-1:0] timer_d;
-  logic       [   TIMER_W-1:0] timeout_eff;
-  logic                        ok_q;
-  logic                        ok_d;
-  logic                        abandoned_q;
-  logic                        abandoned_d;
-  logic                        abandon_d;
-  logic                        drain_d;
-  logic       [    TILE_W-1:0] missing_tile;
-  logic                        window_d;
-  logic       [NUM_GROUPS-1:0] start_d;
-  logic       [NUM_GROUPS-1:0] cancel_d;
-
-  // Plan of the next scan cycle
-  logic                        plan_shift_q;
-  logic                        plan_capture_q;
-  logic                        plan_last_q;
-  logic       [           7:0] plan_id_q;
-  logic       [NUM_GROUPS-1:0] plan_se_low_q;
-  logic       [NUM_GROUPS-1:0] plan_upd_q;
-  logic                        plan_window_q;
-  logic       [NUM_GROUPS-1:0] plan_start_q;
-  logic       [NUM_GROUPS-1:0] plan_cancel_q;
-  logic                        shift_d;
-  logic                        capture_d;
-  logic                        last_d;
-  logic       [NUM_GROUPS-1:0] se_low_d;
-  logic       [NUM_GROUPS-1:0] upd_d;
-
-  ppr_scan_select u_cur_select (
-      .id       (scan_id),
-      .entry    (entry),
-      .bcast    (bcast),
-      .group_set(group_set),
-      .sel      (cur_sel),
-      .tiles    (cur_tiles)
+  ppr_scan_shift_sequencer #(
+      .CFG       (CFG),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_sequencer (
+      .core_clk        (core_clk),
+      .core_rst_n      (core_rst_n),
+      .func_clk        (func_clk),
+      .func_rst_n      (func_rst_n),
+      .pulses          (pulses),
+      .spacing         (spacing),
+      .divider         (divider),
+      .se_settle       (se_settle),
+      .timeout         (timeout),
+      .entry           (entry),
+      .bcast           (bcast),
+      .group_set       (group_set),
+      .fifo_count      (fifo_count),
+      .head_data       (head_data),
+      .head_last       (head_last),
+      .draining        (draining),
+      .pop             (pop),
+      .drain           (drain),
+      .scan_valid      (scan_valid),
+      .scan_id         (scan_id),
+      .scan_capture    (scan_capture),
+      .scan_shift      (scan_shift),
+      .scan_update     (scan_update),
+      .scan_cycles     (scan_cycles),
+      .scan_job_done   (scan_job_done),
+      .scan_done       (scan_done),
+      .plan_tick       (plan_tick),
+      .apply_tick      (apply_tick),
+      .waiting         (waiting),
+      .plan_start      (plan_start),
+      .cap_missing     (cap_missing),
+      .abandon         (abandon),
+      .ok              (ok),
+      .abandoned       (abandoned),
+      .sample          (sample),
+      .shift_active    (shift_active),
+      .chan_clk        (chan_clk),
+      .chan_scan_in    (chan_scan_in),
+      .tile_scan_en    (tile_scan_en),
+      .tile_scan_update(tile_scan_update),
+      .idle            (idle)
   );
 
-  assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
-  assign cap_missing = cur_tiles & ~cap_acked;
-
-  always_comb begin
-    missing_tile = '0;
-    for (int tile = NUM_GROUPS - 1; tile >= 0; tile--) begin
-      if (cap_missing[tile]) begin
-        missing_tile = TILE_W'(tile);
-      end
-    end
-  end
-
-  always_comb begin
-    // An update alone waits out an update already owed, to keep the two apart
-    start      = state_q == SEQ_IDLE && scan_valid
-        && !(upd_owed_q && !scan_capture && !scan_shift && scan_update);
-    state_now = state_q;
-    settle_now = settle_q;
-    shifts_now = shifts_q;
-    if (start) begin
-      settle_now = '0;
-      shifts_now = SHIFT_W'(scan_cycles);
-      if (scan_capture) begin
-        state_now = SEQ_LOW;
-      end else if (scan_shift) begin
-        state_now = SEQ_SHIFT;
-      end
-    end
-    if (state_now == SEQ_HIGH && settle_now >= se_settle && scan_shift && scan_job_done) begin
-      state_now = SEQ_SHIFT;
-    end
-
-    state_d     = state_now;
-    settle_d    = settle_now;
-    shifts_d    = shifts_now;
-    upd_owed_d  = 1'b0;
-    upd_tiles_d = upd_tiles_q;
-    shift_d     = 1'b0;
-    capture_d   = 1'b0;
-    last_d      = 1'b0;
-    done        = 1'b0;
-    se_low_d    = plan_se_low_q;
-    upd_d       = upd_owed_q ? upd_tiles_q : '0;
-    timer_d     = timer_q;
-    ok_d        = ok_q;
-    abandoned_d = abandoned_q;
-    abandon_d   = 1'b0;
-    drain_d     = 1'b0;
-    window_d    = 1'b0;
-    start_d     = '0;
-    cancel_d    = '0;
-
-    // No capture and no shift: only an update, if any
-    if (start && !scan_capture && !scan_shift) begin
-      done = 1'b1;
-      if (scan_update) begin
-        upd_owed_d  = 1'b1;
-        upd_tiles_d = cur_tiles;
-      end
-    end
-
-    unique case (state_now)
-      SEQ_LOW: begin
-        se_low_d = plan_se_low_q | cur_tiles;
-        if (settle_now < se_settle) begin
-          settle_d = settle_now + 1'b1;
-        end else if (CFG.has_capture) begin
-          // The request may go out under an owed update, because its
-          // pulses follow the update strobe by several functional cycles.
-          start_d  = cur_tiles;
-          window_d = 1'b1;
-          timer_d  = TIMER_W'(1);
-          state_d  = SEQ_WAIT;
-        end else if (!upd_owed_q) begin
-          capture_d = 1'b1;
-          state_d   = SEQ_HIGH;
-          settle_d  = '0;
-          if (!scan_shift && scan_update) begin
-            upd_owed_d  = 1'b1;
-            upd_tiles_d = cur_tiles;
-          end
-        end
-      end
-      SEQ_WAIT: begin
-        se_low_d = plan_se_low_q | cur_tiles;
-        window_d = 1'b1;
-        if (cap_missing == '0) begin
-          // SE rises in the next scan cycle, which counts as the first one
-          // of its settle.
-          se_low_d = plan_se_low_q & ~cur_tiles;
-          window_d = 1'b0;
-          ok_d     = 1'b1;
-          settle_d = DIV_W'(1);
-          state_d  = SEQ_HIGH;
-          if (!scan_shift && scan_update) begin
-            upd_owed_d  = 1'b1;
-            upd_tiles_d = cur_tiles;
-          end
-        end else if (timer_q >= timeout_eff) begin
-          se_low_d    = plan_se_low_q & ~cur_tiles;
-          cancel_d    = cap_missing;
-          abandoned_d = 1'b1;
-          abandon_d   = 1'b1;
-          drain_d     = scan_shift;
-          settle_d    = DIV_W'(1);
-          state_d     = SEQ_RETURN;
-        end else begin
-          timer_d = timer_q + 1'b1;
-        end
-      end
-      SEQ_RETURN: begin
-        se_low_d = plan_se_low_q & ~cur_tiles;
-        window_d = 1'b1;
-        if (settle_now < se_settle) begin
-          settle_d = settle_now + 1'b1;
-        end else if (cap_idle == '1 && !drain_q && scan_job_done) begin
-          window_d = 1'b0;
-          done     = 1'b1;
-          state_d  = SEQ_IDLE;
-        end
-      end
-      SEQ_HIGH: begin
-        // Reached with the settle pending, or settled in a SCAN without shifts
-        se_low_d = plan_se_low_q & ~cur_tiles;
-        if (settle_now < se_settle) begin
-          settle_d = settle_now + 1'b1;
-        end else if (scan_job_done) begin
-          done    = 1'b1;
-          state_d = SEQ_IDLE;
-        end
-      end
-      SEQ_SHIFT: begin
-        se_low_d = plan_se_low_q & ~cur_tiles;
-        if (!upd_owed_q && fifo_count != '0 && scan_job_done) begin
-          shift_d  = 1'b1;
-          shifts_d = shifts_now - 1'b1;
-          if (shifts_now == SHIFT_W'(1)) begin
-            last_d  = 1'b1;
-            done    = 1'b1;
-            state_d = SEQ_IDLE;
-            if (scan_update) begin
-              upd_owed_d  = 1'b1;
-              upd_tiles_d = cur_tiles;
-            end
-          end
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  assign scan_done = plan_tick && done;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      timer_q     <= '0;
-      ok_q        <= 1'b0;
-      abandoned_q <= 1'b0;
-    end else if (plan_tick) begin
-      timer_q     <= timer_d;
-      ok_q        <= ok_d && !done;
-      abandoned_q <= abandoned_d && !done;
-    end
-  end
-
-  // Drain of an abandoned SCAN's vectors
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      drain_q <= 1'b0;
-    end else if (plan_tick && drain_d) begin
-      drain_q <= 1'b1;
-    end else if (drop && fifo_last_q[rd_ptr_q[PTR_W-1:0]]) begin
-      drain_q <= 1'b0;
-    end
-  end
-
-  // Timeout report
-  logic              abandon_q;
-  logic [TILE_W-1:0] timeout_tile_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      abandon_q      <= 1'b0;
-      timeout_tile_q <= '0;
-    end else begin
-      abandon_q <= plan_tick && abandon_d;
-      if (plan_tick && abandon_d) begin
-        timeout_tile_q <= missing_tile;
-      end
-    end
-  end
-
-  // The acknowledges are watched in every core cycle, so the job can go to
-  // the collector before the plan that raises SE, and the first shift is
-  // not held back by it. Until the requests are out the acknowledges still
-  // show the previous capture. They stay up until the next request, so once
-  // all are in, the capture can no longer time out and its done is final.
-  logic issued_q;
-  logic acked_all_q;
-  logic done_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      issued_q    <= 1'b0;
-      acked_all_q <= 1'b0;
-      done_q      <= 1'b0;
-    end else begin
-      issued_q    <= state_q == SEQ_WAIT && (issued_q || (apply_tick && plan_start_q != '0));
-      acked_all_q <= state_q == SEQ_WAIT && issued_q && cap_missing == '0;
-      done_q      <= state_q == SEQ_WAIT && issued_q && cap_missing == '0 && !acked_all_q;
-    end
-  end
-
-  assign capture_ok        = ok_q || acked_all_q;
-  assign capture_done      = done_q;
-  assign capture_abandoned = abandoned_q;
-  assign scan_abandon      = abandon_q;
-  assign capture_timeout   = abandon_q;
-  assign timeout_tile      = timeout_tile_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      state_q        <= SEQ_IDLE;
-      settle_q       <= '0;
-      shifts_q       <= '0;
-      upd_owed_q     <= 1'b0;
-      upd_tiles_q    <= '0;
-      plan_shift_q   <= 1'b0;
-      plan_capture_q <= 1'b0;
-      plan_last_q    <= 1'b0;
-      plan_id_q      <= '0;
-      plan_se_low_q  <= '0;
-      plan_upd_q     <= '0;
-      plan_window_q  <= 1'b0;
-      plan_start_q   <= '0;
-      plan_cancel_q  <= '0;
-    end else if (plan_tick) begin
-      state_q        <= state_d;
-      settle_q       <= settle_d;
-      shifts_q       <= shifts_d;
-      upd_owed_q     <= upd_owed_d;
-      upd_tiles_q    <= upd_tiles_d;
-      plan_shift_q   <= shift_d;
-      plan_capture_q <= capture_d;
-      plan_last_q    <= last_d;
-      plan_id_q      <= scan_id;
-      plan_se_low_q  <= se_low_d;
-      plan_upd_q     <= upd_d;
-      plan_window_q  <= window_d;
-      plan_start_q   <= start_d;
-      plan_cancel_q  <= cancel_d;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Scan cycle outputs
+  // Capture outcome
   // ---------------------------------------------------------------------------
-  logic [ NUM_CHANS-1:0] plan_sel;
-  logic [NUM_GROUPS-1:0] plan_tiles;
-  logic [ NUM_CHANS-1:0] chan_en_q;
-  logic                  chan_any_q;
-  logic [ NUM_CHANS-1:0] scan_in_q;
-  logic [NUM_GROUPS-1:0] se_low_q;
-  logic [NUM_GROUPS-1:0] upd_q;
-  logic                  shift_active_q;
-  logic                  sample_q;
-
-  ppr_scan_select u_plan_select (
-      .id       (plan_id_q),
-      .entry    (entry),
-      .bcast    (bcast),
-      .group_set(group_set),
-      .sel      (plan_sel),
-      .tiles    (plan_tiles)
+  ppr_scan_capture_outcome u_outcome (
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .plan_tick        (plan_tick),
+      .apply_tick       (apply_tick),
+      .waiting          (waiting),
+      .plan_start       (plan_start),
+      .cap_missing      (cap_missing),
+      .abandon          (abandon),
+      .ok               (ok),
+      .abandoned        (abandoned),
+      .capture_ok       (capture_ok),
+      .capture_abandoned(capture_abandoned),
+      .capture_done     (capture_done),
+      .scan_abandon     (scan_abandon),
+      .capture_timeout  (capture_timeout),
+      .timeout_tile     (timeout_tile)
   );
-
-  assign pop = apply_tick && plan_shift_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      chan_en_q      <= '0;
-      chan_any_q     <= 1'b0;
-      scan_in_q      <= '0;
-      se_low_q       <= '0;
-      upd_q          <= '0;
-      shift_active_q <= 1'b0;
-      sample_q       <= 1'b0;
-    end else begin
-      if (apply_tick) begin
-        chan_en_q      <= plan_shift_q || plan_capture_q || plan_window_q ? plan_sel : '0;
-        chan_any_q     <= plan_shift_q || plan_capture_q;
-        se_low_q       <= plan_se_low_q;
-        upd_q          <= plan_upd_q;
-        shift_active_q <= plan_shift_q;
-      end
-      if (pop) begin
-        scan_in_q <= fifo_q[rd_ptr_q[PTR_W-1:0]] & plan_sel;
-      end
-      sample_q <= plan_tick && shift_d;
-    end
-  end
-
-  assign sample           = sample_q;
-  assign shift_active     = shift_active_q;
-  assign chan_scan_in     = scan_in_q;
-  assign tile_scan_en     = ~se_low_q;
-  assign tile_scan_update = upd_q;
-
-  // ---------------------------------------------------------------------------
-  // Clock gates
-  // ---------------------------------------------------------------------------
-  // The scan clock pulses at the edge opening phase 1 of a scan cycle with an
-  // edge. The channel enables change at the edge opening phase 0, while the
-  // scan clock is low, so a channel gets whole pulses or none. With capture
-  // controllers every tile has its own scan clock gate behind its clock
-  // switch, and the channel enables hold still over the whole capture.
-  logic scan_pulse_en;
-
-  assign scan_pulse_en = chan_any_q && phase_q == '0;
-
-  if (CFG.has_capture) begin : g_capture
-    logic [NUM_GROUPS-1:0] tile_clk;
-
-    for (genvar tile = 0; tile < NUM_GROUPS; tile++) begin : g_tile
-      ppr_capture u_capture (
-          .core_clk     (core_clk),
-          .core_rst_n   (core_rst_n),
-          .pulses       (pulses),
-          .spacing      (spacing),
-          .start        (apply_tick && plan_start_q[tile]),
-          .cancel       (apply_tick && plan_cancel_q[tile]),
-          .scan_pulse_en(scan_pulse_en),
-          .acked        (cap_acked[tile]),
-          .idle         (cap_idle[tile]),
-          .func_clk     (func_clk[tile]),
-          .func_rst_n   (func_rst_n[tile]),
-          .tile_clk     (tile_clk[tile])
-      );
-    end
-
-    for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
-      ppr_clock_gate u_gate (
-          .clk    (tile_clk[chan/GROUP_CHANS]),
-          .en     (chan_en_q[chan]),
-          .test_en(1'b0),
-          .gclk   (chan_clk[chan])
-      );
-    end
-  end else begin : g_scan_clock
-    logic scan_clk;
-
-    assign cap_acked = '0;
-    assign cap_idle  = '1;
-
-    ppr_clock_gate u_scan_gate (
-        .clk    (core_clk),
-        .en     (scan_pulse_en),
-        .test_en(1'b0),
-        .gclk   (scan_clk)
-    );
-
-    for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
-      ppr_clock_gate u_gate (
-          .clk    (scan_clk),
-          .en     (chan_en_q[chan]),
-          .test_en(1'b0),
-          .gclk   (chan_clk[chan])
-      );
-    end
-  end
-
-  assign idle = state_q == SEQ_IDLE && !upd_owed_q && !plan_shift_q && !plan_capture_q
-      && plan_se_low_q == '0 && plan_upd_q == '0 && !chan_any_q && se_low_q == '0
-      && upd_q == '0 && fifo_count == '0 && !sample_q && !plan_window_q && chan_en_q == '0
-      && plan_start_q == '0 && plan_cancel_q == '0 && cap_idle == '1 && !drain_q;
-
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  logic [   SHIFT_W-1:0] shifts_seen_q;
-  logic                  apply_before_q;
-  logic [ NUM_CHANS-1:0] chan_en_before_q;
-  logic [ NUM_CHANS-1:0] scan_in_before_q;
-  logic [NUM_GROUPS-1:0] se_low_before_q;
-  logic [NUM_GROUPS-1:0] upd_before_q;
-  logic                  sel_known;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      shifts_seen_q <= '0;
-    end else if (plan_tick && shift_d) begin
-      shifts_seen_q <= last_d ? '0 : shifts_seen_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    apply_before_q   <= apply_tick;
-    chan_en_before_q <= chan_en_q;
-    scan_in_before_q <= scan_in_q;
-    se_low_before_q  <= se_low_q;
-    upd_before_q     <= upd_q;
-  end
-
-  assign sel_known = !$isunknown(plan_sel);
-
-  // The checks read the reset as data, which lint reports as mixed use
-  // verilator lint_off SYNCASYNCNET
-  a_fifo_no_overflow :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      vec_valid |-> fifo_count < (PTR_W + 1)'(FIFO_DEPTH));
-
-  a_fifo_no_underflow :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) pop |-> fifo_count != '0);
-
-  // Every SCAN takes exactly Cycle-Count vectors, its last one tagged.
-  a_exact_shift_count :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      plan_tick && last_d |-> shifts_seen_q + 1'b1 == SHIFT_W'(scan_cycles));
-
-  a_last_vector_matches :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      pop |-> fifo_last_q[rd_ptr_q[PTR_W-1:0]] == plan_last_q);
-
-  a_cycles_in_range :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      start && scan_shift |-> scan_cycles != '0
-          && scan_cycles <= 32'(MAX_PAYLOAD_FRAMES * COL_BITS));
-
-  // Clock enables, scan data and tile controls move only at scan cycle
-  // boundaries.
-  a_enable_at_boundary :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      chan_en_q !== chan_en_before_q |-> apply_before_q);
-
-  a_data_at_boundary :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      scan_in_q !== scan_in_before_q |-> apply_before_q);
-
-  a_tiles_at_boundary :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      se_low_q !== se_low_before_q || upd_q !== upd_before_q |-> apply_before_q);
-
-  // Two updates of one tile are separated by a cycle with the strobe low.
-  a_updates_apart :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      apply_tick |-> (upd_q & plan_upd_q) == '0);
-
-  a_no_edge_under_update :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) chan_any_q |-> upd_q == '0);
-
-  a_sample_before_shift :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      sample_q |-> apply_tick && plan_shift_q);
-
-  a_scan_selects :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      start && (scan_capture || scan_shift) |-> cur_sel != '0);
-
-  a_capture_build :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      CFG.has_capture ? !plan_capture_q : state_q != SEQ_WAIT && state_q != SEQ_RETURN);
-
-  a_no_scan_edge_in_capture :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) chan_any_q |-> cap_idle == '1);
-
-  // One capture outcome per capturing SCAN, and a done is never followed by
-  // an abandon of the same SCAN
-  a_done_or_abandon :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) !(done_q && abandon_q));
-
-  a_no_abandon_after_done :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      plan_tick && acked_all_q |-> !abandon_d);
-
-  a_drain_alone :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) drain_q |-> !pop);
-
-  a_select_known :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      plan_shift_q || plan_capture_q |-> sel_known && plan_tiles != '0);
-  // verilator lint_on SYNCASYNCNET
-`endif
 
 endmodule
