@@ -3,6 +3,7 @@
 // =============================================================================
 module ppr_cmd_exec
   import ppr_pkg::*;
+  import ppr_cmd_exec_pkg::*;
 #(
     parameter ppr_cfg_t CFG = CFG_BUILD
 ) (
@@ -53,9 +54,6 @@ module ppr_cmd_exec
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
-  localparam int unsigned DEPTH = 8;
-  localparam int unsigned AW = $clog2(DEPTH);
-  localparam int unsigned CW = AW + 1;
   // Cycles after a transfer to the scan engine before scan_idle is believed,
   // covering the engine's own registers and the popcount pipeline.
   localparam int unsigned IDLE_GUARD = 4;
@@ -63,21 +61,8 @@ module ppr_cmd_exec
   // Cycles after a grant before the registers are believed applied
   localparam int unsigned APPLY_WAIT = 2;
   localparam int unsigned APPLY_W = $clog2(APPLY_WAIT + 1);
-  localparam int unsigned CHS_BEATS = 3;
-  localparam int unsigned CHS_COLS = CHS_BEATS * WORD_COLS;
   localparam int unsigned ENTRY_W = $clog2(NUM_GROUPS + 1);
-  localparam int unsigned RESP_LEN_W = $clog2(CHS_COLS + 1);
   localparam logic [WORD_COLS-1:0] PAYLOAD_FIRST_COLS = 8'b1111_1000;
-  localparam int unsigned RESP_DEPTH = 4;
-  localparam int unsigned RESP_AW = $clog2(RESP_DEPTH);
-  localparam int unsigned RESP_CW = RESP_AW + 1;
-
-  typedef struct packed {
-    rec_kind_e           kind;
-    logic [COL_BITS-1:0] s_col;
-    logic [COL_BITS-1:0] col1;
-    logic [COL_BITS-1:0] col2;
-  } header_t;
 
   typedef enum logic [2:0] {
     ST_HEAD,
@@ -87,12 +72,6 @@ module ppr_cmd_exec
     ST_CHS_WAIT,
     ST_CHS_WRITE
   } state_e;
-
-  typedef enum logic [1:0] {
-    EMIT_ONE,
-    EMIT_FIELDS,
-    EMIT_CHS
-  } emit_e;
 
   function automatic logic [31:0] be32(logic [31:0] col);
     return {col[7:0], col[15:8], col[23:16], col[31:24]};
@@ -113,83 +92,37 @@ module ppr_cmd_exec
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Beat FIFO and header queue
+  // Record queue
   // ---------------------------------------------------------------------------
-  // Headers are taken as beats arrive, so the next SCAN is checked and handed
-  // over while the one before still streams its payload.
-  rec_beat_t [DEPTH-1:0] beat_q;
-  header_t   [DEPTH-1:0] header_q;
-  logic      [   AW-1:0] beat_head_q;
-  logic      [   AW-1:0] beat_tail_q;
-  logic      [   CW-1:0] beat_count_q;
-  logic      [   AW-1:0] header_head_q;
-  logic      [   AW-1:0] header_tail_q;
-  logic      [   CW-1:0] header_count_q;
-  logic      [   CW-1:0] packet_count_q;
+  logic      beat_pop;
+  logic      header_pop;
+  rec_beat_t head_beat;
+  logic      head_beat_valid;
+  header_t   head;
+  header_t   next;
+  logic      head_valid;
+  logic      next_valid;
+  logic      packet_queued;
 
-  logic                  beat_push;
-  logic                  beat_pop;
-  logic                  header_pop;
-  rec_beat_t             head_beat;
-  logic                  head_beat_valid;
-  header_t               head;
-  header_t               next;
-  logic                  head_valid;
-  logic                  next_valid;
-
-  // A CH-SELECT keeps its header after its beats have left, so the header
-  // queue is checked for room as well.
-  assign rec_ready       = beat_count_q < CW'(DEPTH) && header_count_q < CW'(DEPTH);
-  assign beat_push       = rec_valid && rec_ready;
-  assign head_beat       = beat_q[beat_head_q];
-  assign head_beat_valid = beat_count_q != '0;
-  assign head            = header_q[header_head_q];
-  assign next            = header_q[header_head_q+1'b1];
-  assign head_valid      = header_count_q != '0 && head_beat_valid;
-  assign next_valid      = header_count_q >= CW'(2);
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      beat_head_q    <= '0;
-      beat_tail_q    <= '0;
-      beat_count_q   <= '0;
-      header_head_q  <= '0;
-      header_tail_q  <= '0;
-      header_count_q <= '0;
-      packet_count_q <= '0;
-    end else begin
-      if (beat_push) begin
-        beat_tail_q <= beat_tail_q + 1'b1;
-      end
-      if (beat_pop) begin
-        beat_head_q <= beat_head_q + 1'b1;
-      end
-      beat_count_q <= beat_count_q + CW'(beat_push) - CW'(beat_pop);
-      if (beat_push && rec.beat.first) begin
-        header_tail_q <= header_tail_q + 1'b1;
-      end
-      if (header_pop) begin
-        header_head_q <= header_head_q + 1'b1;
-      end
-      header_count_q <= header_count_q + CW'(beat_push && rec.beat.first) - CW'(header_pop);
-      packet_count_q <= packet_count_q + CW'(beat_push && rec.beat.first && rec.kind == REC_PACKET) -
-          CW'(header_pop && head.kind == REC_PACKET);
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (beat_push) begin
-      beat_q[beat_tail_q] <= rec;
-    end
-    if (beat_push && rec.beat.first) begin
-      header_q[header_tail_q] <= '{
-          kind: rec.kind,
-          s_col: rec.beat.data[0+:COL_BITS],
-          col1: rec.beat.data[COL_BITS+:COL_BITS],
-          col2: rec.beat.data[2*COL_BITS+:COL_BITS]
-      };
-    end
-  end
+  ppr_cmd_record_queue #(
+      .record_t       (rec_beat_t),
+      .record_header_t(header_t)
+  ) u_records (
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .rec_valid      (rec_valid),
+      .rec            (rec),
+      .rec_ready      (rec_ready),
+      .beat_pop       (beat_pop),
+      .header_pop     (header_pop),
+      .head_beat      (head_beat),
+      .head_beat_valid(head_beat_valid),
+      .head           (head),
+      .next           (next),
+      .head_valid     (head_valid),
+      .next_valid     (next_valid),
+      .packet_queued  (packet_queued)
+  );
 
   // ---------------------------------------------------------------------------
   // Layout check
@@ -218,32 +151,15 @@ module ppr_cmd_exec
   assign start_block = !head_issued_q && (apply_block || bridge_busy_q || capture_pending_q ||
                                           raw_wait_q || raw_active);
 
-  logic check_head;
-  logic check_next;
-  logic [COL_BITS-1:16] check_s_col;
-  logic [COL_BITS-1:0] check_col1;
-  logic [COL_BITS-1:0] check_col2;
-  logic check_pass;
-  logic [FRAMES_BITS-1:0] check_resp_frames;
-
-  typedef struct packed {
-    logic                    target;
-    logic [7:0]              id;
-    logic [FRAMES_BITS-1:0]  frames;
-    logic [31:0]             cycles;
-    logic [1:0]              ilv;
-    logic [ROUND_BITS_W-1:0] round_bits;
-    logic [NUM_GROUPS-1:0]   group_set;
-    logic [1:0]              compare_mode;
-    logic                    bridge_entry;
-    sel_count_t              counts;
-  } check_in_t;
-
-  check_in_t       check_in;
-  check_in_t       check_in_q;
-  logic            check_change;
-  logic      [1:0] stable_q;
-  logic            check_done;
+  logic                        check_head;
+  logic                        check_next;
+  logic      [  COL_BITS-1:16] check_s_col;
+  logic      [   COL_BITS-1:0] check_col1;
+  logic      [   COL_BITS-1:0] check_col2;
+  logic                        check_pass;
+  logic      [FRAMES_BITS-1:0] check_resp_frames;
+  check_in_t                   check_in;
+  logic                        check_done;
 
   assign check_head = state_q == ST_HEAD && head_valid && is_scan(
       head.kind, head.s_col[15:8]
@@ -273,96 +189,57 @@ module ppr_cmd_exec
     check_in.counts       = sel_count;
   end
 
-  assign check_change = check_in != check_in_q;
-  // The layout check has three register stages, so its result belongs to the
-  // inputs once they have been steady for three cycles.
-  assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      check_in_q <= '0;
-      stable_q   <= '0;
-    end else begin
-      check_in_q <= check_in;
-      if (check_change || !(check_head || check_next)) begin
-        stable_q <= '0;
-      end else if (stable_q != 2'd3) begin
-        stable_q <= stable_q + 1'b1;
-      end
-    end
-  end
-
-  ppr_cmd_layout #(
-      .CFG(CFG)
-  ) u_layout (
-      .core_clk    (core_clk),
-      .core_rst_n  (core_rst_n),
-      .id          (check_in.id),
-      .frames      (check_in.frames),
-      .cycles      (check_in.cycles),
-      .ilv         (ilv),
-      .round_bits  (round_bits),
-      .group_set   (group_set),
-      .compare_mode(compare_mode),
-      .bridge_entry(bridge_entry_q),
-      .sel_count   (sel_count),
-      .pass        (check_pass),
-      .resp_frames (check_resp_frames)
+  ppr_cmd_scan_check #(
+      .CFG    (CFG),
+      .check_t(check_in_t)
+  ) u_check (
+      .core_clk         (core_clk),
+      .core_rst_n       (core_rst_n),
+      .check_head       (check_head),
+      .check_next       (check_next),
+      .check_in         (check_in),
+      .tables_pending   (tables_pending_q),
+      .check_done       (check_done),
+      .check_pass       (check_pass),
+      .check_resp_frames(check_resp_frames)
   );
 
   // ---------------------------------------------------------------------------
   // Response queue
   // ---------------------------------------------------------------------------
-  // Response headers wait here in record order, so the next SCAN is handed
-  // over while the TX side still frames the SCANR payload before it.
-  typedef struct packed {
-    emit_e                  mode;
-    logic [RESP_LEN_W-1:0]  len;
-    logic [COL_BITS-1:0]    col0;
-    logic [COL_BITS-1:0]    col1;
-    logic [COL_BITS-1:0]    col2;
-    logic [FRAMES_BITS-1:0] frames;
-  } resp_entry_t;
+  logic        [CHS_BEATS-1:0][WORD_BITS-1:0] chs_q;
+  logic        [ CHS_COLS-1:0][ COL_BITS-1:0] chs_cols;
+  resp_entry_t                                resp_new;
+  logic                                       resp_push;
+  logic                                       resp_drop;
+  logic                                       resp_room;
+  logic                                       resp_empty;
+  logic                                       chs_queued;
+  logic                                       emit_load;
+  emit_e                                      emit_load_mode;
 
-  resp_entry_t [RESP_DEPTH-1:0]                resp_q;
-  logic        [   RESP_AW-1:0]                resp_head_q;
-  logic        [   RESP_AW-1:0]                resp_tail_q;
-  logic        [   RESP_CW-1:0]                resp_count_q;
-  logic        [RESP_LEN_W-1:0]                emit_index_q;
-  logic                                        chs_queued_q;
-  logic        [ CHS_BEATS-1:0][WORD_BITS-1:0] chs_q;
-  logic        [  CHS_COLS-1:0][ COL_BITS-1:0] chs_cols;
-  resp_entry_t                                 emit;
-  resp_entry_t                                 resp_new;
-  logic                                        resp_push;
-  logic                                        resp_pop;
-  logic                                        resp_drop;
-  logic                                        resp_room;
-  logic                                        resp_empty;
-  logic                                        emit_last;
+  assign chs_cols = chs_q;
 
-  assign chs_cols   = chs_q;
-  assign emit       = resp_q[resp_head_q];
-  assign emit_last  = emit_index_q == emit.len - 1'b1;
-  assign resp_room  = resp_count_q != RESP_CW'(RESP_DEPTH);
-  assign resp_empty = resp_count_q == '0;
-
-  // The SCANR of a capturing SCAN is the newest entry, and it waits until the
-  // engine reports the capture done or abandoned.
-  assign resp_valid = !resp_empty && !(capture_pending_q && resp_count_q == RESP_CW'(1));
-  assign resp_pop   = resp_valid && resp_ready && emit_last;
-
-  always_comb begin
-    resp.last         = emit_last;
-    resp.payload_cols = (emit_index_q == '0 && emit.mode == EMIT_FIELDS) ? emit.frames : '0;
-    if (emit_index_q == '0) begin
-      resp.data = emit.col0;
-    end else if (emit.mode == EMIT_FIELDS) begin
-      resp.data = (emit_index_q == RESP_LEN_W'(1)) ? emit.col1 : emit.col2;
-    end else begin
-      resp.data = chs_cols[32'(emit_index_q)%CHS_COLS];
-    end
-  end
+  ppr_cmd_response_queue #(
+      .entry_t   (resp_entry_t),
+      .response_t(resp_col_t)
+  ) u_responses (
+      .core_clk       (core_clk),
+      .core_rst_n     (core_rst_n),
+      .resp_push      (resp_push),
+      .resp_new       (resp_new),
+      .resp_drop      (resp_drop),
+      .emit_load      (emit_load),
+      .emit_load_mode (emit_load_mode),
+      .capture_pending(capture_pending_q),
+      .chs_cols       (chs_cols),
+      .resp_valid     (resp_valid),
+      .resp           (resp),
+      .resp_ready     (resp_ready),
+      .resp_room      (resp_room),
+      .resp_empty     (resp_empty),
+      .chs_queued     (chs_queued)
+  );
 
   // ---------------------------------------------------------------------------
   // Scan engine hand-over
@@ -409,8 +286,6 @@ module ppr_cmd_exec
   logic                    done;
   state_e                  state_next;
   logic                    hold_next;
-  logic                    emit_load;
-  emit_e                   emit_load_mode;
   logic   [  COL_BITS-1:0] emit_load_col0;
   logic   [RESP_LEN_W-1:0] emit_load_len;
   logic                    tap_reset;
@@ -520,7 +395,7 @@ module ppr_cmd_exec
                 end
               end
               CMD_CHSELECT: begin
-                if (!chs_queued_q) begin
+                if (!chs_queued) begin
                   gather     = 1'b1;
                   beat_pop   = 1'b1;
                   state_next = head_beat.beat.last ? ST_CHS_WAIT : ST_GATHER;
@@ -633,12 +508,6 @@ module ppr_cmd_exec
     end
   end
 
-  always_ff @(posedge core_clk) begin
-    if (resp_push) begin
-      resp_q[resp_tail_q] <= resp_new;
-    end
-  end
-
   // Table writes, one entry per cycle
   assign chsel_valid = state_q == ST_CHS_WRITE;
 
@@ -679,11 +548,6 @@ module ppr_cmd_exec
       desc_next_q       <= 1'b0;
       scan_desc_valid   <= 1'b0;
       scan_desc         <= '0;
-      resp_head_q       <= '0;
-      resp_tail_q       <= '0;
-      resp_count_q      <= '0;
-      emit_index_q      <= '0;
-      chs_queued_q      <= 1'b0;
       entry_q           <= '0;
       gather_q          <= '0;
       chs_q             <= '0;
@@ -781,25 +645,6 @@ module ppr_cmd_exec
         tables_pending_q <= 1'b0;
       end
 
-      // Response queue, the newest entry dropped when its capture is abandoned
-      if (resp_valid && resp_ready) begin
-        emit_index_q <= emit_last ? '0 : emit_index_q + 1'b1;
-      end
-      if (resp_push) begin
-        resp_tail_q <= resp_tail_q + 1'b1;
-      end else if (resp_drop) begin
-        resp_tail_q <= resp_tail_q - 1'b1;
-      end
-      if (resp_pop) begin
-        resp_head_q <= resp_head_q + 1'b1;
-      end
-      resp_count_q <= resp_count_q + RESP_CW'(resp_push) - RESP_CW'(resp_drop) - RESP_CW'(resp_pop);
-      if (emit_load && emit_load_mode == EMIT_CHS) begin
-        chs_queued_q <= 1'b1;
-      end else if (resp_pop && emit.mode == EMIT_CHS) begin
-        chs_queued_q <= 1'b0;
-      end
-
       // RAW waits for its loop to start and then to end
       if (raw_taken) begin
         raw_wait_q <= 1'b1;
@@ -832,7 +677,7 @@ module ppr_cmd_exec
   assign error_hold = hold_q;
   // Markers produce no response, so they are left out of the busy flag. The
   // beats of a packet are queued only while its header is.
-  assign busy       = packet_count_q != '0 || !resp_empty || state_q != ST_HEAD ||
+  assign busy       = packet_queued || !resp_empty || state_q != ST_HEAD ||
       scan_desc_valid || bridge_job_valid || bridge_busy_q;
 
   // ---------------------------------------------------------------------------
@@ -845,13 +690,6 @@ module ppr_cmd_exec
   endclocking
   default disable iff (!core_rst_n);
 
-  assert property (beat_count_q <= CW'(DEPTH));
-  assert property (header_count_q <= beat_count_q + 1'b1);
-  assert property (header_count_q <= CW'(DEPTH));
-  assert property (packet_count_q <= header_count_q);
-  assert property (beat_count_q != '0 && head_beat.kind == REC_PACKET |-> packet_count_q != '0);
-  assert property (beat_pop |-> head_beat_valid);
-  assert property (header_pop |-> header_count_q != '0);
   // The FIFO head always starts the head record when a record begins
   assert property (state_q == ST_HEAD && head_beat_valid |-> head_beat.beat.first);
   assert property (state_q == ST_HEAD && head_valid |-> head_beat.kind == head.kind);
@@ -865,7 +703,6 @@ module ppr_cmd_exec
   assert property (bridge_pay_valid && !bridge_pay_ready |=> bridge_pay_valid && $stable(
       bridge_pay
   ));
-  assert property (resp_valid && !resp_ready |=> resp_valid && $stable(resp));
   // One hand-over per check, and a descriptor before its payload
   assert property (!(issue && reject));
   assert property (issue |-> !scan_desc_valid);
@@ -885,11 +722,7 @@ module ppr_cmd_exec
   assert property (capture_done |-> capture_pending_q && !scan_abandon);
   assert property (capture_pending_q |-> !issue);
   // Response queue
-  assert property (resp_count_q <= RESP_CW'(RESP_DEPTH));
-  assert property (resp_push |-> resp_room);
   assert property (!(issue && emit_load));
-  assert property (resp_drop |-> !resp_empty && !resp_push);
-  assert property (resp_pop && emit.mode == EMIT_CHS |-> chs_queued_q);
   assert property (bridge_pay_valid |-> bridge_busy_q);
   assert property (chsel_valid |-> 32'(chsel.group) <= NUM_GROUPS || chsel.group == GROUP_BCAST);
 `endif

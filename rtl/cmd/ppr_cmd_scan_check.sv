@@ -1,0 +1,69 @@
+// =============================================================================
+// ppr_cmd_scan_check.sv : settled layout check of one SCAN header
+// =============================================================================
+module ppr_cmd_scan_check
+  import ppr_pkg::*;
+  import ppr_cmd_exec_pkg::*;
+#(
+    parameter ppr_cfg_t CFG     = CFG_BUILD,
+    parameter type      check_t = check_in_t
+) (
+    input  logic                     core_clk,
+    input  logic                     core_rst_n,
+    input  logic                     check_head,
+    input  logic                     check_next,
+    input  check_t                   check_in,
+    input  logic                     tables_pending,
+    output logic                     check_done,
+    output logic                     check_pass,
+    output logic   [FRAMES_BITS-1:0] check_resp_frames
+);
+
+  // ---------------------------------------------------------------------------
+  // Settling
+  // ---------------------------------------------------------------------------
+  check_t       check_in_q;
+  logic         check_change;
+  logic   [1:0] stable_q;
+
+  assign check_change = check_in != check_in_q;
+  // The layout check has three register stages, so its result belongs to the
+  // inputs once they have been steady for three cycles.
+  assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      check_in_q <= '0;
+      stable_q   <= '0;
+    end else begin
+      check_in_q <= check_in;
+      if (check_change || !(check_head || check_next)) begin
+        stable_q <= '0;
+      end else if (stable_q != 2'd3) begin
+        stable_q <= stable_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Layout check
+  // ---------------------------------------------------------------------------
+  ppr_cmd_layout #(
+      .CFG(CFG)
+  ) u_layout (
+      .core_clk    (core_clk),
+      .core_rst_n  (core_rst_n),
+      .id          (check_in.id),
+      .frames      (check_in.frames),
+      .cycles      (check_in.cycles),
+      .ilv         (check_in.ilv),
+      .round_bits  (check_in.round_bits),
+      .group_set   (check_in.group_set),
+      .compare_mode(check_in.compare_mode),
+      .bridge_entry(check_in.bridge_entry),
+      .sel_count   (check_in.counts),
+      .pass        (check_pass),
+      .resp_frames (check_resp_frames)
+  );
+
+endmodule
