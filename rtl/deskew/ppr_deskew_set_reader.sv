@@ -1,0 +1,349 @@
+// =============================================================================
+// ppr_deskew_set_reader.sv : lane positions, BOND sets and set reads
+// =============================================================================
+module ppr_deskew_set_reader
+  import ppr_pkg::*;
+#(
+    parameter  type         entry_t,
+    parameter  type         block_cols_t,
+    localparam int unsigned WORD_BLOCKS    = WORD_COLS / BLOCK_COLS,
+    localparam int unsigned BLOCK_IDX_BITS = $clog2(WORD_BLOCKS),
+    localparam int unsigned LANE_BITS      = $clog2(NUM_LANES)
+) (
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // Mode
+    input logic                 mode_x1,
+    input logic                 restart,
+    input logic [NUM_LANES-1:0] lane_active,
+    input logic [NUM_LANES-1:0] locked,
+
+    // Lane FIFOs
+    input  logic   [NUM_LANES-1:0]      overflow,
+    input  logic   [NUM_LANES-1:0]      head_valid,
+    input  entry_t [NUM_LANES-1:0]      head,
+    input  logic   [NUM_LANES-1:0]      next_valid,
+    input  entry_t [NUM_LANES-1:0]      next,
+    output logic   [NUM_LANES-1:0][1:0] pop,
+
+    // Alignment
+    input  logic                                aligned_q,
+    input  logic                                lane_loss,
+    input  logic                                read_enable,
+    input  logic [LANE_BITS-1:0]                first_lane,
+    input  logic [NUM_LANES-1:0][LANE_BITS-1:0] lane_map_q,
+    output logic [NUM_LANES-1:0][LANE_BITS-1:0] bond_map,
+    output logic                                set_loss,
+    output logic                                align_now,
+
+    // Word assembly
+    input  logic        [BLOCK_IDX_BITS-1:0] blocks_q,
+    output block_cols_t [   WORD_BLOCKS-1:0] in_blocks,
+    output logic                             take,
+    output logic                             split,
+    output link_e                            evt
+);
+
+  typedef logic [LANE_BITS-1:0] lane_idx_t;
+
+  // ---------------------------------------------------------------------------
+  // Lane positions
+  // ---------------------------------------------------------------------------
+  // Position 0 of a lane is its unused deletion mark or else its head, and
+  // position 1 the entry after that. A set is the same position on every
+  // active lane.
+  logic [NUM_LANES-1:0] virt_used_q;
+  logic [NUM_LANES-1:0] virt_used_d;
+  logic [NUM_LANES-1:0] virt;
+  logic [NUM_LANES-1:0] pos0_idle;
+  logic [NUM_LANES-1:0] pos0_control;
+  logic [NUM_LANES-1:0] pos1_valid;
+  logic [NUM_LANES-1:0] pos1_idle;
+  logic [NUM_LANES-1:0] pos1_bond;
+  logic [NUM_LANES-1:0] pos1_control;
+  logic [NUM_LANES-1:0] is_bond;
+  logic [NUM_LANES-1:0] bond_wait;
+  logic [NUM_LANES-1:0] bond_good;
+  logic [NUM_LANES-1:0] lane_ok;
+
+  function automatic logic is_control(link_e link, logic bond_head);
+    return bond_head || link inside {LINK_XOFF, LINK_XON, LINK_CLEAR};
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      virt[l] = head_valid[l] && head[l].idle_before && !virt_used_q[l];
+      pos0_idle[l] = virt[l] || head[l].link == LINK_IDLE;
+      pos1_valid[l] = virt[l] ? head_valid[l] : next_valid[l];
+      pos1_idle[l]  = virt[l] ? head[l].link == LINK_IDLE
+                              : next[l].idle_before || next[l].link == LINK_IDLE;
+      pos1_bond[l] = virt[l] ? head[l].bond_head : next[l].bond_head && !next[l].idle_before;
+      pos0_control[l] = !virt[l] && is_control(head[l].link, head[l].bond_head);
+      pos1_control[l] = virt[l] ? is_control(head[l].link, head[l].bond_head) :
+          is_control(next[l].link, next[l].bond_head) && !next[l].idle_before;
+      is_bond[l] = head_valid[l] && head[l].bond_head && next_valid[l] && next[l].bond_tail;
+      bond_wait[l] = head_valid[l] && head[l].bond_head && !next_valid[l];
+      bond_good[l] = head[l].bond_good;
+      lane_ok[l] = head_valid[l] || !lane_active[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BOND set check
+  // ---------------------------------------------------------------------------
+  // The LANE fields of the active lanes must be 0 to n-1, each once. The lane
+  // map gives the physical lane of each logical lane.
+  logic bond_set_good;
+
+  always_comb begin
+    automatic logic [NUM_LANES-1:0] seen = '0;
+    automatic logic                 in_range = 1'b1;
+    automatic logic                 crc_ok = 1'b1;
+    for (int unsigned k = 0; k < NUM_LANES; k++) begin
+      bond_map[k] = lane_active[k] ? '0 : lane_idx_t'(k);
+    end
+    for (int unsigned p = 0; p < NUM_LANES; p++) begin
+      automatic logic [7:0] field = head[p].col[0].data[31:24];
+      if (lane_active[p]) begin
+        if (field >= 8'(NUM_LANES) || !lane_active[field[LANE_BITS-1:0]]) begin
+          in_range = 1'b0;
+        end
+        seen[field[LANE_BITS-1:0]] = 1'b1;
+        crc_ok &= bond_good[p];
+      end
+      for (int unsigned k = 0; k < NUM_LANES; k++) begin
+        if (lane_active[p] && field[LANE_BITS-1:0] == lane_idx_t'(k)) begin
+          bond_map[k] |= lane_idx_t'(p);
+        end
+      end
+    end
+    bond_set_good = crc_ok && in_range && seen == lane_active;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set selection
+  // ---------------------------------------------------------------------------
+  // Only the BOND tail flag of the second entry is read
+  // verilator lint_off UNUSEDSIGNAL
+  entry_t                 first_head;
+  entry_t                 first_next;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   first_head_valid;
+  logic                   first_next_valid;
+  logic                   use_pos1;
+  entry_t [NUM_LANES-1:0] data;
+
+  assign first_head       = head[first_lane];
+  assign first_next       = next[first_lane];
+  assign first_head_valid = head_valid[first_lane];
+  assign first_next_valid = next_valid[first_lane];
+
+  // A bonded IDLE set (any IDLE in the set, so a damaged member goes too) is
+  // removed in the same cycle as the set behind it, unless that one is a BOND
+  // set, so removal never costs a cycle. IDLE beside a BOND packet or another
+  // link word is a split set, which only a lane out of place produces.
+  logic heads_ready;
+  logic set0_idle;
+  logic set0_mixed;
+  logic set1_ready;
+  logic set1_idle;
+  logic set1_bond;
+  logic set1_mixed;
+  logic bonded_read;
+
+  assign heads_ready = &lane_ok;
+  assign set0_idle = (pos0_idle & lane_active) != '0;
+  assign set1_ready = (pos1_valid | ~lane_active) == '1;
+  assign set1_idle = (pos1_idle & lane_active) != '0;
+  assign set1_bond = (pos1_bond & lane_active) != '0;
+  assign set0_mixed = set0_idle && (pos0_control & lane_active) != '0;
+  assign set1_mixed = set1_idle && (pos1_control & lane_active) != '0;
+  assign bonded_read = !mode_x1 && !restart && aligned_q && !lane_loss && heads_ready;
+  assign use_pos1    = bonded_read && set0_idle && !set0_mixed && set1_ready && !set1_mixed
+                       && (set1_idle || !set1_bond);
+
+  // The entry of each lane that the data set uses
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      data[l] = (use_pos1 && !virt[l]) ? next[l] : head[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read
+  // ---------------------------------------------------------------------------
+  logic [NUM_LANES-1:0] popping;
+
+  always_comb begin
+    automatic logic [NUM_LANES-1:0] link_lanes = '0;
+    automatic logic [NUM_LANES-1:0] same_link = '0;
+    automatic logic                 data_set = 1'b0;
+    pop         = '0;
+    take        = 1'b0;
+    split       = 1'b0;
+    evt         = LINK_NONE;
+    set_loss    = 1'b0;
+    align_now   = 1'b0;
+    virt_used_d = virt_used_q;
+
+    if (mode_x1) begin
+      // x1: lane 0 alone
+      if (read_enable && first_head_valid) begin
+        if (first_head.link != LINK_NONE) begin
+          pop[first_lane] = 2'd1;
+          evt             = first_head.link;
+          split           = blocks_q != '0;
+        end else if (first_head.bond_head) begin
+          // The first BOND block waits until the block behind it is known
+          if (first_next_valid && first_next.bond_tail) begin
+            pop[first_lane] = 2'd2;
+            split           = blocks_q != '0;
+            if (first_head.bond_good && first_head.col[0].data[31:24] == 8'h00) begin
+              evt = LINK_BOND;
+            end
+          end else if (first_next_valid) begin
+            pop[first_lane] = 2'd1;
+            take            = 1'b1;
+          end
+        end else begin
+          pop[first_lane] = 2'd1;
+          take            = 1'b1;
+        end
+      end
+    end else if (!restart && !aligned_q) begin
+      // Bonded search: each lane drops everything ahead of a whole BOND packet
+      // and holds the packet until every active lane has one. Two entries go
+      // per cycle where possible, so a backlog left from the last alignment
+      // drains and no lane reaches its BOND packet late. A packet whose set
+      // missed a lane is held until its FIFO overflows and is emptied, which
+      // the spacing of BOND sets lets happen before the next set arrives.
+      if ((is_bond | ~lane_active) == '1 && (locked | ~lane_active) == '1) begin
+        for (int unsigned l = 0; l < NUM_LANES; l++) begin
+          pop[l] = lane_active[l] ? 2'd2 : 2'd0;
+        end
+        if (bond_set_good) begin
+          align_now = 1'b1;
+          evt       = LINK_BOND;
+        end
+      end else begin
+        for (int unsigned l = 0; l < NUM_LANES; l++) begin
+          if (lane_active[l] && head_valid[l] && !is_bond[l] && !bond_wait[l]) begin
+            pop[l] = (next_valid[l] && !next[l].bond_head) ? 2'd2 : 2'd1;
+          end
+        end
+      end
+      virt_used_d = '0;
+    end else if (bonded_read) begin
+      // Bonded and aligned
+      if (set0_mixed) begin
+        set_loss = 1'b1;
+      end else if (set0_idle) begin
+        if (use_pos1) begin
+          data_set = !set1_idle;
+          for (int unsigned l = 0; l < NUM_LANES; l++) begin
+            if (lane_active[l]) begin
+              pop[l] = (virt[l] || next[l].idle_before) ? 2'd1 : 2'd2;
+              virt_used_d[l] = !virt[l] && next[l].idle_before;
+            end
+          end
+        end else begin
+          for (int unsigned l = 0; l < NUM_LANES; l++) begin
+            if (lane_active[l]) begin
+              pop[l] = virt[l] ? 2'd0 : 2'd1;
+              virt_used_d[l] = virt[l];
+            end
+          end
+        end
+      end else if ((bond_wait & lane_active) != '0) begin
+        // A BOND packet waits for its second block
+      end else if ((is_bond & lane_active) != '0) begin
+        if ((is_bond | ~lane_active) == '1 && bond_set_good) begin
+          for (int unsigned l = 0; l < NUM_LANES; l++) begin
+            pop[l] = lane_active[l] ? 2'd2 : 2'd0;
+          end
+          virt_used_d = '0;
+          evt         = LINK_BOND;
+          split       = blocks_q != '0;
+        end else begin
+          set_loss = 1'b1;
+        end
+      end else begin
+        data_set = 1'b1;
+      end
+
+      // Column blocks or a link-word set
+      if (data_set) begin
+        for (int unsigned l = 0; l < NUM_LANES; l++) begin
+          if (lane_active[l]) begin
+            link_lanes[l] = data[l].link != LINK_NONE;
+            same_link[l]  = data[l].link == data[0].link;
+          end
+        end
+        if (link_lanes == '0) begin
+          take = 1'b1;
+        end else if (link_lanes == lane_active && (same_link | ~lane_active) == '1) begin
+          evt   = data[0].link;
+          split = blocks_q != '0;
+        end else begin
+          set_loss = 1'b1;
+        end
+        if (set_loss) begin
+          pop         = '0;
+          virt_used_d = virt_used_q;
+        end else if (!use_pos1) begin
+          for (int unsigned l = 0; l < NUM_LANES; l++) begin
+            pop[l] = lane_active[l] ? 2'd1 : 2'd0;
+          end
+          virt_used_d = '0;
+        end
+      end
+    end
+
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      popping[l] = pop[l] != 2'd0;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      virt_used_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        if (!locked[l] || !lane_active[l] || restart || overflow[l]) begin
+          virt_used_q[l] <= 1'b0;
+        end else begin
+          virt_used_q[l] <= virt_used_d[l];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word slots
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned b = 0; b < WORD_BLOCKS; b++) begin
+      in_blocks[b] = data[lane_map_q[b]].col;
+    end
+    if (mode_x1) begin
+      in_blocks[0] = first_head.col;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+  a_pop_active_lane :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (popping & ~lane_active) == '0);
+
+  a_bonded_lanes_move_together :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   !mode_x1 && aligned_q && take |-> (popping | ~lane_active) == '1);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
