@@ -66,6 +66,7 @@ module ppr_clock_mux #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   // The checks read resets as data, which lint reports as mixed use.
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge clk0) disable iff (!rst_n) !(enable0 && enable1));
@@ -73,5 +74,6 @@ module ppr_clock_mux #(
   assert property (@(posedge clk0) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
   assert property (@(posedge clk1) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

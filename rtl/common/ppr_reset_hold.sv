@@ -51,7 +51,9 @@ module ppr_reset_hold (
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) far_ready_q |-> seen_low_q);
   assert property (@(posedge clk) disable iff (!rst_n) far_ready_q |=> far_ready_q);
+`endif
 
 endmodule

@@ -31,6 +31,7 @@ module ppr_reset_sync #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   // The checks read resets as data, which lint reports as mixed use.
   // verilator lint_off SYNCASYNCNET
   // A two-state start with the reset already low has no falling edge, so the
@@ -42,5 +43,6 @@ module ppr_reset_sync #(
   assert property (@(posedge clk) ##1 $rose(rst_n) |-> $past(arst_n, STAGES - 1));
   assert property (@(posedge clk) !$isunknown(rst_n) |=> !$isunknown(rst_n));
   // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -30,6 +30,8 @@ module ppr_sync_bit #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(q));
+`endif
 
 endmodule
