@@ -64,6 +64,8 @@ module ppr_tap_fsm
   assert property (@(posedge clk) disable iff (!rst_n) step && !force_reset |-> !$isunknown(tms));
   assert property (@(posedge clk) disable iff (!rst_n)
       step && !force_reset && tms && state_q == TAP_RESET |=> state_q == TAP_RESET);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (step && !force_reset && tms) [* 5] |=> state_q == TAP_RESET);
   // verilator lint_on SYNCASYNCNET
 `endif
 
