@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi openocd synth tools-check all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi formal openocd synth tools-check all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -41,7 +41,7 @@ lint-slang-lean:
 
 # Every RTL and testbench file must already be in the committed format
 FORMAT_FLAGS = rtl/lint/format.flags
-FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+FORMAT_FILES = $(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh'))
 lint-format:
 	@tmp=$$(mktemp); bad=0; for f in $(FORMAT_FILES); do \
 	  verible-verilog-format --flagfile=$(FORMAT_FLAGS) $$f > $$tmp 2>&1 || { echo "format: $$f does not parse"; bad=1; continue; }; \
@@ -99,6 +99,12 @@ elab:
 synth:
 	@$(SYNTH_CMD) default $(BUILD)/synth
 	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
+
+# -----------------------------------------------------------------------------
+# Formal proofs (outside CI)
+# -----------------------------------------------------------------------------
+formal:
+	@formal/run_formal $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
