@@ -481,7 +481,41 @@ Under Verilator the testbench builds with ``--binary --timing`` and the CRC
 library linked in, and runs with ``+verilator+error+limit+`` set high, because
 Verilator otherwise stops at the first ``$error``.
 
-5 Not run
+5 Formal proofs
+===============
+
+``make formal`` runs every SymbiYosys job under ``formal/`` and passes only when
+each task ends in PASS of mode prove. A harness module instantiates the unit,
+starts it in reset and states the property as immediate assertions, read with
+``FORMAL`` defined. The engine is ``abc pdr``, whose PASS is an unbounded
+proof, and jobs with several clocks run with ``multiclock on``. The X checks of
+the RTL sit behind ``ifndef SYNTHESIS`` because the prover has no X. Each
+harness was run once against a copy of its unit with a planted fault, and each
+such run failed.
+
+The proofs are listed below.
+
+=========== ================== ================================================ ==================================
+Proof       Unit               Property                                         Simulation counterpart
+=========== ================== ================================================ ==================================
+async_fifo  ``ppr_async_fifo`` with and without the read-side hold, depth 4:    occupancy and empty-read
+                               never over DEPTH words, no read when empty, and  assertions of the unit, order by
+                               every word read in push order (each word carries  the unit testbench's scoreboard
+                               its push number)
+clock_mux   ``ppr_clock_mux``  with either reset state: the two clock enables   ``!(enable0 && enable1)`` on
+                               are never high together, with both clocks free   either clock
+tap_fsm     ``ppr_tap_fsm``    the state follows an independent copy of the     five TMS-high steps reach
+                               IEEE 1149.1 state table, and five TMS-high       Test-Logic-Reset
+                               steps reach Test-Logic-Reset from any state
+=========== ================== ================================================ ==================================
+
+The proofs below are not written yet, and simulation alone covers them: the
+shift sequencer's exact Cycle-Count shifts in LSB-first order with pauses on
+whole cycles only, that a packet whose CRC fails never releases a record that
+fires Update or Capture, that the forwarder neither loses nor duplicates a
+block, and the order and occupancy of the deskew lane FIFO.
+
+6 Not run
 =========
 
 The cases below are written or planned but not in the test lists.
