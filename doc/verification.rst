@@ -353,6 +353,10 @@ raw_count, raw_clear, raw_trst  the same three with RAW to D1: D0 drops the     
 in the ring                     random blocks and passes on only packets and
                                 link words, which D1 loops bit for bit and D2
                                 forwards
+raw_count, raw_clear, raw_trst  the same three alone in x2, and in the ring in    RAW
+in x2 and in the x4 ring        x4 with 64 blocks of skew on every link, where
+                                the BOND set that ends the loop comes before the
+                                CLEAR set so that D1 sees both
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero

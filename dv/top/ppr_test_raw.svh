@@ -79,7 +79,9 @@ class ppr_test_raw_loop extends ppr_test;
 
     // The fill of the RAWR word passes before the capture starts
     env.models[dev].raw_loop_begin();
-    env.mons[dev].drop_alignment();
+    // A bonded ring keeps the monitor of the link into the target aligned,
+    // so that it still checks what the device before the target forwards
+    if (env.ndev == 1 || lanes() == 1) env.mons[dev].drop_alignment();
     env.wait_cycles(8);
     env.mons[dev+1].raw_begin(env.ndev > 1, count, ending == RAW_END_CLEAR);
     if (env.ndev > 1) env.mons[dev].raw_begin(1'b1);
@@ -271,6 +273,7 @@ class ppr_test_raw_loop extends ppr_test;
     env.ate.raw_record = 1'b0;
     if (env.mons[dev+1].raw_capture) env.mons[dev+1].raw_stop();
     if (env.ndev > 1) env.mons[dev].raw_stop();
+    if (env.ndev > 1 && lanes() > 1) env.mons[dev].drop_alignment();
     if (ending != RAW_END_TRST) env.models[dev].raw_end();
   endtask
 
@@ -279,8 +282,15 @@ class ppr_test_raw_loop extends ppr_test;
     int unsigned base_count;
     bit [63:0] status;
 
-    env.ate.send_link(LINK_CLEAR);
-    env.ate.send_bond();
+    // A bonded target waits for the BOND set, so in the ring the CLEAR that
+    // the device before it forwards follows the BOND set
+    if (env.ndev > 1 && lanes() > 1) begin
+      env.ate.send_bond();
+      env.ate.send_link(LINK_CLEAR);
+    end else begin
+      env.ate.send_link(LINK_CLEAR);
+      env.ate.send_bond();
+    end
     for (int i = 0; i < 20000 && env.mons[env.last_link()].bond_items == bonds; i++)
       @(posedge vif.ate_clk);
     ppr_log::check(env.mons[env.last_link()].bond_items > bonds, "no BOND set came back after RAW");

@@ -117,8 +117,6 @@ The features and checks below are not built or not run.
   an equivalence proof of a netlist.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
-* RAW mode at the top level is run alone and on the three-device ring in x1
-  and alone in x4. The ring in x4 and x2 links are not run with RAW.
 
 ## Known issues
 
