@@ -357,6 +357,22 @@ raw_count, raw_clear, raw_trst  the same three alone in x2, and in the ring in  
 in x2 and in the x4 ring        x4 with 64 blocks of skew on every link, where
                                 the BOND set that ends the loop comes before the
                                 CLEAR set so that D1 sees both
+trst_pin_bonded                 ``trst_n`` while a SCAN in interleave 2 and D = 3 TAP resets
+                                shifts in x4 and a forwarded packet is on the
+                                wire: the SCAN ends in its layout, IDCODE reads
+                                on the first TCK edges, the link stays aligned,
+                                LINK stays x4 and the other test registers reset
+trst_packet_bonded              RESET TRST behind two SCANs in x4 while the pin   TAP resets
+                                TAP shifts GROUP at 5 MHz: tdo_en falls after the
+                                last earlier shift, IDCODE reads on the next TCK
+                                edges and the SCAN right behind the RESET runs in
+                                the reset layout
+raw_trst_mid                    RAW in x4 with a RESET TRST inside the pattern,   RAW
+                                which loops bit for bit with the pin TAP left in
+                                Shift-DR, then ``trst_n`` in mid-pattern: each
+                                lane loops a prefix of its blocks with none sent
+                                after ``trst_n``, and IDCODE reads on the first
+                                TCK edges
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero

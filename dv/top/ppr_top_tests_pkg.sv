@@ -14,6 +14,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
   `include "ppr_test_raw.svh"
+  `include "ppr_test_tap_reset.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -65,6 +66,8 @@ package ppr_top_tests_pkg;
       ppr_test_reg_scan_in_flight    reg_scan_in_flight;
       ppr_test_interleave_regs       interleave_regs;
       ppr_test_raw_loop              raw_loop;
+      ppr_test_trst_bonded           trst_bonded;
+      ppr_test_raw_trst_mid          raw_trst_mid;
 
       case (name)
         "one_lane_e2e": begin
@@ -246,6 +249,14 @@ package ppr_top_tests_pkg;
         "raw_count", "raw_clear", "raw_trst": begin
           raw_loop = new(name);
           return raw_loop;
+        end
+        "trst_pin_bonded", "trst_packet_bonded": begin
+          trst_bonded = new(name);
+          return trst_bonded;
+        end
+        "raw_trst_mid": begin
+          raw_trst_mid = new(name);
+          return raw_trst_mid;
         end
         default: return null;
       endcase
