@@ -373,6 +373,13 @@ raw_trst_mid                    RAW in x4 with a RESET TRST inside the pattern, 
                                 lane loops a prefix of its blocks with none sent
                                 after ``trst_n``, and IDCODE reads on the first
                                 TCK edges
+status_align_saturation         270 lane 0 resets in x1: ALIGN_LOSSES reads 100   STATUS
+                                after the first 100 and 255 after all of them
+status_overflow_saturation      responses held behind a received XOFF that the    STATUS
+                                ATE ignores, the RX buffer filled until not even
+                                a 2-column record fits: OVERFLOWS rises by
+                                exactly 40 for 40 more records and reads 255
+                                after 300 more, also after CLEAR
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero

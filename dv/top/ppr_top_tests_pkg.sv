@@ -15,6 +15,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_capture.svh"
   `include "ppr_test_raw.svh"
   `include "ppr_test_tap_reset.svh"
+  `include "ppr_test_status_sat.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -68,6 +69,7 @@ package ppr_top_tests_pkg;
       ppr_test_raw_loop              raw_loop;
       ppr_test_trst_bonded           trst_bonded;
       ppr_test_raw_trst_mid          raw_trst_mid;
+      ppr_test_status_saturation     status_saturation;
 
       case (name)
         "one_lane_e2e": begin
@@ -257,6 +259,10 @@ package ppr_top_tests_pkg;
         "raw_trst_mid": begin
           raw_trst_mid = new(name);
           return raw_trst_mid;
+        end
+        "status_align_saturation", "status_overflow_saturation": begin
+          status_saturation = new(name);
+          return status_saturation;
         end
         default: return null;
       endcase
