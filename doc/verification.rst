@@ -380,6 +380,12 @@ status_overflow_saturation      responses held behind a received XOFF that the  
                                 a 2-column record fits: OVERFLOWS rises by
                                 exactly 40 for 40 more records and reads 255
                                 after 300 more, also after CLEAR
+deselect_no_xoff                devices deselected by a TARGET with nothing       flow
+                                pending, first on an idle link, then with more
+                                than the XOFF level of traffic for another
+                                device behind it and an XOFF and XON of the ATE:
+                                every XOFF they send follows from the received
+                                flow state, alone and in the ring
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero

@@ -16,6 +16,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_raw.svh"
   `include "ppr_test_tap_reset.svh"
   `include "ppr_test_status_sat.svh"
+  `include "ppr_test_flow_rules.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -70,6 +71,7 @@ package ppr_top_tests_pkg;
       ppr_test_trst_bonded           trst_bonded;
       ppr_test_raw_trst_mid          raw_trst_mid;
       ppr_test_status_saturation     status_saturation;
+      ppr_test_deselect_no_xoff      deselect_no_xoff;
 
       case (name)
         "one_lane_e2e": begin
@@ -263,6 +265,10 @@ package ppr_top_tests_pkg;
         "status_align_saturation", "status_overflow_saturation": begin
           status_saturation = new(name);
           return status_saturation;
+        end
+        "deselect_no_xoff": begin
+          deselect_no_xoff = new(name);
+          return deselect_no_xoff;
         end
         default: return null;
       endcase
