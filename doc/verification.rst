@@ -293,7 +293,11 @@ bond_idle_deletion              160 BOND sets 300 blocks apart, ATE lane 1      
                                 200 ppm faster than the device and the other
                                 lanes at its rate, IDLE only beside the BOND
                                 sets and at the IDLE rate, so one buffer
-                                deletes IDLE at the BOND sets
+                                deletes IDLE at the BOND sets; lane 1 is the
+                                latest lane, so its deletions are the lane-1
+                                blocks less the core cycles between two
+                                forwarded packets, which must be within 2 of
+                                the 200 ppm that lane 1 ran ahead
 bond_idle_damage                a damaged IDLE block on each lane inside a        bonding
                                 packet: at most that packet is lost
 bond_lane_repeat                BOND set with LANE 1 twice is not passed on, the  bonding
@@ -439,6 +443,10 @@ rx_level_at_xon_dN              words    level from the XOFF level at the next X
 xoff_count_dN                   events   XOFF sets from device N
 ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
+idle_deletions_lane1            blocks   IDLE deletions less insertions of lane 1 in
+                                         bond_idle_deletion, target the lane-1 drift within 2
+deselect_traffic_words          words    record words sent past deselected devices in
+                                         deselect_no_xoff
 scan_duty_csu_512               %        shift cycles over scan cycles from the first to the last
                                          shift edge of scan_duty_csu, on four lanes, reported only
 capture_pP_sS_spacing           periods  largest distance between pulses at PULSES P and SPACING S

@@ -49,6 +49,13 @@ class ppr_latency_meter;
   ppr_latency_stats busy;
   longint unsigned  packets;
 
+  // With log_pairs set, the input time and departure edge of every paired
+  // packet's first column
+  bit               log_pairs;
+  realtime          log_in     [$];
+  longint unsigned  log_depart [$];
+  bit               log_pending[$];
+
   function new(int device);
     this.device = device;
     free        = new();
@@ -67,6 +74,11 @@ class ppr_latency_meter;
     // A packet closed with E and T after a CLEAR has no input stamps
     if (!enabled || count == 0) return;
     packets++;
+    if (log_pairs && out_item.depart.size() > 0) begin
+      log_in.push_back(in_item.t_start);
+      log_depart.push_back(out_item.depart[0]);
+      log_pending.push_back(pending);
+    end
     if (out_item.depart.size() != count) begin
       ppr_log::error($sformatf(
                      "D%0d latency: %0d columns in, %0d out", device, count, out_item.depart.size()

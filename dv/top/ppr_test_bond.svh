@@ -324,6 +324,14 @@ endclass
 // sets, before or after them in turn, and at the IDLE rate. Most deletions
 // therefore fall at a BOND set. Every tenth set first follows a set with a
 // repeated LANE, so that it aligns the link from the search.
+//
+// Lane 1 is also the latest lane by far, so every word leaves a fixed time
+// after lane 1's elastic buffer gives up its block. Between two forwarded
+// packets the buffer then gave up one block per core cycle, and the lane-1
+// blocks it received in that time, less those cycles, is its deletions less
+// its insertions. The buffer must delete the 200 ppm that lane 1 runs ahead,
+// within the one cycle that the forwarding latency may vary by and one cycle
+// for the phase of the two clocks.
 class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
   int unsigned rounds = 160;
 
@@ -342,12 +350,66 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
     vif.ppm[0] = -100.0;
     vif.ppm[1] = -100.0;
     for (int k = 1; k < NUM_LANES; k++) vif.lane_ppm[k] = k == 1 ? 100.0 : -100.0;
+    // The drift makes the other lanes later by up to 12 blocks
+    env.lanes[0][1].skew_blocks = env.lanes[0][0].skew_blocks + 56;
+    for (int k = 2; k < NUM_LANES; k++)
+    if (env.lanes[0][k].skew_blocks > env.lanes[0][0].skew_blocks + 8)
+      env.lanes[0][k].skew_blocks = env.lanes[0][0].skew_blocks + 8;
+  endfunction
+
+  // A response code, which the device passes on
+  function ppr_pkt passing_packet();
+    ppr_pkt pkt = new(RSP_SCANR);
+    pkt.pack();
+    repeat (6) pkt.cols.push_back($urandom());
+    return pkt;
+  endfunction
+
+  // Deletions of lane 1 between the first and the last forwarded packet that
+  // met no pending response
+  function void check_deletions();
+    ppr_latency_meter meter = env.latency[0];
+    realtime          lane_period = CORE_PERIOD / (1.0 + vif.lane_ppm[1] * 1.0e-6);
+    realtime          core_period = CORE_PERIOD / (1.0 + vif.ppm[1] * 1.0e-6);
+    int               first = -1;
+    int               last = -1;
+    realtime          span;
+    longint           blocks;
+    longint           cycles;
+    longint           deletions;
+    real              drift;
+    foreach (meter.log_in[i]) begin
+      if (meter.log_pending[i]) continue;
+      if (first < 0) first = i;
+      last = i;
+    end
+    ppr_log::check(first >= 0 && last > first, "too few forwarded packets to count deletions");
+    if (first < 0 || last <= first) return;
+    span      = meter.log_in[last] - meter.log_in[first];
+    blocks    = longint'(span / lane_period);
+    cycles    = longint'(meter.log_depart[last] - meter.log_depart[first]);
+    deletions = blocks - cycles;
+    drift     = span / lane_period - span / core_period;
+    ppr_log::measure("idle_deletions_lane1", real'(deletions), "blocks", $sformatf("%0.2f+-2", drift
+                     ));
+    ppr_log::note($sformatf(
+                  "lane 1: %0d blocks in, %0d core cycles out between packets %0d and %0d, %0.2f blocks of drift",
+                  blocks,
+                  cycles,
+                  first,
+                  last,
+                  drift
+                  ));
+    ppr_log::check(
+        real'(deletions) > drift - 2.0 && real'(deletions) < drift + 2.0, $sformatf(
+        "lane 1 deleted %0d IDLE blocks net while it ran %0.2f blocks ahead", deletions, drift));
   endfunction
 
   virtual task corner();
     int unsigned base_count = responses(0);
     int unsigned repeated[$] = '{0, 1, 1, 3};
     env.ate.fill_words = 1'b1;
+    env.latency[0].log_pairs = 1'b1;
     for (int i = 0; i < rounds; i++) begin
       if (i % 10 == 5) begin
         env.models[0].error_word_allowance += 1;
@@ -358,15 +420,19 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
       env.ate.send_bond();
       if (i % 2 == 1) env.ate.send_link(LINK_IDLE);
       send(reset_pkt(RESET_TYPE_TMS));
-      env.wait_cycles(300);
+      env.wait_cycles(150);
+      send(passing_packet());
+      env.wait_cycles(150);
     end
     quiet();
     env.ate.fill_words = 1'b0;
+    env.latency[0].log_pairs = 1'b0;
     ppr_log::check(
         responses(0) == base_count + rounds, $sformatf(
         "%0d of %0d RESETRs with BOND sets among IDLE deletions", responses(0) - base_count, rounds
         ));
     ppr_log::measure("ate_lane_drift_max", real'(env.ate.drift_max), "blocks");
+    check_deletions();
     traffic(0, "after the BOND rounds");
   endtask
 endclass

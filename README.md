@@ -147,8 +147,6 @@ counted apart (see `dv/known_failures`).
   5.2), so such a failed packet can arrive shorter than it was sent.
 * A TARGET record that deselects the device still counts as pending work for a
   few cycles, so a deselected device can send an XOFF and XON pair after it.
-* The IDLE deletions of bond_idle_deletion are counted by hand from a probe run
-  (11 on one lane, 10 of them at a BOND set). The test does not assert a count.
 * Only the capture tests run the tile functional clocks free. The other tests
   start a tile clock at its capture, so only the capture tests meet the clock
   switch at arbitrary phases.
