@@ -390,6 +390,11 @@ deselect_no_xoff                devices deselected by a TARGET with nothing     
                                 device behind it and an XOFF and XON of the ATE:
                                 every XOFF they send follows from the received
                                 flow state, alone and in the ring
+idle_gap_ring                   three-device ring in x4, 1,024-column packets     IDLE rate
+                                back to back through every device and a short
+                                SCAN for the target now and then, D0 targeted
+                                for about 16,000 words, then D1 and D2: at most
+                                4,095 blocks between IDLE sets on every output
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero
@@ -443,6 +448,8 @@ rx_level_at_xon_dN              words    level from the XOFF level at the next X
 xoff_count_dN                   events   XOFF sets from device N
 ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
+idle_gap_max_linkL_targetD      blocks   the same at full load while device D is targeted, target
+                                         below 4,096
 idle_deletions_lane1            blocks   IDLE deletions less insertions of lane 1 in
                                          bond_idle_deletion, target the lane-1 drift within 2
 deselect_traffic_words          words    record words sent past deselected devices in

@@ -140,3 +140,105 @@ class ppr_test_deselect_no_xoff extends ppr_test;
     foreach (checked[i]) check_device(checked[i]);
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// Largest gap between IDLE sets on every output of the ring at full load
+// -----------------------------------------------------------------------------
+// The ATE sends 1,024-column packets back to back, which every device
+// forwards, with a short SCAN for the target now and then. Each device is
+// targeted in turn, the first for about 16,000 words, so that the flow words
+// that every device re-sends after each 4,096 words meet in many orders. A
+// device must send one IDLE set in every 4,096 blocks on every lane, so at
+// most 4,095 other blocks lie between two IDLE sets.
+class ppr_test_idle_gap_ring extends ppr_test;
+  int unsigned first_packets = 128;
+  int unsigned packets = 8;
+
+  function new(string name);
+    super.new(name);
+    want_ring  = 1'b1;
+    link_lanes = 4;
+    min_checks = 100;
+    max_cycles = 4_000_000;
+  endfunction
+
+  virtual function void configure();
+    super.configure();
+    void'($value$plusargs("FIRST_PACKETS=%d", first_packets));
+    void'($value$plusargs("PACKETS=%d", packets));
+  endfunction
+
+  function ppr_pkt passing_packet();
+    ppr_pkt pkt = new(RSP_SCANR);
+    pkt.pack();
+    repeat (1023) pkt.cols.push_back($urandom());
+    return pkt;
+  endfunction
+
+  task phase(int dev, int unsigned packets);
+    int unsigned     stops;
+    int unsigned     base_count;
+    longint unsigned words;
+    target(dev);
+    for (int l = 1; l <= env.last_link(); l++) env.mons[l].max_idle_gap = 0;
+    stops      = env.ate.t_stops.size();
+    base_count = responses(dev);
+    words      = env.ate.words_sent;
+    send(chsel(dev, 1, '{16'hFFFF}));
+    for (int i = 0; i < packets; i++) begin
+      send(passing_packet());
+      if (i % 8 == 4) send(scan(dev, 1, 4'b0010, 16));
+    end
+    // Where in the load each output first went over the limit
+    fork
+      begin
+        bit [NUM_LINKS-1:0] over = '0;
+        forever begin
+          env.wait_cycles(16);
+          for (int l = 1; l <= env.last_link(); l++)
+          if (!over[l] && env.mons[l].max_idle_gap >= DEVICE_IDLE_BLOCKS) begin
+            over[l] = 1'b1;
+            ppr_log::note($sformatf(
+                          "target D%0d: D%0d over the IDLE limit after %0d words of load",
+                          dev,
+                          l - 1,
+                          env.ate.words_sent - words
+                          ));
+          end
+        end
+      end
+    join_none
+    quiet(2000000);
+    disable fork;
+    ppr_log::check(
+        responses(dev) == base_count + 1 + packets / 8, $sformatf(
+        "target D%0d: %0d of %0d responses", dev, responses(dev) - base_count, 1 + packets / 8));
+    ppr_log::check(env.ate.t_stops.size() == stops, $sformatf(
+                   "target D%0d: the ATE stopped %0d times, so the load was not full",
+                   dev,
+                   env.ate.t_stops.size() - stops
+                   ));
+    ppr_log::note($sformatf(
+                  "target D%0d: %0d words sent at full load", dev, env.ate.words_sent - words));
+    for (int l = 1; l <= env.last_link(); l++) begin
+      ppr_log::measure($sformatf("idle_gap_max_link%0d_target%0d", l, dev),
+                       real'(env.mons[l].max_idle_gap), "blocks", $sformatf(
+                       "<%0d", DEVICE_IDLE_BLOCKS));
+      ppr_log::check(env.mons[l].max_idle_gap < DEVICE_IDLE_BLOCKS, $sformatf(
+                     "target D%0d: %0d blocks between IDLE sets from D%0d",
+                     dev,
+                     env.mons[l].max_idle_gap,
+                     l - 1
+                     ));
+    end
+  endtask
+
+  virtual task body();
+    enumerate();
+    if (env.ndev < NUM_DEVICES) begin
+      ppr_log::error("idle_gap_ring needs the ring of three devices");
+      return;
+    end
+    for (int dev = 0; dev < env.ndev; dev++) phase(dev, dev == 0 ? first_packets : packets);
+  endtask
+endclass

@@ -72,6 +72,7 @@ package ppr_top_tests_pkg;
       ppr_test_raw_trst_mid          raw_trst_mid;
       ppr_test_status_saturation     status_saturation;
       ppr_test_deselect_no_xoff      deselect_no_xoff;
+      ppr_test_idle_gap_ring         idle_gap_ring;
 
       case (name)
         "one_lane_e2e": begin
@@ -269,6 +270,10 @@ package ppr_top_tests_pkg;
         "deselect_no_xoff": begin
           deselect_no_xoff = new(name);
           return deselect_no_xoff;
+        end
+        "idle_gap_ring": begin
+          idle_gap_ring = new(name);
+          return idle_gap_ring;
         end
         default: return null;
       endcase

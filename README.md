@@ -141,12 +141,17 @@ counted apart (see `dv/known_failures`).
 * In a chain of three devices on four lanes, the flow state that each device
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
-  the place of an IDLE set.
+  the place of an IDLE set. At full load idle_gap_ring sees up to 5,599 blocks
+  between IDLE sets from the third device and 4,113 from the second.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
 * A TARGET record that deselects the device still counts as pending work for a
-  few cycles, so a deselected device can send an XOFF and XON pair after it.
+  few cycles, so a deselected device can send an XOFF and XON pair after it
+  (deselect_no_xoff).
+* The test registers of a RESET of type TRST are reset only after the record
+  behind it when that record follows at once, so a SCAN right behind the RESET
+  still runs in the old layout and divider (trst_packet_bonded).
 * Only the capture tests run the tile functional clocks free. The other tests
   start a tile clock at its capture, so only the capture tests meet the clock
   switch at arbitrary phases.
