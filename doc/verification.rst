@@ -293,7 +293,11 @@ bond_idle_deletion              160 BOND sets 300 blocks apart, ATE lane 1      
                                 200 ppm faster than the device and the other
                                 lanes at its rate, IDLE only beside the BOND
                                 sets and at the IDLE rate, so one buffer
-                                deletes IDLE at the BOND sets
+                                deletes IDLE at the BOND sets; lane 1 is the
+                                latest lane, so its deletions are the lane-1
+                                blocks less the core cycles between two
+                                forwarded packets, which must be within 2 of
+                                the 200 ppm that lane 1 ran ahead
 bond_idle_damage                a damaged IDLE block on each lane inside a        bonding
                                 packet: at most that packet is lost
 bond_lane_repeat                BOND set with LANE 1 twice is not passed on, the  bonding
@@ -353,6 +357,44 @@ raw_count, raw_clear, raw_trst  the same three with RAW to D1: D0 drops the     
 in the ring                     random blocks and passes on only packets and
                                 link words, which D1 loops bit for bit and D2
                                 forwards
+raw_count, raw_clear, raw_trst  the same three alone in x2, and in the ring in    RAW
+in x2 and in the x4 ring        x4 with 64 blocks of skew on every link, where
+                                the BOND set that ends the loop comes before the
+                                CLEAR set so that D1 sees both
+trst_pin_bonded                 ``trst_n`` while a SCAN in interleave 2 and D = 3 TAP resets
+                                shifts in x4 and a forwarded packet is on the
+                                wire: the SCAN ends in its layout, IDCODE reads
+                                on the first TCK edges, the link stays aligned,
+                                LINK stays x4 and the other test registers reset
+trst_packet_bonded              RESET TRST behind two SCANs in x4 while the pin   TAP resets
+                                TAP shifts GROUP at 5 MHz: tdo_en falls after the
+                                last earlier shift, IDCODE reads on the next TCK
+                                edges and the SCAN right behind the RESET runs in
+                                the reset layout
+raw_trst_mid                    RAW in x4 with a RESET TRST inside the pattern,   RAW
+                                which loops bit for bit with the pin TAP left in
+                                Shift-DR, then ``trst_n`` in mid-pattern: each
+                                lane loops a prefix of its blocks with none sent
+                                after ``trst_n``, and IDCODE reads on the first
+                                TCK edges
+status_align_saturation         270 lane 0 resets in x1: ALIGN_LOSSES reads 100   STATUS
+                                after the first 100 and 255 after all of them
+status_overflow_saturation      responses held behind a received XOFF that the    STATUS
+                                ATE ignores, the RX buffer filled until not even
+                                a 2-column record fits: OVERFLOWS rises by
+                                exactly 40 for 40 more records and reads 255
+                                after 300 more, also after CLEAR
+deselect_no_xoff                devices deselected by a TARGET with nothing       flow
+                                pending, first on an idle link, then with more
+                                than the XOFF level of traffic for another
+                                device behind it and an XOFF and XON of the ATE:
+                                every XOFF they send follows from the received
+                                flow state, alone and in the ring
+idle_gap_ring                   three-device ring in x4, 1,024-column packets     IDLE rate
+                                back to back through every device and a short
+                                SCAN for the target now and then, D0 targeted
+                                for about 16,000 words, then D1 and D2: at most
+                                4,095 blocks between IDLE sets on every output
 random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
 from a random start state       one_lane_e2e with seed 3, all state of
                                 ``ppr_hstap`` at random values at time zero
@@ -406,6 +448,12 @@ rx_level_at_xon_dN              words    level from the XOFF level at the next X
 xoff_count_dN                   events   XOFF sets from device N
 ate_reaction_dN                 ns       time from XOFF at the ATE receiver to the ATE stopping
 idle_gap_max_linkL              blocks   largest gap between IDLE blocks on link L
+idle_gap_max_linkL_targetD      blocks   the same at full load while device D is targeted, target
+                                         below 4,096
+idle_deletions_lane1            blocks   IDLE deletions less insertions of lane 1 in
+                                         bond_idle_deletion, target the lane-1 drift within 2
+deselect_traffic_words          words    record words sent past deselected devices in
+                                         deselect_no_xoff
 scan_duty_csu_512               %        shift cycles over scan cycles from the first to the last
                                          shift edge of scan_duty_csu, on four lanes, reported only
 capture_pP_sS_spacing           periods  largest distance between pulses at PULSES P and SPACING S

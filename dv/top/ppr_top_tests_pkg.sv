@@ -14,6 +14,9 @@ package ppr_top_tests_pkg;
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
   `include "ppr_test_raw.svh"
+  `include "ppr_test_tap_reset.svh"
+  `include "ppr_test_status_sat.svh"
+  `include "ppr_test_flow_rules.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -65,6 +68,11 @@ package ppr_top_tests_pkg;
       ppr_test_reg_scan_in_flight    reg_scan_in_flight;
       ppr_test_interleave_regs       interleave_regs;
       ppr_test_raw_loop              raw_loop;
+      ppr_test_trst_bonded           trst_bonded;
+      ppr_test_raw_trst_mid          raw_trst_mid;
+      ppr_test_status_saturation     status_saturation;
+      ppr_test_deselect_no_xoff      deselect_no_xoff;
+      ppr_test_idle_gap_ring         idle_gap_ring;
 
       case (name)
         "one_lane_e2e": begin
@@ -246,6 +254,26 @@ package ppr_top_tests_pkg;
         "raw_count", "raw_clear", "raw_trst": begin
           raw_loop = new(name);
           return raw_loop;
+        end
+        "trst_pin_bonded", "trst_packet_bonded": begin
+          trst_bonded = new(name);
+          return trst_bonded;
+        end
+        "raw_trst_mid": begin
+          raw_trst_mid = new(name);
+          return raw_trst_mid;
+        end
+        "status_align_saturation", "status_overflow_saturation": begin
+          status_saturation = new(name);
+          return status_saturation;
+        end
+        "deselect_no_xoff": begin
+          deselect_no_xoff = new(name);
+          return deselect_no_xoff;
+        end
+        "idle_gap_ring": begin
+          idle_gap_ring = new(name);
+          return idle_gap_ring;
         end
         default: return null;
       endcase
