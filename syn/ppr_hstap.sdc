@@ -35,37 +35,64 @@ create_clock -name tck -period $tck_period [get_ports tck]
 create_generated_clock -name scan_clk -source [get_ports core_clk] \
   -divide_by $scan_divider [get_ports chan_clk*]
 
-# -----------------------------------------------------------------------------
-# Crossings
-# -----------------------------------------------------------------------------
-# Every path between these groups passes a synchronizer wrapper: the elastic
-# buffers carry gray-coded pointers that change one bit per write, the register
-# handshake holds its data stable until the acknowledge returns, and the
-# capture handshake is four-phase with a tag. None of them needs a timed path
-# between the domains.
-set func_clocks {}
+# Tile clock switches
+# The clock mux of a tile passes either the core clock or the tile's functional
+# clock, and its output drives only the clock pin of the tile's clock gate. Both
+# clocks are declared at that pin, which puts the mux on the clock path of each.
+# The lean build has no capture controllers and no mux.
+set tile_core_clocks {}
+set tile_func_clocks {}
 for {set group 0} {$group < $num_groups} {incr group} {
-  lappend func_clocks [get_clocks func_clk$group]
+  set mux_out [get_pins -quiet \
+    "u_scan_dist.u_shift.g_capture.g_tile\[$group\].u_capture.u_gate/clk"]
+  if {[llength $mux_out] == 0} {
+    continue
+  }
+  create_generated_clock -name tile_core_clk$group -source [get_ports core_clk] \
+    -divide_by 1 $mux_out
+  create_generated_clock -name tile_func_clk$group -source [get_ports "func_clk\[$group\]"] \
+    -master_clock func_clk$group -divide_by 1 -add $mux_out
+  lappend tile_core_clocks tile_core_clk$group
+  lappend tile_func_clocks tile_func_clk$group
 }
+
+# -----------------------------------------------------------------------------
+# Crossings and resets
+# -----------------------------------------------------------------------------
+set core_clocks [concat core_clk scan_clk $tile_core_clocks]
+
+# Every path between these groups passes a synchronizer wrapper
 set_clock_groups -asynchronous \
-  -group [get_clocks {core_clk scan_clk}] \
+  -group [get_clocks $core_clocks] \
   -group [get_clocks rx_clk0] \
   -group [get_clocks rx_clk1] \
   -group [get_clocks rx_clk2] \
   -group [get_clocks rx_clk3] \
   -group [get_clocks tck]
-foreach clock $func_clocks {
-  set_clock_groups -asynchronous -group $clock -group [get_clocks {core_clk scan_clk tck}]
+
+for {set group 0} {$group < $num_groups} {incr group} {
+  set func_group [list func_clk$group]
+  if {[lsearch -exact $tile_func_clocks tile_func_clk$group] >= 0} {
+    lappend func_group tile_func_clk$group
+
+    # The mux never passes both clocks of a tile at once
+    set_clock_groups -physically_exclusive \
+      -group [get_clocks tile_core_clk$group] -group [get_clocks tile_func_clk$group]
+  }
+
+  # Every path between a tile's functional clock and the core passes a synchronizer wrapper
+  set_clock_groups -asynchronous -group [get_clocks $func_group] \
+    -group [get_clocks [concat $core_clocks tck]]
 }
 
-# Reset assertion is asynchronous and every release passes a reset
-# synchronizer in its own domain, so the reset ports are not timed as data.
+# Reset ports assert asynchronously and are released through a synchronizer in each domain
 set_false_path -from [get_ports {core_rst_n rx_rst_n* func_rst_n*}]
 
-# trst_n is timed against TCK, which samples its release. It also resets the
-# register file, whose core_clk side takes it through a reset synchronizer, so
-# that path is not timed.
-set_false_path -from [get_ports trst_n] -to [get_clocks {core_clk scan_clk}]
+# The register file's core side takes trst_n through a reset synchronizer
+set_false_path -from [get_ports trst_n] -to [get_clocks $core_clocks]
+
+# Reset nets have no buffer tree before placement, so only data pins are timed until then
+set_false_path -to [all_registers -async_pins]
 
 # -----------------------------------------------------------------------------
 # Port delays
