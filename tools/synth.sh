@@ -26,7 +26,7 @@ TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$re
 # to standard output and the notes to standard error, which is the log. Every
 # line of the two report sections must be read, and both sections and the note
 # must be there.
-awk -v build="$build" -v logfile="$report" '
+awk -v build="$build" -v logfile="$report, $log" '
 function fail(text) { print "synth " build ": " text " (" logfile ")"; failed = 1; exit 1 }
 function signed(value) { return sprintf("%+.1f", value) }
 
@@ -87,7 +87,8 @@ END {
 
   # The note: "; the clock of P ps is met with S ps to spare[, at C]" or
   # "; the clock of P ps is missed by S ps[, at C[, C2 by S2 ps ..]]", then
-  # ", by an estimate of the layout".
+  # ", by an estimate of the layout (..)". Where the named slacks come from a
+  # timing of the whole with ideal clocks, the slack with clock trees follows.
   text = note
   if (text !~ /^Note: \[FLOW-040\] [0-9]+ cells, [0-9]+ of them registers, area [0-9.]+; the clock of [0-9]+ ps is /)
     fail("unread FLOW-040 note: " note)
@@ -95,8 +96,14 @@ END {
   if (head[3] != cells || head[5] != registers || head[10] != sprintf("%.1f", area))
     fail("FLOW-040 and the results disagree: " note)
   sub(/^.*; the clock of /, "", text)
-  if (text !~ /, by an estimate of the layout/) fail("unread FLOW-040 note: " note)
-  sub(/, by an estimate of the layout.*$/, "", text)
+  tail = ", by an estimate of the layout \\(wires, clock tree, buffers at the ports\\)"
+  trees = ""
+  if (text ~ (tail "; that is with ideal clocks, and with their trees the slack comes to -?[0-9]+ ps$")) {
+    trees = text; sub(/^.* comes to /, "", trees); sub(/ ps$/, "", trees)
+  } else if (text !~ (tail "$")) {
+    fail("unread FLOW-040 note: " note)
+  }
+  sub(tail ".*$", "", text)
   worst_period = text; sub(/ ps is .*$/, "", worst_period)
   sub(/^[0-9]+ ps is /, "", text)
   named = 0
@@ -139,9 +146,11 @@ END {
     else if (a == "not named") unknown = unknown " " c
   }
   if (state == "met")
-    printf "synth %s: estimate met with %d ps to spare at the %d ps clock\n", build, spare, worst_period
+    printf "synth %s: estimate met with %d ps to spare at the %d ps clock", build, spare, worst_period
   else
-    printf "synth %s: estimate missed by %d ps at the %d ps clock\n", build, miss, worst_period
+    printf "synth %s: estimate missed by %d ps at the %d ps clock", build, miss, worst_period
+  if (trees != "") printf " with ideal clocks, slack %d ps with clock trees", trees
+  printf "\n"
   if (missed != "") printf "synth %s: missed clocks:%s\n", build, missed
   if (unknown != "") printf "synth %s: %d clocks that the estimate does not name\n", build, split(unknown, list, " ")
   if (missed != "" || unknown != "" || state != "met") exit 1
