@@ -43,7 +43,7 @@ foreach clock [all_clocks] {
   set name   [get_name $clock]
   set period [get_property $clock period]
   if {$period > 0} {
-    set limit [expr {0.1 * $period}]
+    set limit [format %.1f [expr {0.1 * $period}]]
     puts "near paths of $name under $limit ps"
     report_checks -to [get_clocks $name] -slack_max $limit -path_count $path_limit
   } else {
