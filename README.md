@@ -94,20 +94,22 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Largest gap between IDLE blocks on a device's output, ring | at most 4,096 blocks | 2,040 blocks | `make test` (top: forward_latency) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed by 103 ps by the synthesis layout estimate, 445,231 cells, 123,188 registers | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 144 ps, 407,230 cells, 112,836 registers | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -431 ps, scan_clk +388 ps, rx_clk +407 ps, func_clk +400 ps, tck +1,966 ps | the path report in `tools/` (synth_paths.tcl) |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -680 ps, scan_clk +393 ps, rx_clk +117 ps, tck +1,930 ps | the path report in `tools/` (synth_paths.tcl) |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the synthesis layout estimate misses the 1.667 ns clocks by 31 ps and names no clock, 447,265 cells, 124,479 registers | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 217 ps with ideal clocks (+21 ps with clock trees), scan_clk by 26 ps, 402,074 cells, 113,864 registers | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -1,171 ps, scan_clk +392 ps, rx_clk -162 ps (lane 2, the others +365 to +478 ps), func_clk +232 ps, tck +8,519 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -866 ps, scan_clk +391 ps, rx_clk +104 ps, tck +8,718 ps | `make synth` |
 | Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 31 killed, 2 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
-The largest consumers of the default build are the ten flop RAMs behind the RAM
-wrapper, eight of them the deskew FIFO banks (84,748 cells, 31,291 registers),
-the SCANR packer (33,392 cells, 9,051 registers), the compress network setup
-(20,067 cells), the plane unit (19,764 cells, 5,212 registers) and the four
-elastic buffers (18,657 cells, 9,164 registers). The figures are by module from
-a hierarchical synthesis run of the path report, before the last changes of the
-command and transmit units. The RX buffer level is not visible at the ports and
-is inferred by the testbench.
+The synthesis figures are of the RTL before the pipelining of the failing
+paths, with only data pins timed, as before placement. The largest consumers of
+the default build are the four deskew FIFOs (94,671 cells, 32,148 registers),
+whose eight flop RAM banks behind the RAM wrapper take 82,645 cells and 30,184
+registers, the SCANR packer (33,281 cells, 9,051 registers), the compress
+network setup (19,969 cells, 3,742 registers), the plane unit (19,762 cells,
+5,211 registers) and the four elastic buffers (18,829 cells, 9,268 registers).
+These figures are by module, with the modules below, from a hierarchical
+synthesis run of the path report. The RX buffer level is not visible at the
+ports and is inferred by the testbench.
 
 ## Not built
 
@@ -125,13 +127,17 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* Timing at the ASAP7 slow corner is not met (see the table above). The worst
-  paths are the scan collector's sample FIFO read address into the RAM wrapper's
-  bypass compare, the command layout check (round size into a 16 x 13 multiply
-  in one stage), the collector's job countdown, the framer-to-ingress field
-  checks and the RX buffer write space loop. The estimate also times the clock
-  path through each tile's clock mux into its clock gate as data, because the
-  constraints do not yet declare the mux outputs as clocks.
+* Timing at the ASAP7 slow corner is not met (see the table above). Before
+  repair, the worst paths run from the scan collector's sample FIFO read
+  pointer into the RAM wrapper's read row, bypass compare and the collector's
+  head flag (-1,171 ps, of which 1.8 ns lie on two gates that repair has not
+  sized yet), from the RX buffer's read side into its write space (-547 ps),
+  through the transmit loop countdown (-331 ps), from the framer into the
+  ingress field checks (-328 ps), through the compress network setup (-229 ps)
+  and the command layout multiply (-188 ps). The layout estimate still times
+  the enable of each tile's clock mux into the tile clock gate as data against
+  the functional clock, although the constraints declare both clocks of the mux
+  output, because the clock gate is a black box without a timing model.
 * The deskew FIFOs are built from flops (eight banks of 48 x 77 bits), about a
   quarter of the registers of the block, and the elastic buffers carry the
   descrambled block for RAW mode. Both need a register file macro before layout.
@@ -154,9 +160,6 @@ counted apart (see `dv/known_failures`).
 * Only the capture tests run the tile functional clocks free. The other tests
   start a tile clock at its capture, so only the capture tests meet the clock
   switch at arbitrary phases.
-* The synthesis figures above predate the last changes of the capture
-  controller, the register queues, the deskew unit and the executor, and
-  `make synth` was not run after them.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
   run compiles the whole design, which takes about 10 s of processor time at
