@@ -71,6 +71,13 @@ top-tests: $(DPI_LIB).so
 test-%: $(DPI_LIB).so
 	@dv/bin/run_test $* dv/unit/$*/files.f $(BUILD)/test/$*
 
+# Long seeds kept out of make test (dv/top/testlist_long, dv/unit/*/seeds_long)
+.PHONY: regress regress-long
+regress: regress-long
+
+regress-long: $(DPI_LIB).so
+	@dv/bin/run_suite $(BUILD)/regress_long $(UNIT_TESTS) --long
+
 # One top-level test: make top-NAME [SEED=n] [LEAN=1] [STANDIN=1] [ARGS="+RING=1 ..."]
 # STANDIN=1 runs it against the behavioural stand-in of the device
 SEED ?= 1
