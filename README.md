@@ -159,8 +159,10 @@ counted apart (see `dv/known_failures`).
   `make synth` was not run after them.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
-  run compiles the whole design, which takes about 10 s of processor time at
-  each top-level run.
+  run compiles the whole design, which takes about 8 s of processor time before
+  a top-level run starts. The simulator keeps a compiled design only for a
+  testbench that loads no DPI library, and every top-level testbench loads the
+  CRC reference, so no compile is reused (see [tools/](tools/README.rst)).
 
 ## Running
 
@@ -169,6 +171,7 @@ counted apart (see `dv/known_failures`).
 | `make lint`         | Verilator -Wall and slang on the default and lean builds |
 | `make test`         | every unit testbench, the top-level tests on both builds and the OpenOCD walk, on fixed seeds |
 | `make top-NAME`     | one top-level test (`SEED=n`, `LEAN=1`, `ARGS="+RING=1 ..."`) |
+| `make regress`      | the long seeds kept out of `make test` (outside CI) |
 | `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
@@ -178,13 +181,24 @@ CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
 elab`, and then runs `make mutants` and the test command `make test` side by
 side in one pool of simulator slots, one slot a core. A waiting test takes a free
 slot before a waiting mutant, and `make test` starts its jobs longest first by
-the processor seconds in `dv/bin/durations`. On eight cores the whole CI run
-took 15 minutes 43 seconds and 117 minutes of processor time. Of that, `make
-test` took 865 s of wall time and 100 minutes of processor time beside the
-mutants, whose step ended after 782 s. Two cores therefore need about an hour
-for the CI run and about 50 minutes for `make test` alone. Each ring and
-four-lane run holds about 2.2 GB, and the longest takes about 4 minutes of
-processor time.
+the processor seconds in `dv/bin/durations`.
+
+On two cores (`JOBS=2`, the run held to two cores) `make test` and `make
+mutants`, side by side as in CI, both ended after 38 minutes and took 46 minutes
+of processor time. The jobs of `make test` took 39.5 minutes of it, and the
+longest (xoff_level_ring seed 2) 112 s. `make lint` and `make elab` took 3
+minutes more on the same two cores, so the CI run needs about 42 minutes there.
+The machine was shared during these runs, with a load average of 14 to 83 on its
+eight cores, so the two cores gave the run about 60% of their time. The table of
+the earlier run on eight cores gave the same jobs 1.5 to 7 times these
+processor seconds. The simulator starts one thread per core that it may use.
+Each ring and four-lane run holds about 2.2 GB.
+
+`make regress` runs the seeds kept out of `make test` for their run time, listed
+in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
+seeds 2 (three-device ring, 80 commands) and 8, and seeds 2 and 3 of the scan
+unit testbench. Both tests keep other seeds in `make test`.
+
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
 
