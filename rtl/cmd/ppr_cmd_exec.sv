@@ -141,13 +141,15 @@ module ppr_cmd_exec
   logic capture_pending_q;
   logic raw_wait_q;
   logic [APPLY_W-1:0] apply_wait_q;
+  logic trst_hold_q;
   logic apply_block;
   logic start_block;
 
   // A waiting register write, a bridge SCAN and an unresolved capture hold
   // back every record after the head SCAN that caused them. A RAW holds back
-  // every record until its loop has ended.
-  assign apply_block = reg_apply_req || apply_wait_q != '0;
+  // every record until its loop has ended. A RESET of type TRST holds back
+  // every record until the grant at which the register file applies it.
+  assign apply_block = reg_apply_req || apply_wait_q != '0 || trst_hold_q;
   assign start_block = !head_issued_q && (apply_block || bridge_busy_q || capture_pending_q ||
                                           raw_wait_q || raw_active);
 
@@ -542,6 +544,7 @@ module ppr_cmd_exec
       capture_pending_q <= 1'b0;
       raw_wait_q        <= 1'b0;
       apply_wait_q      <= '0;
+      trst_hold_q       <= 1'b0;
       bridge_job_valid  <= 1'b0;
       bridge_job        <= '0;
       guard_q           <= '0;
@@ -583,6 +586,11 @@ module ppr_cmd_exec
         apply_wait_q <= APPLY_W'(APPLY_WAIT);
       end else if (apply_wait_q != '0) begin
         apply_wait_q <= apply_wait_q - 1'b1;
+      end
+      if (tap_reset && head_field == RESET_TYPE_TRST) begin
+        trst_hold_q <= 1'b1;
+      end else if (reg_apply_grant) begin
+        trst_hold_q <= 1'b0;
       end
 
       // Bridge job, entry and occupancy
@@ -717,6 +725,10 @@ module ppr_cmd_exec
   assert property (issue && check_bridge |-> idle_ok && check_head);
   assert property (reg_apply_grant |-> !payload_valid && !bridge_pay_valid && !scan_desc_valid);
   assert property (reg_apply_grant |-> !chs_start && !tap_reset && !issue && beat_pop == 1'b0);
+  // From a RESET of type TRST to the grant that applies it no record starts
+  assert property (tap_reset && head_field == RESET_TYPE_TRST |=> trst_hold_q);
+  assert property (trst_hold_q && !reg_apply_grant |=> trst_hold_q);
+  assert property (trst_hold_q |-> !check_head && !check_next && !(state_q == ST_HEAD && beat_pop));
   // One unresolved capture at a time, and an outcome only for it
   assert property (scan_abandon |-> capture_pending_q);
   assert property (capture_done |-> capture_pending_q && !scan_abandon);

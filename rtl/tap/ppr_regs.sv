@@ -9,6 +9,10 @@ module ppr_regs
     input logic tck,
     input logic tap_rst_n,
 
+    // TAP resets apart: the pin alone, and a RESET of type TRST as executed
+    input logic trst_n,
+    input logic trst_request,
+
     // Pin TAP, in tck
     input  logic       pin_wr_valid,
     input  reg_wr_t    pin_wr,
@@ -71,6 +75,7 @@ module ppr_regs
   logic tck_tap_rst_n;
   logic mirror_rst_n;
   logic tap_rst_core_n;
+  logic trst_core_n;
 
   // Core reset of the TCK side, held until it has acted
   logic tck_hold_n_q;
@@ -100,6 +105,12 @@ module ppr_regs
       .clk   (core_clk),
       .arst_n(tap_rst_n),
       .rst_n (tap_rst_core_n)
+  );
+
+  ppr_reset_sync u_trst_in_core (
+      .clk   (core_clk),
+      .arst_n(trst_n),
+      .rst_n (trst_core_n)
   );
 
   assign mirror_rst_n = tck_core_rst_n && tck_tap_rst_n;
@@ -271,15 +282,30 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // TAP reset request
   // ---------------------------------------------------------------------------
-  // Each assertion of the TAP reset, from trst_n or a RESET of type TRST,
-  // returns the test registers to reset once, at the next grant.
+  // Each assertion of trst_n returns the test registers to reset once, at
+  // the next grant. A RESET of type TRST is known in the core as it executes,
+  // so it skips the synchronizers and is applied at the first grant from the
+  // cycle of its request on. The executor holds every later record until that
+  // grant.
+  logic trst_level_n;
+  logic trst_seen_n_q;
+  logic tap_reset_pending_q;
+  logic trst_request_q;
   logic tap_rst_level_n;
   logic tap_rst_seen_n_q;
-  logic tap_reset_pending_q;
   logic tap_rst_release;
 
-  // The synchronized reset falls asynchronously, so it is sampled as a level
-  // before its edge is taken.
+  // The synchronized resets fall asynchronously, so they are sampled as
+  // levels before their edges are taken.
+  ppr_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_trst_level (
+      .clk  (core_clk),
+      .rst_n(core_rst_n),
+      .d    (trst_core_n),
+      .q    (trst_level_n)
+  );
+
   ppr_sync_bit #(
       .RESET_VALUE(1'b1)
   ) u_tap_reset_level (
@@ -291,20 +317,29 @@ module ppr_regs
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      trst_seen_n_q       <= 1'b1;
       tap_rst_seen_n_q    <= 1'b1;
       tap_reset_pending_q <= 1'b0;
+      trst_request_q      <= 1'b0;
     end else begin
+      trst_seen_n_q    <= trst_level_n;
       tap_rst_seen_n_q <= tap_rst_level_n;
-      if (tap_rst_seen_n_q && !tap_rst_level_n) begin
+      if (trst_seen_n_q && !trst_level_n) begin
         tap_reset_pending_q <= 1'b1;
       end else if (reg_apply_grant) begin
         tap_reset_pending_q <= 1'b0;
       end
+      if (reg_apply_grant) begin
+        trst_request_q <= 1'b0;
+      end else if (trst_request) begin
+        trst_request_q <= 1'b1;
+      end
     end
   end
 
+  // The mirror is held by either reset, so its release follows both
   assign tap_rst_release = !tap_rst_seen_n_q && tap_rst_level_n;
-  assign reg_apply_req   = pin_in_valid || tap_reset_pending_q;
+  assign reg_apply_req   = pin_in_valid || tap_reset_pending_q || trst_request_q;
   assign pin_in_ready    = reg_apply_grant;
 
   // ---------------------------------------------------------------------------
@@ -321,7 +356,7 @@ module ppr_regs
   logic                       reset_apply;
 
   assign pin_apply   = pin_in_valid && reg_apply_grant;
-  assign reset_apply = tap_reset_pending_q && reg_apply_grant;
+  assign reset_apply = (tap_reset_pending_q || trst_request_q || trst_request) && reg_apply_grant;
 
   always_comb begin
     words_next       = words_q;
@@ -378,7 +413,7 @@ module ppr_regs
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       changed_q <= '0;
-    end else if (tap_rst_release && !tap_reset_pending_q) begin
+    end else if (tap_rst_release && !tap_reset_pending_q && !trst_request_q) begin
       changed_q <= '1;
     end else begin
       changed_q <= (copy_push ? '0 : changed_q) | written;
@@ -437,6 +472,8 @@ module ppr_regs
       {reg_apply_grant, bridge_wr_valid, pin_in_valid}
   ));
   assert property (@(posedge core_clk) disable iff (!core_rst_n) reg_apply_grant |-> reg_apply_req);
+  // The executor holds every record behind a RESET of type TRST until it is applied
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) trst_request |-> !trst_request_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       bridge_wr_valid |-> bridge_wr.sel inside {REG_LINK, REG_SCAN, REG_GROUP, REG_CAPTURE, REG_COMPARE});
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

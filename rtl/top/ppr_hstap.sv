@@ -563,6 +563,8 @@ module ppr_hstap
       .core_rst_n     (core_rst_sync_n),
       .tck            (tck),
       .tap_rst_n      (tap_rst_n),
+      .trst_n         (trst_n),
+      .trst_request   (tap_reset_valid && tap_reset_trst),
       .pin_wr_valid   (pin_wr_valid),
       .pin_wr         (pin_wr),
       .snap_hold      (snap_hold),

@@ -210,6 +210,10 @@ module tb;
   int unsigned                     apply_quiet;
   longint                          request_cycle;
   longint                          longest_wait;
+  bit                              trst_open;
+  int unsigned                     trst_wait;
+  int unsigned                     trst_requests;
+  int unsigned                     trst_grants;
 
   // Responses and counters
   logic        [             31:0] resp_cols          [         $];
@@ -431,6 +435,23 @@ module tb;
                 !(bridge_job_valid && bridge_job_ready),
           "record started next to a grant");
     end
+
+    // The register file applies a RESET of type TRST at the first grant from
+    // its request on, and no record may start before that grant
+    if (trst_open && !reg_apply_grant) begin
+      check(!scan_desc_valid && !chsel_valid && !tap_reset_valid && !bridge_job_valid,
+            "record started between a RESET TRST and the grant that applies it");
+    end
+    if (tap_reset_valid && tap_reset_trst) begin
+      trst_requests++;
+      trst_open = 1;
+      trst_wait = $urandom_range(1, 8);
+    end
+    if (reg_apply_grant && trst_open) begin
+      trst_open = 0;
+      trst_wait = 0;
+      trst_grants++;
+    end
   endtask
 
   // Records at the RX buffer output against the ingress model
@@ -643,9 +664,16 @@ module tb;
       bridge_pay_ready <= $urandom_range(0, 99) < 60;
       bridge_idle      <= !bridge_active && !(bridge_job_valid && bridge_job_ready);
 
-      // Register write requests, held until granted
+      // Register write requests, held until granted. A RESET of type TRST
+      // raises one a few cycles later.
       if (reg_apply_grant) begin
         reg_apply_req <= 1'b0;
+      end else if (trst_wait != 0) begin
+        trst_wait--;
+        if (trst_wait == 0) begin
+          reg_apply_req <= 1'b1;
+          request_cycle = cycle;
+        end
       end else if (apply_enable && !reg_apply_req && $urandom_range(0, 99) < 2) begin
         reg_apply_req <= 1'b1;
         request_cycle = cycle;
@@ -795,6 +823,10 @@ module tb;
     apply_quiet        = 0;
     request_cycle      = 0;
     longest_wait       = 0;
+    trst_open          = 0;
+    trst_wait          = 0;
+    trst_requests      = 0;
+    trst_grants        = 0;
     payload_gap_count  = 0;
     count_payload_gaps = 0;
     clear_while_busy   = 0;
@@ -1074,6 +1106,8 @@ module tb;
     end
     run_phase("apply");
     apply_enable = 0;
+    // A request raised in the last cycle of the phase is still open
+    while (reg_apply_req) @(posedge core_clk);
     check(grants_seen >= 5, $sformatf("only %0d grants", grants_seen));
     check(longest_wait < 3000, $sformatf("a request waited %0d cycles", longest_wait));
 
@@ -1280,6 +1314,9 @@ module tb;
       run_phase("raw");
       check(raw_loops - loops_before == (CFG.has_raw ? 3 : 0), "RAW loops in the raw phase");
     end
+
+    check(trst_requests != 0 && trst_grants == trst_requests, $sformatf(
+          "%0d grants for %0d RESET TRSTs", trst_grants, trst_requests));
 
     $display(
         "checks %0d, errors %0d, responses %0d, format errors %0d, ERROR words %0d, quiet TARGETs %0d",

@@ -98,6 +98,8 @@ module tb;
       .core_rst_n     (core_rst_n),
       .tck            (tck),
       .tap_rst_n      (tap_rst_n),
+      .trst_n         (trst_n),
+      .trst_request   (tap_reset_valid && tap_reset_trst),
       .pin_wr_valid   (pin_wr_valid),
       .pin_wr         (pin_wr),
       .snap_hold      (snap_hold),
@@ -799,27 +801,91 @@ module tb;
     check(captured[1567:544] == cmp_first_fail, "COMPARE FIRST_FAIL");
   endtask
 
+  // A RESET of type TRST is applied at the first grant from the cycle of its
+  // request on, and only once. A grant forced in the cycle of the request
+  // ends a force that held grants off.
+  task automatic trst_request(input bit grant_with_it);
+    @(negedge core_clk);
+    tap_reset_valid = 1'b1;
+    tap_reset_trst  = 1'b1;
+    if (grant_with_it) force reg_apply_grant = 1'b1;
+    @(negedge core_clk);
+    if (grant_with_it) begin
+      release reg_apply_grant;
+      reg_apply_grant = 1'b0;
+    end
+    tap_reset_valid = 1'b0;
+    tap_reset_trst  = 1'b0;
+  endtask
+
   task automatic test_trst_request();
-    logic [  DR_MAX_BITS-1:0] captured;
-    logic [REG_WORD_BITS-1:0] link_value;
-    link_value = words[REG_LINK];
-    // Park in Shift-DR, then reset from the core
+    logic        [  DR_MAX_BITS-1:0] captured;
+    logic        [REG_WORD_BITS-1:0] link_value;
+    logic        [REG_WORD_BITS-1:0] scan_value;
+    logic        [REG_WORD_BITS-1:0] group_value;
+    int unsigned                     grants;
+    link_value  = words[REG_LINK];
+    scan_value  = masked(REG_SCAN, $urandom()) | 32'h1;
+    group_value = $urandom() | 32'h1;
+
+    // A grant in the cycle of the request, with a pin write of SCAN waiting,
+    // applies the reset and then the pin write
+    while (!pin_queue_empty()) @(posedge core_clk);
+    force reg_apply_grant = 1'b0;
+    access (IR_SCAN, REG_WORD_BITS, DR_MAX_BITS'(scan_value), captured);
+    wait (reg_apply_req === 1'b1);
+    bridge_write(REG_GROUP, group_value);
+    bridge_write(REG_CAPTURE, ~REG_WORDS_RESET[REG_CAPTURE]);
+    trst_request(1'b1);
+    model_state = M_RESET;
+    check(words[REG_SCAN] == scan_value, $sformatf(
+          "SCAN %h after a RESET TRST with the pin write in its grant, expected %h",
+          words[REG_SCAN],
+          scan_value
+          ));
+    check(
+        words[REG_GROUP] == REG_WORDS_RESET[REG_GROUP] &&
+              words[REG_CAPTURE] == REG_WORDS_RESET[REG_CAPTURE],
+        "GROUP and CAPTURE reset at the grant in the cycle of the RESET TRST");
+    @(negedge core_clk);
+    check(reg_apply_req === 1'b0, "request left over after the RESET TRST was applied");
+
+    // No second reset once the TAP reset has passed the synchronizers
+    bridge_write(REG_GROUP, group_value);
+    repeat (100) @(posedge core_clk);
+    check(words[REG_GROUP] == group_value,
+          "GROUP lost a write made after the RESET TRST was applied");
+
+    // Park in Shift-DR, then reset from the core with grants at random
+    tms_walk(1'b0);
     select(IR_SCAN);
     tms_walk(1'b1);
     tms_walk(1'b0);
     tms_walk(1'b0);
-    @(negedge core_clk);
-    tap_reset_valid = 1'b1;
-    tap_reset_trst  = 1'b1;
-    @(negedge core_clk);
-    tap_reset_valid = 1'b0;
-    tap_reset_trst  = 1'b0;
-    #1.0;
-    check(u_tap.state == TAP_RESET, "RESET TRST puts the pin TAP in Test-Logic-Reset");
+    while (!pin_queue_empty()) @(posedge core_clk);
+    bridge_write(REG_SCAN, scan_value);
+    fork
+      begin
+        trst_request(1'b0);
+        #1.0;
+        check(u_tap.state == TAP_RESET, "RESET TRST puts the pin TAP in Test-Logic-Reset");
+      end
+      begin
+        grants = 0;
+        for (int cycle = 0; cycle < 200 && grants == 0; cycle++) begin
+          @(posedge core_clk);
+          if (reg_apply_grant === 1'b1) grants++;
+        end
+        #0.5;
+        check(grants == 1, "no grant after a RESET TRST");
+        for (int index = 1; index < NUM_WREGS; index++) begin
+          check(words[index] == REG_WORDS_RESET[index], $sformatf(
+                "%s is %h after the first grant from a RESET TRST", reg_sel_e'(index), words[index]
+                ));
+        end
+      end
+    join
     model_state = M_RESET;
-    for (int index = 1; index < NUM_WREGS; index++) begin
-      wait_applied(reg_sel_e'(index), REG_WORDS_RESET[index]);
-    end
     check(words[REG_LINK] == link_value, "LINK kept over a TAP reset");
     tms_walk(1'b0);
     shift_dr(IDCODE_BITS, '0, captured);

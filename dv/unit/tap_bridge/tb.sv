@@ -72,6 +72,8 @@ module tb;
       .core_rst_n     (core_rst_n),
       .tck            (tck),
       .tap_rst_n      (1'b1),
+      .trst_n         (1'b1),
+      .trst_request   (1'b0),
       .pin_wr_valid   (1'b0),
       .pin_wr         ('0),
       .snap_hold      (1'b0),
