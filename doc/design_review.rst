@@ -17,7 +17,7 @@ finding, and this record keeps the result.
 The findings are listed below with their severity, the fix, and the test or run
 that covers each. "Not built" means that the unit concerned has no RTL yet, so
 the rule stands in the specification and the case in the test plan. Findings
-DR-13 to DR-18 come from the second reading.
+DR-13 to DR-18 come from the second reading, and DR-19 from a top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +190,17 @@ DR-13 to DR-18 come from the second reading.
      - ``trst_n`` resets the TAP controller directly.
      - tap unit test and top-level tap_idcode (IDCODE read after trst_n
        rises with TMS 0, 1, 0, 0 and no TMS = 1 clocks before).
+   * - DR-19
+     - A RESET of type TRST reached the register file through the TAP reset
+       synchronizers, so a SCAN right behind it ran with the old SCAN
+       register.
+     - high
+     - The register file takes the RESET of type TRST in the core and applies
+       it at the first grant from then on, and the executor holds every later
+       record until that grant.
+     - tap unit test (reset at a grant in the cycle of the request, and only
+       once), cmd unit test (no record between a RESET of type TRST and its
+       grant), top-level trst_packet_bonded.
 
 3 Changes from the second reading
 =================================

@@ -426,6 +426,9 @@ The executor takes committed records and markers in order.
   the bridge) take effect only when every earlier SCAN has left the scan engine
   and the collector. The tables and modes therefore never change under a SCAN in
   flight.
+* A RESET of type TRST returns the test registers other than LINK to their
+  reset values at the record boundary right after it, so every later record
+  runs with them reset.
 * A SCAN acts on the chains only after its whole packet has passed CRC.
 * In a build with capture controllers the records after a SCAN with C start once
   its capture has been acknowledged at every participating tile (section 7.3).
@@ -925,12 +928,13 @@ and a RESET of type TRST resets the pin TAP as ``trst_n`` does. A TAP reset retu
 the test registers other than LINK to their reset values at a record boundary,
 never during a SCAN.
 
-A pin write and a TAP reset wait for the next record boundary with the scan engine
-and the collector empty. Applied in one cycle, a TAP reset acts first, then the
-pin write, then the bridge write. The reset of a RESET of type TRST is driven
-from a core flop and, like ``trst_n``, is released with no synchronizer, so it acts
-without TCK and costs no TCK edge. The test registers are reset once for each
-assertion of either reset.
+A pin write and a reset by ``trst_n`` wait for the next record boundary with the
+scan engine and the collector empty, and a RESET of type TRST follows section
+6.2. Applied in one cycle, a TAP reset acts first, then the pin write, then the
+bridge write. The reset of a RESET of type TRST is driven from a core flop and,
+like ``trst_n``, is released with no synchronizer, so it acts without TCK and
+costs no TCK edge. The test registers are reset once for each assertion of
+``trst_n`` and once for each RESET of type TRST, also where the two overlap.
 
 11.5 Bridge moves
 -----------------

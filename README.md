@@ -149,9 +149,6 @@ counted apart (see `dv/known_failures`).
 * A TARGET record that deselects the device still counts as pending work for a
   few cycles, so a deselected device can send an XOFF and XON pair after it
   (deselect_no_xoff).
-* The test registers of a RESET of type TRST are reset only after the record
-  behind it when that record follows at once, so a SCAN right behind the RESET
-  still runs in the old layout and divider (trst_packet_bonded).
 * Only the capture tests run the tile functional clocks free. The other tests
   start a tile clock at its capture, so only the capture tests meet the clock
   switch at arbitrary phases.
