@@ -1,5 +1,5 @@
 // =============================================================================
-// ppr_clock_gate.sv : latch-based integrated clock gate
+// ppr_clock_gate.sv : integrated clock gate of the PDK
 // =============================================================================
 module ppr_clock_gate (
     input  logic clk,
@@ -8,15 +8,14 @@ module ppr_clock_gate (
     output logic gclk
 );
 
-  logic held_enable;
-
-  always_latch begin
-    if (!clk) begin
-      held_enable = en || test_en;
-    end
-  end
-
-  assign gclk = clk && held_enable;
+  // The PDK cell holds the enable in a latch that is open while clk is low,
+  // so synthesis and timing know the gate and time its enable.
+  ICGx1_ASAP7_75t_R u_cell (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(gclk)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -25,12 +24,16 @@ module ppr_clock_gate (
   logic enable_at_rise;
 
   always_ff @(posedge clk) begin
-    enable_at_rise <= held_enable;
+    enable_at_rise <= u_cell.held_enable;
   end
 
   // The latch is closed for the whole high phase.
-  assert property (@(negedge clk) held_enable === enable_at_rise);
-  assert property (@(posedge clk) !$isunknown(held_enable) |=> !$isunknown(held_enable));
+  assert property (@(negedge clk) u_cell.held_enable === enable_at_rise);
+  assert property (@(posedge clk) !$isunknown(
+      u_cell.held_enable
+  ) |=> !$isunknown(
+      u_cell.held_enable
+  ));
 `endif
 
 endmodule
