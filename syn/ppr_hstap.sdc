@@ -37,14 +37,15 @@ create_generated_clock -name scan_clk -source [get_ports core_clk] \
 
 # Tile clock switches
 # The clock mux of a tile passes either the core clock or the tile's functional
-# clock, and its output drives only the clock pin of the tile's clock gate. Both
-# clocks are declared at that pin, which puts the mux on the clock path of each.
-# The lean build has no capture controllers and no mux.
+# clock, and its output drives only the clock pin of the tile's clock gate cell.
+# Both clocks are declared at that pin, which puts the mux on the clock path of
+# each. The lean build has no capture controllers, so no tile has a gate, and a
+# build with some but not all of them is refused.
 set tile_core_clocks {}
 set tile_func_clocks {}
 for {set group 0} {$group < $num_groups} {incr group} {
   set mux_out [get_pins -quiet \
-    "u_scan_dist.u_shift.g_capture.g_tile\[$group\].u_capture.u_gate/clk"]
+    "u_scan_dist.u_shift.u_sequencer.g_capture.g_tile\[$group\].u_capture.u_gate.u_cell/CLK"]
   if {[llength $mux_out] == 0} {
     continue
   }
@@ -54,6 +55,9 @@ for {set group 0} {$group < $num_groups} {incr group} {
     -master_clock func_clk$group -divide_by 1 -add $mux_out
   lappend tile_core_clocks tile_core_clk$group
   lappend tile_func_clocks tile_func_clk$group
+}
+if {[llength $tile_core_clocks] != 0 && [llength $tile_core_clocks] != $num_groups} {
+  error "ppr_hstap.sdc: [llength $tile_core_clocks] of $num_groups tile clock gates found"
 }
 
 # -----------------------------------------------------------------------------
