@@ -43,7 +43,7 @@ proc list_files {list_file} {
 }
 
 set_thread_count 4
-set read_options [list -top ppr_hstap -blackbox ppr_clock_gate]
+set read_options [list -top ppr_hstap]
 foreach define $defines {
   lappend read_options -define $define
 }

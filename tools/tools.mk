@@ -11,7 +11,7 @@ SIM_LIB_OPT  = -sv_lib
 SIM_DEF_OPT  = +define+
 
 # Elaboration check by the synthesis tool
-ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ppr_clock_gate
+ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ICGx1_ASAP7_75t_R
 
 # Equivalence of a surviving mutant from a common reset
 EQUIV_RESET_CMD = tools/equiv_reset.sh
