@@ -509,6 +509,11 @@ added or change length. In CI the mutants and the tests run side by side in one
 pool of simulator slots, one slot a core, and a waiting test takes a free slot
 before a waiting mutant.
 
+``make regress`` runs the seeds kept out of ``make test`` for their run time,
+from ``dv/top/testlist_long``, ``dv/top/testlist_lean_long`` and the
+``seeds_long`` file of a unit testbench, in the same way. Each test named there
+keeps at least one seed in ``make test``.
+
 The plusargs are listed below.
 
 =================== ============================================================
