@@ -887,7 +887,9 @@ COMPARE   1567:544    FIRST_FAIL        first failing shift of each tile, 32 bit
 ========= =========== ================= ======================================================
 
 STATUS and COMPARE are read from a snapshot that the core refreshes every 16 core
-cycles. The snapshot seen at Capture-DR is at most 16 core cycles plus the
+cycles. After a core reset the first refresh is made in the first core cycle after
+the release, so the snapshot holds the source values of that cycle until the next
+refresh. The snapshot seen at Capture-DR is at most 16 core cycles plus the
 synchronizer delay (three TCK cycles) old. The core skips the refresh while the
 pin TAP is in Select-DR-Scan or Capture-DR, so that Capture-DR sees a stable
 snapshot, and makes a skipped refresh up when the hold ends. Every write of

@@ -66,6 +66,9 @@ module tb;
   logic                                               reg_apply_grant;
   status_evt_t                                        evt;
   logic        [STATUS_BITS-1:0]                      status;
+  logic        [STATUS_BITS-1:0]                      status_counted;
+  logic        [STATUS_BITS-1:0]                      status_source;
+  logic                                               status_driven;
   logic        [STATUS_BITS-1:0]                      status_snap;
   cmp_snap_t                                          compare_snap;
   logic        [  NUM_CHANS-1:0]                      cmp_fail;
@@ -123,8 +126,11 @@ module tb;
       .core_rst_n(core_rst_n),
       .lanes     (regs.lanes),
       .evt       (evt),
-      .status    (status)
+      .status    (status_counted)
   );
+
+  // The bench can drive the STATUS source of the register file itself
+  assign status = status_driven ? status_source : status_counted;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -896,6 +902,75 @@ module tb;
     check(captured[LINK_BITS-1:0] == link_value[LINK_BITS-1:0], "LINK mirror after RESET TRST");
   endtask
 
+  // A core reset ends a few core cycles before the pin TAP enters
+  // Select-DR-Scan for STATUS or COMPARE. The sources hold one value in the
+  // first core cycle after the release and another from the second on, so
+  // the capture must return the first, which the first refresh took before
+  // the hold.
+  task automatic test_first_snapshot();
+    logic      [DR_MAX_BITS-1:0] captured;
+    logic      [STATUS_BITS-1:0] first_status;
+    cmp_snap_t                   first_compare;
+    logic      [    IR_BITS-1:0] code;
+    int                          width;
+    realtime                     lead;
+    for (int round = 0; round < 2; round++) begin
+      code = round == 0 ? IR_STATUS : IR_COMPARE;
+      width = round == 0 ? STATUS_BITS : COMPARE_BITS;
+
+      // Non-reset values, reserved STATUS bits as a source drives them
+      first_status = {$urandom(), $urandom()} | 64'h1;
+      first_status[STATUS_BITS-1:61] = '0;
+      for (int chan = 0; chan < NUM_CHANS; chan++) first_compare.fail[chan] = 1'($urandom());
+      for (int group = 0; group < NUM_GROUPS; group++) first_compare.first_fail[group] = $urandom();
+      first_compare.fail[0]          = 1'b1;
+      first_compare.first_fail[0][0] = 1'b0;
+
+      select(code);
+      core_rst_n = 1'b0;
+      repeat (2) tms_walk(1'b0);
+
+      // Release three to four core cycles ahead of the Select-DR-Scan edge
+      lead = tck_period / 2.0 - 4 * CORE_PERIOD;
+      if (lead < 0.0) lead = 0.0;
+      fork
+        shift_dr(width, '0, captured);
+        begin
+          @(negedge tck);
+          #(lead);
+          @(negedge core_clk);
+          core_rst_n     = 1'b1;
+          status_driven  = 1'b1;
+          status_source  = first_status;
+          cmp_fail       = first_compare.fail;
+          cmp_first_fail = first_compare.first_fail;
+          @(posedge core_clk);
+          #0.2;
+          status_source                   = ~first_status;
+          status_source[STATUS_BITS-1:61] = '0;
+          cmp_fail                        = ~first_compare.fail;
+          cmp_first_fail                  = ~first_compare.first_fail;
+        end
+      join
+
+      if (round == 0) begin
+        check(captured[STATUS_BITS-1:0] == first_status, $sformatf(
+              "STATUS %h right after a core reset, expected the first cycle's %h",
+              captured[STATUS_BITS-1:0],
+              first_status
+              ));
+      end else begin
+        check(captured[31:0] == '0, $sformatf(
+              "COMPARE MODE and reserved bits %h right after a core reset", captured[31:0]));
+        check(captured[543:32] == first_compare.fail,
+              "COMPARE FAIL right after a core reset differs from the first cycle's");
+        check(captured[1567:544] == first_compare.first_fail,
+              "COMPARE FIRST_FAIL right after a core reset differs from the first cycle's");
+      end
+    end
+    status_driven = 1'b0;
+  endtask
+
   initial begin
     trst_n          = 1'b0;
     tms             = 1'b1;
@@ -907,6 +982,8 @@ module tb;
     bridge_wr       = '0;
     cmp_fail        = '0;
     cmp_first_fail  = '1;
+    status_driven   = 1'b0;
+    status_source   = '0;
     model_state     = M_RESET;
     #40;
     core_rst_n = 1'b1;
@@ -929,6 +1006,7 @@ module tb;
     test_compare_fields();
     test_trst_request();
     test_core_reset_tck_stopped();
+    test_first_snapshot();
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 1000) begin
