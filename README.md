@@ -98,7 +98,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 217 ps with ideal clocks (+21 ps with clock trees), scan_clk by 26 ps, 402,074 cells, 113,864 registers | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -1,171 ps, scan_clk +392 ps, rx_clk -162 ps (lane 2, the others +365 to +478 ps), func_clk +232 ps, tck +8,519 ps | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -866 ps, scan_clk +391 ps, rx_clk +104 ps, tck +8,718 ps | `make synth` |
-| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 31 killed, 2 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 32 killed, 2 proved equivalent, 1 waived (see Known issues), m033 and m034 from runs of their rows alone | `make mutants` |
 
 The synthesis figures are of the RTL before the pipelining of the failing
 paths, with only data pins timed, as before placement. The largest consumers of
@@ -139,11 +139,8 @@ counted apart (see `dv/known_failures`).
 * The deskew FIFOs are built from flops (eight banks of 48 x 77 bits), about a
   quarter of the registers of the block, and the elastic buffers carry the
   descrambled block for RAW mode. Both need a register file macro before layout.
-* Two mutants are waived (m033, m040). m033 moves the first snapshot refresh
-  after a core reset. The reset-started proof shows the difference at the
-  outputs of the register file, though no port of the device can see it, and
-  a test at the register file is still needed. The reset-started proof of m040
-  ends without an answer.
+* One mutant is waived (m040). Its reset-started proof ends without an
+  answer.
 * In a chain of three devices on four lanes, the flow state that each device
   re-sends every 4,096 words takes IDLE slots, and the third device can fall
   below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
