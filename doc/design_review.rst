@@ -17,7 +17,8 @@ finding, and this record keeps the result.
 The findings are listed below with their severity, the fix, and the test or run
 that covers each. "Not built" means that the unit concerned has no RTL yet, so
 the rule stands in the specification and the case in the test plan. Findings
-DR-13 to DR-18 come from the second reading.
+DR-13 to DR-18 come from the second reading, and DR-19 onwards were found in the
+built block.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +191,20 @@ DR-13 to DR-18 come from the second reading.
      - ``trst_n`` resets the TAP controller directly.
      - tap unit test and top-level tap_idcode (IDCODE read after trst_n
        rises with TMS 0, 1, 0, 0 and no TMS = 1 clocks before).
+   * - DR-19
+     - In a three-device ring on four lanes every re-send of the flow state
+       took an IDLE slot, and a device that ran faster than the one before it
+       re-sent on its own beside the re-sends it passed on (47 flow words out
+       for 39 in), so the IDLE rate fell at every later hop.
+     - medium
+     - A re-sent flow word takes the place of an IDLE set and counts as one.
+       After passing on a received flow word a device waits 8,192 words before
+       a re-send of its own, so only the first device of a chain re-sends.
+     - top-level idle_rate seed 1 (x4 ring forwarding at full load, no
+       re-send added behind the first device, at most 4,096 blocks between
+       IDLE sets or re-sent flow words on every output). With 200 ppm deleted
+       on every hop (seed 2) the third device still reaches 5,115 blocks, a
+       known failure.
 
 3 Changes from the second reading
 =================================

@@ -165,6 +165,14 @@ XON gives its slot to the merged flow word of section 9. Inside its own response
 a device inserts IDLE sets at the ATE rate, because every later hop that deletes
 an IDLE block joins two gaps and has no slot to restore it.
 
+A flow word that repeats the state last sent (a re-send of section 9.3) takes the
+place of an IDLE set and counts as one for the rates above. Every later device
+passes it on in the same slot, so the IDLE sets and re-sent flow words on the
+output of the third device still come at 377 ppm or more, the ATE rate less three
+hops of 200 ppm. Only the first device of a chain re-sends, at most 244 ppm in x4
+and 61 ppm in x1, so the elastic buffer of every device still receives at least
+333 ppm of IDLE blocks, more than the 200 ppm that it may delete.
+
 3.4 Lanes and bonding
 ---------------------
 
@@ -771,7 +779,11 @@ XOFF and XON sets can be inserted between any two words, inside a packet too. A
 device keeps the flow state it last received, and sends XOFF while its own RX
 buffer state, the received state or a pending response of a deselected device
 (section 5.3) says off, so the ATE sees one state for the whole chain. The merged
-state is sent when it changes and re-sent in a gap after every 4,096 words.
+state is sent when it changes. It is re-sent in a gap once 4,096 words have
+passed since the last flow word that the device sent, or 8,192 words when that
+word went out in the slot of a received one. The devices behind the first of a
+chain therefore pass its re-sends on and add none of their own while those
+arrive.
 
 A received XOFF stops the device from starting another response of its own. A
 response already started runs to its end, because forwarded words may only wait

@@ -333,6 +333,10 @@ scan_duty_csu                   C, S and U in six 64-shift SCANs at 512 channels
                                 on four lanes, with the scan-clock duty
 hold_deselected                 a failed TARGET naming the ID of a deselected     errors
                                 device sends no ERROR word
+idle_rate                       x4 ring forwarding at full load: IDLE sets and    DR-19
+                                re-sent flow words at most 4,096 blocks apart on
+                                every output, no re-send added behind the first
+                                device. Seed 2 deletes 200 ppm on every hop
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
                                 capture is one scan-clock pulse with four
                                 programmed
@@ -398,6 +402,12 @@ scan_stalls_256                 gaps     shift edges more than one scan cycle ap
 scan_gap_max_256                cycles   longest gap between shift edges, in scan cycles
 bond_skew_past_aligned          sets     BOND sets passed on with one lane 70 blocks late
 ate_lane_drift_max              blocks   largest skew the ATE lane clocks added during the run
+idle_gap_full_load_dN           blocks   longest run without an IDLE set on the output of device N
+                                         in idle_rate
+rate_gap_full_load_dN           blocks   the same with re-sent flow words counted as IDLE sets,
+                                         target at most 4,096
+idle_rate_full_load_dN          ppm      IDLE sets on the output of device N during the stream
+flow_rate_full_load_dN          ppm      flow words on the output of device N during the stream
 rx_overflows_dN                 events   OVERFLOWS read from STATUS at the end, target 0
 rx_level_peak_dN                words    peak RX buffer level from the XOFF level
 rx_level_peak_balance_dN        words    peak RX buffer level from words received less words used
@@ -474,6 +484,9 @@ Plusarg             Effect
 +COMMANDS=n         commands of random_traffic
 +SCANS=n            SCANs per phase of forward_latency
 +COUNT=n            COUNT of the RAW in raw_count, 1 by default
++WORDS=n            words of the forwarded stream of idle_rate, 200,000 by default
++HOP_PPM=n          every device n ppm slower than the transmitter before it in
+                    idle_rate, instead of clocks alternating at +100 and -100 ppm
 +QUIET_TIMEOUT=n     upper limit in ATE cycles of every wait for the devices
 =================== ============================================================
 

@@ -148,6 +148,11 @@ class ppr_link_rx;
   longint unsigned         blocks_since_idle;
   longint unsigned         max_idle_gap;
   bit                      gap_armed;
+
+  // Gap between IDLE sets when a re-sent XOFF or XON counts as one, which
+  // section 3.3 allows. A flow word that changes the state does not count.
+  longint unsigned         max_rate_gap;
+  longint unsigned         rate_mark;
   longint unsigned         record_cols;
   link_e                   flow_state;
 
@@ -174,6 +179,8 @@ class ppr_link_rx;
     error_words       = 0;
     stray_cols        = 0;
     max_idle_gap      = 0;
+    max_rate_gap      = 0;
+    rate_mark         = 0;
     gap_armed         = 0;
     blocks_since_idle = 0;
   endfunction
@@ -517,6 +524,9 @@ class ppr_link_rx;
   function void idle_set();
     idles++;
     if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
+    if (gap_armed && blocks_since_idle - rate_mark > max_rate_gap)
+      max_rate_gap = blocks_since_idle - rate_mark;
+    rate_mark         = 0;
     // A loop keeps the IDLE rate of its input, so its gaps are not measured
     gap_armed         = !raw_capture;
     blocks_since_idle = 0;
@@ -576,6 +586,7 @@ class ppr_link_rx;
     bond_cols         = 0;
     e_run             = 0;
     blocks_since_idle = 0;
+    rate_mark         = 0;
     drop_alignment();
   endfunction
 
@@ -628,6 +639,11 @@ class ppr_link_rx;
     case (blk.link)
       LINK_IDLE: idle_set();
       LINK_XOFF, LINK_XON: begin
+        if (blk.link == flow_state) begin
+          if (gap_armed && blocks_since_idle - rate_mark > max_rate_gap)
+            max_rate_gap = blocks_since_idle - rate_mark;
+          rate_mark = blocks_since_idle + 1;
+        end
         blocks_since_idle++;
         flow_state   = blk.link;
         item         = new(RX_FLOW);

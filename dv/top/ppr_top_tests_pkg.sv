@@ -14,6 +14,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
   `include "ppr_test_raw.svh"
+  `include "ppr_test_link_words.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -65,6 +66,7 @@ package ppr_top_tests_pkg;
       ppr_test_reg_scan_in_flight    reg_scan_in_flight;
       ppr_test_interleave_regs       interleave_regs;
       ppr_test_raw_loop              raw_loop;
+      ppr_test_idle_rate             idle_rate;
 
       case (name)
         "one_lane_e2e": begin
@@ -246,6 +248,10 @@ package ppr_top_tests_pkg;
         "raw_count", "raw_clear", "raw_trst": begin
           raw_loop = new(name);
           return raw_loop;
+        end
+        "idle_rate": begin
+          idle_rate = new(name);
+          return idle_rate;
         end
         default: return null;
       endcase

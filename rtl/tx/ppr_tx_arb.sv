@@ -68,9 +68,13 @@ module ppr_tx_arb
   // set waits up to one word for its boundary, so the gap stays under 1,024.
   localparam int unsigned RESPONSE_IDLE_BLOCKS = 1016;
 
-  // The merged flow state is re-sent after this many items
+  // The merged flow state is re-sent after this many items. After a flow word
+  // sent in the slot of a received one the wait doubles, so the devices behind
+  // the first of a chain pass its re-sends on and take no IDLE slot for their
+  // own while those keep arriving.
   localparam int unsigned FLOW_WORDS = 4096;
-  localparam int unsigned FLOW_BITS = $clog2(FLOW_WORDS + 1);
+  localparam int unsigned RELAY_WORDS = 2 * FLOW_WORDS;
+  localparam int unsigned FLOW_BITS = $clog2(RELAY_WORDS + 1);
 
   // Cycles without a forwarded item after which the forward path counts as
   // drained for the release of the XOFF hold
@@ -154,6 +158,7 @@ module ppr_tx_arb
   logic                  fwd_open_q;
   logic                  rx_xoff_q;
   logic                  flow_sent_q;
+  logic                  relay_q;
   logic [ FLOW_BITS-1:0] flow_count_q;
   logic [ IDLE_BITS-1:0] idle_count_q;
   logic [           1:0] error_count_q;
@@ -226,12 +231,15 @@ module ppr_tx_arb
   logic idle_due;
   logic response_idle_due;
   logic resend_due;
+  logic resend_slot;
+  logic [FLOW_BITS-1:0] resend_limit;
 
   assign hold              = desel_pending && !release_q;
   assign flow_xoff         = own_xoff || rx_xoff_q || hold;
   assign flow_change       = flow_xoff != flow_sent_q;
   assign idle_due          = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
-  assign resend_due        = flow_count_q >= FLOW_BITS'(FLOW_WORDS);
+  assign resend_limit      = relay_q ? FLOW_BITS'(RELAY_WORDS) : FLOW_BITS'(FLOW_WORDS);
+  assign resend_due        = flow_count_q >= resend_limit;
 
   assign response_idle_due = idle_count_q >= IDLE_BITS'(RESPONSE_IDLE_BLOCKS);
 
@@ -266,11 +274,9 @@ module ppr_tx_arb
       src = SRC_FRAME;
     end else if (fill_go) begin
       src = SRC_FILL;
-    end else if (idle_due) begin
+    end else if (idle_due && !resend_due) begin
       src = SRC_IDLE;
-    end else if (flow_change) begin
-      src = SRC_FLOW;
-    end else if (resend_due) begin
+    end else if (flow_change || resend_due) begin
       src = SRC_FLOW;
     end
   end
@@ -334,6 +340,11 @@ module ppr_tx_arb
     end
   end
 
+  // A flow word that repeats the state last sent is a re-send, and it counts
+  // as an IDLE set for the spacing
+  assign resend_slot = slot_done && load_link inside {LINK_XOFF, LINK_XON}
+                     && (load_link == LINK_XOFF) == flow_sent_q;
+
   // ---------------------------------------------------------------------------
   // RAWR
   // ---------------------------------------------------------------------------
@@ -387,6 +398,7 @@ module ppr_tx_arb
       fwd_open_q    <= 1'b0;
       rx_xoff_q     <= 1'b0;
       flow_sent_q   <= 1'b0;
+      relay_q       <= 1'b0;
       flow_count_q  <= FLOW_BITS'(FLOW_WORDS);
       idle_count_q  <= '0;
       error_count_q <= '0;
@@ -454,13 +466,14 @@ module ppr_tx_arb
       rx_xoff_q <= rx_xoff_next;
       if (slot_done && load_link inside {LINK_XOFF, LINK_XON}) begin
         flow_sent_q  <= load_link == LINK_XOFF;
+        relay_q      <= src inside {SRC_QUEUE, SRC_FWD};
         flow_count_q <= '0;
       end else if (slot_done && !resend_due) begin
         flow_count_q <= flow_count_q + 1'b1;
       end
 
       // IDLE spacing in blocks
-      if (slot_done && load_link == LINK_IDLE) begin
+      if (slot_done && load_link == LINK_IDLE || resend_slot) begin
         idle_count_q <= '0;
       end else if (!idle_due) begin
         idle_count_q <= idle_count_q + 1'b1;

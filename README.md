@@ -64,7 +64,9 @@ The features below are built and exercised by the tests that `make test` runs.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
-  encoding, scrambling and striping over one, two or four lanes.
+  encoding, scrambling and striping over one, two or four lanes. The flow state
+  is re-sent by the first device of a chain in place of an IDLE set and passed
+  on by the others, which add no re-sends of their own.
 * RAW mode (default build): RAWR, then each lane's blocks looped back to the
   same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset.
 * Pin TAP with the IEEE 1149.1 state machine, IDCODE and BYPASS without the core
@@ -92,6 +94,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
 | Largest gap between IDLE blocks on a device's output, ring | at most 4,096 blocks | 2,040 blocks | `make test` (top: forward_latency) |
+| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | at most 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
+| The same with every device 200 ppm slower than the one before it | at most 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed by 103 ps by the synthesis layout estimate, 445,231 cells, 123,188 registers | `make synth` |
@@ -140,10 +144,14 @@ counted apart (see `dv/known_failures`).
   outputs of the register file, though no port of the device can see it, and
   a test at the register file is still needed. The reset-started proof of m040
   ends without an answer.
-* In a chain of three devices on four lanes, the flow state that each device
-  re-sends every 4,096 words takes IDLE slots, and the third device can fall
-  below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
-  the place of an IDLE set.
+* With every hop of an x4 ring deleting 200 ppm (idle_rate seed 2), the third
+  device went 5,115 blocks without an IDLE set or re-sent flow word, although
+  they average 380 ppm there. One hop lost two IDLE sets 2,048 blocks apart, as
+  the four elastic buffers of a link delete independently, and the three hops
+  together removed four IDLE sets of the ATE in a row. A hop that deletes whole
+  IDLE sets, or a higher ATE rate, is needed for the 4,096-block spacing to hold
+  in that case. With clocks within 100 ppm of nominal the three hops delete at
+  most 200 ppm more than they insert, and seed 1 passes.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
