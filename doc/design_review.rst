@@ -205,6 +205,16 @@ built block.
        IDLE sets or re-sent flow words on every output). With 200 ppm deleted
        on every hop (seed 2) the third device still reaches 5,115 blocks, a
        known failure.
+   * - DR-20
+     - The record of a TARGET naming another ID counted as pending work of
+       the device that it deselected for about 16 cycles, so that device sent
+       an XOFF and XON pair of its own.
+     - low
+     - Only records that owe a response count as pending. The TARGET that
+       deselects the device is left out at its verdict, at the RX buffer
+       output and in the executor's record queue.
+     - top-level deselect_flow in both builds (no XOFF after four TARGETs to
+       other IDs with nothing pending, an XOFF when a SCANR is still pending).
 
 3 Changes from the second reading
 =================================

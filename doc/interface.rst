@@ -399,8 +399,10 @@ packet is still open, this XOFF is released so that the ATE can complete that
 packet, and the pending response is sent first at its end while the forward FIFO
 absorbs the words that follow. The forwarding latency target of section 10
 applies to a device with no response pending, which is every non-targeted device
-of an ATE that keeps the rule. Only queued packet records count as pending. FAIL
-and CLEAR markers (section 6.1) produce no response and never hold XOFF.
+of an ATE that keeps the rule. Only queued records that produce a response count
+as pending. FAIL and CLEAR markers (section 6.1) never hold XOFF, and a device
+that a TARGET deselects after it has sent every earlier response sends no XOFF
+of its own.
 
 6 Records and execution
 =======================

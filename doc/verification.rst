@@ -337,6 +337,9 @@ idle_rate                       x4 ring forwarding at full load: IDLE sets and  
                                 re-sent flow words at most 4,096 blocks apart on
                                 every output, no re-send added behind the first
                                 device. Seed 2 deletes 200 ppm on every hop
+deselect_flow                   no XOFF from a device that a TARGET deselects     DR-20
+                                with nothing pending, an XOFF with a SCANR
+                                pending
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
                                 capture is one scan-clock pulse with four
                                 programmed

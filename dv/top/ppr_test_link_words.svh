@@ -110,3 +110,58 @@ class ppr_test_idle_rate extends ppr_test;
     end
   endtask
 endclass
+
+// -----------------------------------------------------------------------------
+// A TARGET to another ID deselects the device without an XOFF of its own
+// -----------------------------------------------------------------------------
+// The device has answered everything when the TARGET arrives, so nothing is
+// pending and it must keep sending XON. A SCAN still shifting when the TARGET
+// arrives is pending work, and then the XOFF hold of section 5.3 must show.
+class ppr_test_deselect_flow extends ppr_test;
+  int unsigned rounds = 4;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 30;
+  endfunction
+
+  function int unsigned xoffs_after(realtime from);
+    ppr_ref_device model = env.models[0];
+    int unsigned   count;
+    foreach (model.flow_times[i])
+    if (model.flow_times[i] >= from && model.flow_states[i] == LINK_XOFF) count++;
+    return count;
+  endfunction
+
+  virtual task body();
+    realtime     t_sent;
+    int unsigned xoffs;
+    int unsigned answered;
+
+    enumerate();
+    target(0);
+    send(chsel(0, 1, '{16'h0003}));
+    quiet();
+
+    for (int i = 0; i < rounds; i++) begin
+      t_sent = $realtime;
+      send(target_pkt(16'h0009 + 16'(i)));
+      quiet();
+      xoffs = xoffs_after(t_sent);
+      ppr_log::check(
+          xoffs == 0, $sformatf(
+          "D0 sent %0d XOFF words after a TARGET to another ID with nothing pending", xoffs));
+      target(0);
+    end
+
+    // The same TARGET behind a SCAN that still shifts
+    answered = responses(0);
+    t_sent   = $realtime;
+    send(scan(0, 1, 4'b0010, 400));
+    send(target_pkt(16'h0009));
+    quiet();
+    xoffs = xoffs_after(t_sent);
+    ppr_log::check(xoffs >= 1, "D0 sent no XOFF while deselected with a SCANR pending");
+    ppr_log::check(responses(0) == answered + 1, "SCANR of the deselected device missing");
+  endtask
+endclass

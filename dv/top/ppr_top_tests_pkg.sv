@@ -67,6 +67,7 @@ package ppr_top_tests_pkg;
       ppr_test_interleave_regs       interleave_regs;
       ppr_test_raw_loop              raw_loop;
       ppr_test_idle_rate             idle_rate;
+      ppr_test_deselect_flow         deselect_flow;
 
       case (name)
         "one_lane_e2e": begin
@@ -252,6 +253,10 @@ package ppr_top_tests_pkg;
         "idle_rate": begin
           idle_rate = new(name);
           return idle_rate;
+        end
+        "deselect_flow": begin
+          deselect_flow = new(name);
+          return deselect_flow;
         end
         default: return null;
       endcase

@@ -225,22 +225,43 @@ module ppr_cmd
   // ---------------------------------------------------------------------------
   // Pending work of a deselected device
   // ---------------------------------------------------------------------------
-  // Only packet records count, because FAIL and CLEAR markers never produce a
-  // response and would send XOFF and XON after every forwarded CLEAR.
+  // Only records that produce a response count. FAIL and CLEAR markers would
+  // send XOFF and XON after every forwarded CLEAR, and so would the TARGET
+  // that deselects the device, whose record has no SOP byte and no answer.
+  // That TARGET is the newest good verdict of the cycle in which the selection
+  // falls with TARGET_ID unchanged.
   logic [LATENCY_W-1:0] recent_q;
+  logic                 was_selected_q;
+  logic [         15:0] last_target_id_q;
+  logic                 target_deselect;
+  logic                 two_good;
+  logic                 answered_record;
+  logic                 quiet_head;
+  logic                 answered_beat;
+  logic                 pending_work;
+
+  assign target_deselect = was_selected_q && !selected && target_id == last_target_id_q;
+  assign two_good        = &verdict.valid && verdict.kind == {2{VERDICT_GOOD}};
+  assign answered_record = good_record && (!target_deselect || two_good);
+  assign quiet_head      = rec.beat.first && rec.beat.data[7:0] != CHAR_SOP;
+  assign answered_beat   = rec_valid && rec.kind == REC_PACKET && !quiet_head;
+  assign pending_work    = exec_busy || answered_beat || recent_q != '0 || answered_record;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      recent_q      <= '0;
-      desel_pending <= 1'b0;
+      recent_q         <= '0;
+      was_selected_q   <= 1'b1;
+      last_target_id_q <= '0;
+      desel_pending    <= 1'b0;
     end else begin
-      if (good_record) begin
+      if (answered_record) begin
         recent_q <= LATENCY_W'(RECORD_LATENCY);
       end else if (recent_q != '0) begin
         recent_q <= recent_q - 1'b1;
       end
-      desel_pending <= !selected && (exec_busy || (rec_valid && rec.kind == REC_PACKET) ||
-                                     recent_q != '0 || good_record);
+      was_selected_q   <= selected;
+      last_target_id_q <= target_id;
+      desel_pending    <= !selected && pending_work;
     end
   end
 

@@ -47,6 +47,10 @@ module ppr_cmd_record_queue
   logic           [   CW-1:0] packet_count_q;
 
   logic                       beat_push;
+  logic                       head_answered;
+  logic                       rec_answered;
+  logic                       answer_push;
+  logic                       answer_pop;
 
   // A CH-SELECT keeps its header after its beats have left, so the header
   // queue is checked for room as well.
@@ -59,6 +63,13 @@ module ppr_cmd_record_queue
   assign head_valid      = header_count_q != '0 && head_beat_valid;
   assign next_valid      = header_count_q >= CW'(2);
   assign packet_queued   = packet_count_q != '0;
+
+  // Only packets that produce a response are counted. A TARGET to another ID
+  // is written without its SOP byte and gets none, like a marker.
+  assign head_answered   = head.kind == REC_PACKET && head.s_col[7:0] == CHAR_SOP;
+  assign rec_answered    = rec.kind == REC_PACKET && rec.beat.data[7:0] == CHAR_SOP;
+  assign answer_push     = beat_push && rec.beat.first && rec_answered;
+  assign answer_pop      = header_pop && head_answered;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -84,8 +95,7 @@ module ppr_cmd_record_queue
         header_head_q <= header_head_q + 1'b1;
       end
       header_count_q <= header_count_q + CW'(beat_push && rec.beat.first) - CW'(header_pop);
-      packet_count_q <= packet_count_q + CW'(beat_push && rec.beat.first && rec.kind == REC_PACKET) -
-          CW'(header_pop && head.kind == REC_PACKET);
+      packet_count_q <= packet_count_q + CW'(answer_push) - CW'(answer_pop);
     end
   end
 
@@ -117,7 +127,7 @@ module ppr_cmd_record_queue
   assert property (header_count_q <= beat_count_q + 1'b1);
   assert property (header_count_q <= CW'(DEPTH));
   assert property (packet_count_q <= header_count_q);
-  assert property (beat_count_q != '0 && head_beat.kind == REC_PACKET |-> packet_count_q != '0);
+  assert property (header_count_q != '0 && head_answered |-> packet_count_q != '0);
   assert property (beat_pop |-> head_beat_valid);
   assert property (header_pop |-> header_count_q != '0);
 `endif

@@ -41,7 +41,9 @@ The features below are built and exercised by the tests that `make test` runs.
   checked against the layout in force at execution, error hold with FAIL and
   CLEAR markers, one ERROR word per entry into error hold (RX buffer overflow
   included), RESET of type TMS and TRST, RAW, and the register apply grant at
-  record boundaries with the scan engine empty.
+  record boundaries with the scan engine empty. A deselected device holds XOFF
+  only for records that still owe a response, so the TARGET that deselects it
+  sends no XOFF of its own.
 * RX buffer of 32 KiB with records packed at column granularity, reclaim of
   failed records, XOFF at 842 and XON at 874 free words, and a 16 KiB prefetch
   FIFO of committed records.
@@ -155,8 +157,6 @@ counted apart (see `dv/known_failures`).
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
-* A TARGET record that deselects the device still counts as pending work for a
-  few cycles, so a deselected device can send an XOFF and XON pair after it.
 * The IDLE deletions of bond_idle_deletion are counted by hand from a probe run
   (11 on one lane, 10 of them at a BOND set). The test does not assert a count.
 * Only the capture tests run the tile functional clocks free. The other tests
