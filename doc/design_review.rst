@@ -215,6 +215,16 @@ built block.
        output and in the executor's record queue.
      - top-level deselect_flow in both builds (no XOFF after four TARGETs to
        other IDs with nothing pending, an XOFF when a SCANR is still pending).
+   * - DR-21
+     - ``ppr_hstap`` carried no assertions, so an unknown or unframed transmit
+       block, ``tdo_en`` outside the shift states or a channel clock pulse in
+       core reset went unnoticed unless a test watched that port.
+     - low
+     - Concurrent assertions at the end of ``ppr_hstap`` for the port rules of
+       sections 3.1, 7.3, 11.1 and 12.1 of the specification.
+     - Every top-level test. A planted fault made each of the header,
+       ``tdo_en``, channel clock and tile control checks fire (tap_idcode,
+       one_lane_e2e and reset_core).
 
 3 Changes from the second reading
 =================================

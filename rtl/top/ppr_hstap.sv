@@ -589,4 +589,94 @@ module ppr_hstap
       .status    (status_word)
   );
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The checks read the resets as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+
+  // Pin TAP state followed from TMS alone, as the tdo_en reference
+  tap_state_e tap_follow_q;
+  logic       tap_shift;
+
+  function automatic tap_state_e tap_next(tap_state_e state, logic mode);
+    unique case (state)
+      TAP_RESET:      return mode ? TAP_RESET : TAP_IDLE;
+      TAP_IDLE:       return mode ? TAP_SELECT_DR : TAP_IDLE;
+      TAP_SELECT_DR:  return mode ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+      TAP_CAPTURE_DR: return mode ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_SHIFT_DR:   return mode ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_EXIT1_DR:   return mode ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+      TAP_PAUSE_DR:   return mode ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+      TAP_EXIT2_DR:   return mode ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+      TAP_UPDATE_DR:  return mode ? TAP_SELECT_DR : TAP_IDLE;
+      TAP_SELECT_IR:  return mode ? TAP_RESET : TAP_CAPTURE_IR;
+      TAP_CAPTURE_IR: return mode ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_SHIFT_IR:   return mode ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_EXIT1_IR:   return mode ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+      TAP_PAUSE_IR:   return mode ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+      TAP_EXIT2_IR:   return mode ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+      TAP_UPDATE_IR:  return mode ? TAP_SELECT_DR : TAP_IDLE;
+      default:        return TAP_RESET;
+    endcase
+  endfunction
+
+  always_ff @(posedge tck or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
+      tap_follow_q <= TAP_RESET;
+    end else begin
+      tap_follow_q <= tap_next(tap_follow_q, tms);
+    end
+  end
+
+  assign tap_shift = tap_follow_q inside {TAP_SHIFT_DR, TAP_SHIFT_IR};
+
+  // Every transmitted block has a data or control sync header
+  function automatic logic headers_ok(logic [NUM_LANES-1:0][BLOCK_BITS-1:0] blocks);
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      if (!(blocks[lane][1:0] inside {SYNC_DATA, SYNC_CTRL})) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  logic tx_coded;
+  logic tx_framed;
+  logic tap_known;
+  logic chan_clk_any;
+
+  assign tx_coded     = core_rst_sync_n && !raw_active;
+  assign tx_framed    = headers_ok(tx_data);
+  assign tap_known    = !$isunknown(tap_follow_q);
+  assign chan_clk_any = |chan_clk;
+
+  // Transmit lanes
+  a_tx_zero_in_reset :
+  assert property (@(posedge core_clk) !core_rst_n |-> tx_data == '0);
+
+  a_tx_known :
+  assert property (@(posedge core_clk) !$isunknown(tx_data));
+
+  // A looped RAW block keeps the header it arrived with, even 00 or 11
+  a_tx_headers :
+  assert property (@(posedge core_clk) core_rst_sync_n && $past(tx_coded) |-> tx_framed);
+
+  // Pin TAP output enable in Shift-IR and Shift-DR only
+  a_tdo_en_in_shift :
+  assert property (@(posedge tck) disable iff (!tap_rst_n) tap_known |-> tdo_en == tap_shift);
+
+  a_tdo_en_off_in_reset :
+  assert property (@(posedge core_clk) !tap_rst_n |-> !tdo_en);
+
+  // Scan channels and tile controls in core reset
+  a_no_chan_clk_in_reset :
+  assert property (@(posedge chan_clk_any) core_rst_n && core_rst_sync_n);
+
+  a_tile_controls_in_reset :
+  assert property (@(posedge core_clk) !core_rst_n |-> tile_scan_en == '1 && tile_scan_update == '0);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
 endmodule

@@ -77,6 +77,11 @@ The features below are built and exercised by the tests that `make test` runs.
   a second TAP controller run by SCAN packets to ID 0.
 * The lean build (no compare, capture controllers, RAW or forwarding), which
   discards and counts the packets that it would forward.
+* Concurrent assertions at the ports of `ppr_hstap`: `tx_data` zero in core
+  reset, known, and framed with a 01 or 10 sync header outside RAW mode,
+  `tdo_en` high exactly in Shift-IR and Shift-DR of a TAP state machine followed
+  from TMS, no rising edge of any `chan_clk` while the core is in reset, and
+  `tile_scan_en` high and `tile_scan_update` low in core reset.
 
 ## Measured results
 
