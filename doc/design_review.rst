@@ -17,7 +17,8 @@ finding, and this record keeps the result.
 The findings are listed below with their severity, the fix, and the test or run
 that covers each. "Not built" means that the unit concerned has no RTL yet, so
 the rule stands in the specification and the case in the test plan. Findings
-DR-13 to DR-18 come from the second reading, and DR-19 from a top-level test.
+DR-13 to DR-18 come from the second reading, and DR-19 onwards were found in the
+built block.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +202,40 @@ DR-13 to DR-18 come from the second reading, and DR-19 from a top-level test.
      - tap unit test (reset at a grant in the cycle of the request, and only
        once), cmd unit test (no record between a RESET of type TRST and its
        grant), top-level trst_packet_bonded.
+   * - DR-20
+     - In a three-device ring on four lanes every re-send of the flow state
+       took an IDLE slot, and a device that ran faster than the one before it
+       re-sent on its own beside the re-sends it passed on (47 flow words out
+       for 39 in), so the IDLE rate fell at every later hop.
+     - medium
+     - A re-sent flow word takes the place of an IDLE set and counts as one.
+       After passing on a received flow word a device waits 8,192 words before
+       a re-send of its own, so only the first device of a chain re-sends.
+     - top-level idle_rate seed 1 (x4 ring forwarding at full load, no
+       re-send added behind the first device, at most 4,096 blocks between
+       IDLE sets or re-sent flow words on every output). With 200 ppm deleted
+       on every hop (seed 2) the third device still reaches 5,115 blocks, a
+       known failure.
+   * - DR-21
+     - The record of a TARGET naming another ID counted as pending work of
+       the device that it deselected for about 16 cycles, so that device sent
+       an XOFF and XON pair of its own.
+     - low
+     - Only records that owe a response count as pending. The TARGET that
+       deselects the device is left out at its verdict, at the RX buffer
+       output and in the executor's record queue.
+     - top-level deselect_flow in both builds (no XOFF after four TARGETs to
+       other IDs with nothing pending, an XOFF when a SCANR is still pending).
+   * - DR-22
+     - ``ppr_hstap`` carried no assertions, so an unknown or unframed transmit
+       block, ``tdo_en`` outside the shift states or a channel clock pulse in
+       core reset went unnoticed unless a test watched that port.
+     - low
+     - Concurrent assertions at the end of ``ppr_hstap`` for the port rules of
+       sections 3.1, 7.3, 11.1 and 12.1 of the specification.
+     - Every top-level test. A planted fault made each of the header,
+       ``tdo_en``, channel clock and tile control checks fire (tap_idcode,
+       one_lane_e2e and reset_core).
 
 3 Changes from the second reading
 =================================

@@ -17,6 +17,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_tap_reset.svh"
   `include "ppr_test_status_sat.svh"
   `include "ppr_test_flow_rules.svh"
+  `include "ppr_test_link_words.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -73,6 +74,8 @@ package ppr_top_tests_pkg;
       ppr_test_status_saturation     status_saturation;
       ppr_test_deselect_no_xoff      deselect_no_xoff;
       ppr_test_idle_gap_ring         idle_gap_ring;
+      ppr_test_idle_rate             idle_rate;
+      ppr_test_deselect_flow         deselect_flow;
 
       case (name)
         "one_lane_e2e": begin
@@ -274,6 +277,14 @@ package ppr_top_tests_pkg;
         "idle_gap_ring": begin
           idle_gap_ring = new(name);
           return idle_gap_ring;
+        end
+        "idle_rate": begin
+          idle_rate = new(name);
+          return idle_rate;
+        end
+        "deselect_flow": begin
+          deselect_flow = new(name);
+          return deselect_flow;
         end
         default: return null;
       endcase

@@ -41,7 +41,9 @@ The features below are built and exercised by the tests that `make test` runs.
   checked against the layout in force at execution, error hold with FAIL and
   CLEAR markers, one ERROR word per entry into error hold (RX buffer overflow
   included), RESET of type TMS and TRST, RAW, and the register apply grant at
-  record boundaries with the scan engine empty.
+  record boundaries with the scan engine empty. A deselected device holds XOFF
+  only for records that still owe a response, so the TARGET that deselects it
+  sends no XOFF of its own.
 * RX buffer of 32 KiB with records packed at column granularity, reclaim of
   failed records, XOFF at 842 and XON at 874 free words, and a 16 KiB prefetch
   FIFO of committed records.
@@ -64,7 +66,9 @@ The features below are built and exercised by the tests that `make test` runs.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
-  encoding, scrambling and striping over one, two or four lanes.
+  encoding, scrambling and striping over one, two or four lanes. The flow state
+  is re-sent by the first device of a chain in place of an IDLE set and passed
+  on by the others, which add no re-sends of their own.
 * RAW mode (default build): RAWR, then each lane's blocks looped back to the
   same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset.
 * Pin TAP with the IEEE 1149.1 state machine, IDCODE and BYPASS without the core
@@ -73,6 +77,11 @@ The features below are built and exercised by the tests that `make test` runs.
   a second TAP controller run by SCAN packets to ID 0.
 * The lean build (no compare, capture controllers, RAW or forwarding), which
   discards and counts the packets that it would forward.
+* Concurrent assertions at the ports of `ppr_hstap`: `tx_data` zero in core
+  reset, known, and framed with a 01 or 10 sync header outside RAW mode,
+  `tdo_en` high exactly in Shift-IR and Shift-DR of a TAP state machine followed
+  from TMS, no rising edge of any `chan_clk` while the core is in reset, and
+  `tile_scan_en` high and `tile_scan_update` low in core reset.
 
 ## Measured results
 
@@ -92,6 +101,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
 | Largest gap between IDLE blocks on a device's output, ring | at most 4,096 blocks | 2,040 blocks | `make test` (top: forward_latency) |
+| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | at most 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
+| The same with every device 200 ppm slower than the one before it | at most 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the synthesis layout estimate misses the 1.667 ns clocks by 31 ps and names no clock, 447,265 cells, 124,479 registers | `make synth` |
@@ -141,17 +152,17 @@ counted apart (see `dv/known_failures`).
   descrambled block for RAW mode. Both need a register file macro before layout.
 * One mutant is waived (m040). Its reset-started proof ends without an
   answer.
-* In a chain of three devices on four lanes, the flow state that each device
-  re-sends every 4,096 words takes IDLE slots, and the third device can fall
-  below the device IDLE rate. Section 3.3 or 9.3 needs to let the re-send take
-  the place of an IDLE set. At full load idle_gap_ring sees up to 5,599 blocks
-  between IDLE sets from the third device and 4,113 from the second.
+* With every hop of an x4 ring deleting 200 ppm (idle_rate seed 2), the third
+  device went 5,115 blocks without an IDLE set or re-sent flow word, although
+  they average 380 ppm there. One hop lost two IDLE sets 2,048 blocks apart, as
+  the four elastic buffers of a link delete independently, and the three hops
+  together removed four IDLE sets of the ATE in a row. A hop that deletes whole
+  IDLE sets, or a higher ATE rate, is needed for the 4,096-block spacing to hold
+  in that case. With clocks within 100 ppm of nominal the three hops delete at
+  most 200 ppm more than they insert, and seed 1 passes.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
-* A TARGET record that deselects the device still counts as pending work for a
-  few cycles, so a deselected device can send an XOFF and XON pair after it
-  (deselect_no_xoff).
 * Only the capture tests run the tile functional clocks free. The other tests
   start a tile clock at its capture, so only the capture tests meet the clock
   switch at arbitrary phases.
