@@ -27,8 +27,8 @@ module ppr_cmd_scan_check
   logic   [1:0] stable_q;
 
   assign check_change = check_in != check_in_q;
-  // The layout check has three register stages, so its result belongs to the
-  // inputs once they have been steady for three cycles.
+  // A result is taken once the inputs have held for the last four clock edges,
+  // which covers the four register stages of the layout check.
   assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -65,5 +65,20 @@ module ppr_cmd_scan_check
       .pass        (check_pass),
       .resp_frames (check_resp_frames)
   );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // A taken result belongs to the inputs that entered the layout check
+  assert property (check_done |-> $past(check_in, 4) == check_in);
+`endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
