@@ -78,6 +78,7 @@ module ppr_forward
   logic                   evt_pass;
   logic                   restart;
   word_t                  out_word;
+  logic                   walk_any;
   logic                   any_col;
   logic                   after_start;
   logic                   push;
@@ -102,7 +103,7 @@ module ppr_forward
       line  = LINE_CLOSED;
     end
 
-    any_col     = 1'b0;
+    walk_any    = 1'b0;
     after_start = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       out_word[c] = FILL_COL;
@@ -140,22 +141,35 @@ module ppr_forward
           end
         endcase
       end
-      any_col     = any_col || out_word[c].kind != COL_P;
+      walk_any    = walk_any || out_word[c].kind != COL_P;
       after_start = out_word[c].kind == COL_S;
     end
   end
+
+  // Words with columns
+  // Every S that is forwarded passes whatever the line state, and an open line
+  // puts out a column in every cycle unless the whole word is forwarded fill.
+  // Both are decided without the column walk, which keeps the walk out of the
+  // FIFO control.
+  logic [WORD_COLS-1:0] fill_cols;
+  logic                 line_first_open;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      sop_cols[c]  = fwd_in.frm.valid && fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S;
+      fill_cols[c] = fwd_cols[c] && fwd_in.frm.word[c].kind == COL_P;
+    end
+  end
+
+  assign line_first_open = !restart && line_q != LINE_CLOSED;
+  assign any_col = fwd_in.frm.valid && ((line_first_open && !(line_q == LINE_OPEN && &fill_cols)) ||
+      sop_cols != '0);
 
   // Packet spacing
   // A word without forwarded columns is kept as fill while the last word sent
   // holds an S after column 0 and no close word follows it. Dropping it would
   // bring the next forwarded S closer than eight columns to that one, and the
   // next receiver would reject it.
-  always_comb begin
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      sop_cols[c] = out_word[c].kind == COL_S;
-    end
-  end
-
   assign sop_late = |sop_cols[WORD_COLS-1:1];
 
   // After a CLEAR or a restart the framer accepts an S in any column, and the
@@ -355,6 +369,21 @@ module ppr_forward
                    out_valid && !out_ready |=> out_valid && $stable(
       out
   ));
+
+  // The shortcuts agree with the column walk
+  logic [WORD_COLS-1:0] walk_sop;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      walk_sop[c] = out_word[c].kind == COL_S;
+    end
+  end
+
+  a_any_col_by_walk :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) any_col == walk_any);
+
+  a_starts_by_walk :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) sop_cols == walk_sop);
 
   a_bypass_in_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
