@@ -65,13 +65,42 @@ module ppr_framer
     logic                    frame_abort;
   } result_t;
 
+  // Column masks of one word after the framing state, from which the result is
+  // formed a cycle later
+  typedef struct packed {
+    logic      valid;
+    link_e     evt;
+    logic      aborted;
+    logic      frame_abort;
+    logic      line_out;
+    logic      accept;
+    col_idx_t  accept_col;
+    col_mask_t accept_mark;
+    col_mask_t is_start;
+    col_mask_t is_end;
+    col_mask_t pkt;
+    col_mask_t live;
+    col_mask_t old_end_mark;
+    col_mask_t new_end_mark;
+    col_mask_t over_mark;
+    logic      engine;
+    logic      fail_frame_old;
+    logic      fail_frame_new;
+    logic      fail_data_old;
+    logic      fail_data_new;
+  } raw_t;
+
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  logic  in_valid_q;
-  link_e in_evt_q;
-  logic  in_restart_q;
-  word_t in_word_q;
+  // The S and T columns are decoded ahead of the register, because the column
+  // decisions start from them.
+  logic      in_valid_q;
+  link_e     in_evt_q;
+  logic      in_restart_q;
+  word_t     in_word_q;
+  col_mask_t is_start;
+  col_mask_t is_end;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -88,14 +117,16 @@ module ppr_framer
   always_ff @(posedge core_clk) begin
     if (ws.valid) begin
       in_word_q <= ws.word;
+      for (int unsigned c = 0; c < WORD_COLS; c++) begin
+        is_start[c] <= ws.word[c].kind == COL_S;
+        is_end[c]   <= ws.word[c].kind == COL_T;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Column kinds
   // ---------------------------------------------------------------------------
-  col_mask_t                               is_start;
-  col_mask_t                               is_end;
   col_mask_t                               is_data;
   logic      [WORD_COLS-1:0][COL_BITS-1:0] crc_data;
 
@@ -103,8 +134,6 @@ module ppr_framer
   // a 0x33 block.
   always_comb begin
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      is_start[c] = in_word_q[c].kind == COL_S;
-      is_end[c]   = in_word_q[c].kind == COL_T;
       is_data[c]  = in_word_q[c].kind == COL_D;
       crc_data[c] = in_word_q[c].data;
       if (is_start[c]) begin
@@ -131,7 +160,9 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   // The old packet is the one open ahead of the word, the new one starts at the
   // accepted S. Outside both, the state between columns is set by the last
-  // T (outside) or rejected S (dropping) before them.
+  // T (outside) or rejected S (dropping) before them. Only what the framing
+  // state and the CRC engines need is formed here, the rest of the result in
+  // stage 2.
   line_e                       line;
   line_e                       line_end;
   logic                        old_open;
@@ -141,30 +172,26 @@ module ppr_framer
   col_idx_t                    accept_col;
   col_mask_t                   accept_mark;
   col_mask_t                   new_region;
-  col_mask_t                   old_stop;
+  col_mask_t                   stop_mark;
+  col_mask_t                   stop_before;
   col_mask_t                   new_stop;
   col_mask_t                   old_live;
   col_mask_t                   new_live;
   col_mask_t                   old_end_mark;
   col_mask_t                   new_end_mark;
   col_mask_t                   oversize_mark;
+  col_mask_t                   special;
+  logic                        old_stopped;
   logic                        old_oversize;
   logic                        start_inside;
-  logic                        end_old;
   logic                        end_new;
-  col_idx_t                    old_close_col;
-  col_idx_t                    new_close_col;
-  col_mask_t                   marker;
-  col_mask_t                   end_outside;
-  col_mask_t                   start_rejected;
+  logic                        last_end;
   col_mask_t                   pkt;
-  col_mask_t                   body;
   logic                        aborted;
   logic                        fail_frame_old;
   logic                        fail_frame_new;
   logic                        fail_data_old;
   logic                        fail_data_new;
-  logic                        prior_out;
 
   always_comb begin
     line      = in_restart_q ? LINE_OUT : line_q;
@@ -186,77 +213,50 @@ module ppr_framer
     end
 
     // Packet columns, each packet without its closing column
-    old_stop = ~new_region & (is_end | over_mark) & {WORD_COLS{old_open && in_valid_q}};
-    new_stop = new_region & ~accept_mark & is_end;
+    // The new region only grows towards column 7, so the stops of the old
+    // packet are found ahead of it and then cut by it.
+    stop_mark = (is_end | over_mark) & {WORD_COLS{old_open && in_valid_q}};
+    new_stop  = new_region & ~accept_mark & is_end;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      old_live[c]     = in_valid_q && old_open && !new_region[c]
-                        && !(|(old_stop & col_mask_t'((2 << c) - 1)));
+      stop_before[c] = |(stop_mark & col_mask_t'((1 << c) - 1));
+      old_live[c] = in_valid_q && old_open && !new_region[c] && !stop_mark[c] && !stop_before[c];
+      old_end_mark[c] = !new_region[c] && stop_mark[c] && !stop_before[c];
       new_live[c] = new_region[c] && !(|(new_stop & col_mask_t'((2 << c) - 1)));
-      old_end_mark[c] = old_stop[c] && !(|(old_stop & col_mask_t'((1 << c) - 1)));
       new_end_mark[c] = new_stop[c] && !(|(new_stop & col_mask_t'((1 << c) - 1)));
     end
 
     // Closing columns
     // The 1,033rd column wins over a T in the same column.
-    oversize_mark = old_end_mark & over_mark;
-    old_oversize  = |oversize_mark;
-    end_old       = |(old_end_mark & ~over_mark);
-    end_new       = |new_end_mark;
-    start_inside  = old_open && accept && !(|old_stop);
-    aborted       = (in_restart_q && line_q == LINE_IN) || old_oversize || start_inside;
-    old_close_col = '0;
-    new_close_col = '0;
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      if (old_end_mark[c]) begin
-        old_close_col = col_idx_t'(c);
-      end
-      if (new_end_mark[c]) begin
-        new_close_col = col_idx_t'(c);
-      end
-    end
-    pkt = old_live | new_live | (old_end_mark & ~over_mark) | new_end_mark;
+    oversize_mark  = old_end_mark & over_mark;
+    old_oversize   = |oversize_mark;
+    old_stopped    = |old_end_mark;
+    end_new        = |new_end_mark;
+    start_inside   = old_open && accept && !old_stopped;
+    aborted        = (in_restart_q && line_q == LINE_IN) || old_oversize || start_inside;
+    pkt            = old_live | new_live | (old_end_mark & ~over_mark) | new_end_mark;
 
     // Packet failures
     fail_frame_old = (fail_frame_q && old_open) || |(is_start & old_live);
-    fail_data_old = (fail_data_q && old_open) || |(~is_data & ~is_start & ~is_end & old_live);
+    fail_data_old  = (fail_data_q && old_open) || |(~is_data & ~is_start & ~is_end & old_live);
     fail_frame_new = |(is_start & new_live & ~accept_mark);
-    fail_data_new = |(~is_data & ~is_start & ~is_end & new_live);
-
-    // Columns outside both packets
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      marker[c] = in_valid_q && !old_live[c] && !new_live[c]
-                  && (is_end[c] || is_start[c] || oversize_mark[c]);
-      start_rejected[c] = is_start[c] && in_valid_q && !accept_mark[c];
-    end
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      prior_out = line == LINE_OUT;
-      for (int unsigned j = 0; j < c; j++) begin
-        if (marker[j]) begin
-          prior_out = is_end[j];
-        end
-      end
-      end_outside[c] = marker[c] && is_end[c] && !pkt[c] && !oversize_mark[c] && prior_out;
-    end
+    fail_data_new  = |(~is_data & ~is_start & ~is_end & new_live);
 
     // Line at the end of the word
+    // Unless a packet stays open, the last S, T or oversize column of the word
+    // lies outside both packets, so its kind sets the line.
+    special        = (is_end | is_start | oversize_mark) & {WORD_COLS{in_valid_q}};
+    last_end       = 1'b0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (special[c]) begin
+        last_end = is_end[c];
+      end
+    end
     line_end = line;
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      if (marker[c]) begin
-        line_end = is_end[c] ? LINE_OUT : LINE_DROP;
-      end
+    if (special != '0) begin
+      line_end = last_end ? LINE_OUT : LINE_DROP;
     end
-    if ((old_open && in_valid_q && !(|old_stop) && !accept) || (accept && !end_new)) begin
+    if ((old_open && in_valid_q && !old_stopped && !accept) || (accept && !end_new)) begin
       line_end = LINE_IN;
-    end
-
-    // Body and CRC coverage
-    // A CRC column in column 7 is marked as body, because its T is not seen
-    // before the word leaves. An end in column 0 tells the consumer.
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      body[c] = pkt[c] && !is_end[c];
-      if (c + 1 < WORD_COLS) begin
-        body[c] = body[c] && !(pkt[c+1] && is_end[c+1]);
-      end
     end
   end
 
@@ -299,36 +299,35 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   // Stage 1 register
   // ---------------------------------------------------------------------------
-  result_t                     result;
-  result_t                     s1_q;
+  raw_t                        raw;
+  raw_t                        s1_q;
   word_t                       s1_word_q;
   logic      [NUM_ENGINES-1:0] engine_update_q;
   logic      [NUM_ENGINES-1:0] engine_start_q;
   col_mask_t [NUM_ENGINES-1:0] engine_mask_q;
-  col_idx_t  [NUM_ENGINES-1:0] engine_check_q;
   col_idx_t                    start_col_q;
 
   always_comb begin
-    result.valid          = in_valid_q;
-    result.evt            = in_evt_q;
-    result.aborted        = aborted;
-    result.pkt            = pkt;
-    result.body           = body;
-    result.sop            = accept;
-    result.sop_col        = accept_col;
-    result.eop[0]         = end_old || end_new;
-    result.eop[1]         = end_old && end_new;
-    result.eop_col[0]     = end_old ? old_close_col : new_close_col;
-    result.eop_col[1]     = new_close_col;
-    result.eop_engine[0]  = end_old ? engine_q : !engine_q;
-    result.eop_engine[1]  = !engine_q;
-    result.fail_frame[0]  = end_old ? fail_frame_old : fail_frame_new;
-    result.fail_frame[1]  = fail_frame_new;
-    result.fail_data[0]   = end_old ? fail_data_old : fail_data_new;
-    result.fail_data[1]   = fail_data_new;
-    result.start_rejected = start_rejected;
-    result.end_outside    = end_outside;
-    result.frame_abort    = old_oversize || start_inside;
+    raw.valid          = in_valid_q;
+    raw.evt            = in_evt_q;
+    raw.aborted        = aborted;
+    raw.frame_abort    = old_oversize || start_inside;
+    raw.line_out       = line == LINE_OUT;
+    raw.accept         = accept;
+    raw.accept_col     = accept_col;
+    raw.accept_mark    = accept_mark;
+    raw.is_start       = is_start & {WORD_COLS{in_valid_q}};
+    raw.is_end         = is_end & {WORD_COLS{in_valid_q}};
+    raw.pkt            = pkt;
+    raw.live           = old_live | new_live;
+    raw.old_end_mark   = old_end_mark;
+    raw.new_end_mark   = new_end_mark;
+    raw.over_mark      = over_mark;
+    raw.engine         = engine_q;
+    raw.fail_frame_old = fail_frame_old;
+    raw.fail_frame_new = fail_frame_new;
+    raw.fail_data_old  = fail_data_old;
+    raw.fail_data_new  = fail_data_new;
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -337,22 +336,19 @@ module ppr_framer
       engine_update_q <= '0;
       engine_start_q  <= '0;
       engine_mask_q   <= '0;
-      engine_check_q  <= '0;
       start_col_q     <= '0;
     end else begin
-      s1_q        <= result;
+      s1_q        <= raw;
       start_col_q <= accept_col;
       for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
         if (engine_q == 1'(e)) begin
           engine_update_q[e] <= in_valid_q && old_open;
           engine_start_q[e]  <= 1'b0;
           engine_mask_q[e]   <= old_live;
-          engine_check_q[e]  <= old_close_col;
         end else begin
           engine_update_q[e] <= accept;
           engine_start_q[e]  <= accept;
           engine_mask_q[e]   <= new_live;
-          engine_check_q[e]  <= new_close_col;
         end
       end
     end
@@ -362,6 +358,87 @@ module ppr_framer
     if (in_valid_q) begin
       s1_word_q <= in_word_q;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+  logic                        end_old;
+  logic                        s1_end_new;
+  col_idx_t                    old_close_col;
+  col_idx_t                    new_close_col;
+  col_mask_t                   s1_oversize_mark;
+  col_mask_t                   marker;
+  col_mask_t                   end_outside;
+  col_mask_t                   body;
+  logic                        prior_out;
+  col_idx_t  [NUM_ENGINES-1:0] engine_check;
+  result_t                     result;
+
+  always_comb begin
+    end_old          = |(s1_q.old_end_mark & ~s1_q.over_mark);
+    s1_end_new       = |s1_q.new_end_mark;
+    s1_oversize_mark = s1_q.old_end_mark & s1_q.over_mark;
+    old_close_col    = '0;
+    new_close_col    = '0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (s1_q.old_end_mark[c]) begin
+        old_close_col = col_idx_t'(c);
+      end
+      if (s1_q.new_end_mark[c]) begin
+        new_close_col = col_idx_t'(c);
+      end
+    end
+
+    // Columns outside both packets
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      marker[c] = !s1_q.live[c] && (s1_q.is_end[c] || s1_q.is_start[c] || s1_oversize_mark[c]);
+    end
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      prior_out = s1_q.line_out;
+      for (int unsigned j = 0; j < c; j++) begin
+        if (marker[j]) begin
+          prior_out = s1_q.is_end[j];
+        end
+      end
+      end_outside[c] = marker[c] && s1_q.is_end[c] && !s1_q.pkt[c] && !s1_oversize_mark[c] && prior_out;
+    end
+
+    // Body and CRC coverage
+    // A CRC column in column 7 is marked as body, because its T is not seen
+    // before the word leaves. An end in column 0 tells the consumer.
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      body[c] = s1_q.pkt[c] && !s1_q.is_end[c];
+      if (c + 1 < WORD_COLS) begin
+        body[c] = body[c] && !(s1_q.pkt[c+1] && s1_q.is_end[c+1]);
+      end
+    end
+
+    // The CRC engines register their check column themselves
+    for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+      engine_check[e] = (s1_q.engine == 1'(e)) ? old_close_col : new_close_col;
+    end
+
+    result.valid          = s1_q.valid;
+    result.evt            = s1_q.evt;
+    result.aborted        = s1_q.aborted;
+    result.pkt            = s1_q.pkt;
+    result.body           = body;
+    result.sop            = s1_q.accept;
+    result.sop_col        = s1_q.accept_col;
+    result.eop[0]         = end_old || s1_end_new;
+    result.eop[1]         = end_old && s1_end_new;
+    result.eop_col[0]     = end_old ? old_close_col : new_close_col;
+    result.eop_col[1]     = new_close_col;
+    result.eop_engine[0]  = end_old ? s1_q.engine : !s1_q.engine;
+    result.eop_engine[1]  = !s1_q.engine;
+    result.fail_frame[0]  = end_old ? s1_q.fail_frame_old : s1_q.fail_frame_new;
+    result.fail_frame[1]  = s1_q.fail_frame_new;
+    result.fail_data[0]   = end_old ? s1_q.fail_data_old : s1_q.fail_data_new;
+    result.fail_data[1]   = s1_q.fail_data_new;
+    result.start_rejected = s1_q.is_start & ~s1_q.accept_mark;
+    result.end_outside    = end_outside;
+    result.frame_abort    = s1_q.frame_abort;
   end
 
   // ---------------------------------------------------------------------------
@@ -378,7 +455,7 @@ module ppr_framer
         .start     (engine_start_q[e]),
         .start_col (start_col_q),
         .mask      (engine_mask_q[e]),
-        .check_col (engine_check_q[e]),
+        .check_col (engine_check[e]),
         .match     (engine_match[e])
     );
   end
@@ -393,7 +470,7 @@ module ppr_framer
     if (!core_rst_n) begin
       s2_q <= '0;
     end else begin
-      s2_q <= s1_q;
+      s2_q <= result;
     end
   end
 
@@ -507,6 +584,27 @@ module ppr_framer
 
   a_one_engine_start :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) $onehot0(engine_start_q));
+
+  // The line update agrees with a walk over the columns outside both packets
+  col_mask_t marker_ref;
+  line_e     line_ref;
+
+  always_comb begin
+    line_ref = line;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      marker_ref[c] = in_valid_q && !old_live[c] && !new_live[c]
+                      && (is_end[c] || is_start[c] || oversize_mark[c]);
+      if (marker_ref[c]) begin
+        line_ref = is_end[c] ? LINE_OUT : LINE_DROP;
+      end
+    end
+    if ((old_open && in_valid_q && !old_stopped && !accept) || (accept && !end_new)) begin
+      line_ref = LINE_IN;
+    end
+  end
+
+  a_line_by_markers :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) line_end == line_ref);
 
   a_remain_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
