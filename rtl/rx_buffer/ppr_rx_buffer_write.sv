@@ -142,19 +142,31 @@ module ppr_rx_buffer_write
 
   typedef logic [ROOM_W-1:0] room_t;
 
-  function automatic room_t room(logic [PTR_W-1:0] space);
-    return space >= PTR_W'(ROOM_MAX) ? room_t'(ROOM_MAX) : room_t'(space);
+  // The writer may not touch the word that holds the oldest unread column, so
+  // the limit is one buffer length past the start of that word. The free
+  // columns up to the limit are kept in registers against the limit of the
+  // cycle before, because the reader moves on by at most one word a cycle, so
+  // the space of this cycle needs a 5-bit add and no subtraction.
+  logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
+  logic                           read_advance;
+  logic  [             PTR_W-1:0] free_wr_q;
+  logic  [             PTR_W-1:0] free_start_q;
+  logic  [             PTR_W-1:0] free_wr;
+  logic  [             PTR_W-1:0] free_start;
+  room_t                          space_wr;
+  room_t                          space_start;
+
+  function automatic room_t room(logic [PTR_W-1:0] free_q, logic advance);
+    room_t low;
+    low = room_t'(free_q[COUNT_W-1:0]) + (advance ? room_t'(WORD_COLS) : '0);
+    return (free_q[PTR_W-1:COUNT_W] != '0 || low >= room_t'(ROOM_MAX)) ? room_t'(ROOM_MAX) : low;
   endfunction
 
-  // The writer may not touch the word that holds the oldest unread column, so
-  // the limit is one buffer length past the start of that word.
-  logic  [PTR_W-1:0] limit_col;
-  room_t             space_wr;
-  room_t             space_start;
-
-  assign limit_col   = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
-  assign space_wr    = room(limit_col - wr_q);
-  assign space_start = room(limit_col - open_start_q);
+  assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
+  assign free_wr      = free_wr_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
+  assign free_start   = free_start_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
+  assign space_wr     = room(free_wr_q, read_advance);
+  assign space_start  = room(free_start_q, read_advance);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -275,6 +287,15 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------
+  logic [PTR_W-1:0] free_base;
+  logic [PTR_W-1:0] free_wr_next;
+  logic [PTR_W-1:0] free_start_next;
+
+  assign free_base = old_bad ? free_start : free_wr;
+  assign free_wr_next = free_base - PTR_W'(list_len);
+  assign free_start_next = (s1_has_first && !new_close) ?
+      free_base - PTR_W'(old_len) - PTR_W'(mid_len) : free_start;
+
   logic [1:0] overflow_pending_q;
   logic [1:0] overflow_events;
 
@@ -283,6 +304,9 @@ module ppr_rx_buffer_write
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       wr_q               <= '0;
+      read_word_q        <= '0;
+      free_wr_q          <= PTR_W'(BUFFER_COLS);
+      free_start_q       <= PTR_W'(BUFFER_COLS);
       open_q             <= 1'b0;
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
@@ -292,6 +316,9 @@ module ppr_rx_buffer_write
       record_overflow    <= 1'b0;
     end else begin
       wr_q            <= wr_next;
+      read_word_q     <= read_col[PTR_W-1:COL_IDX_BITS];
+      free_wr_q       <= free_wr_next;
+      free_start_q    <= free_start_next;
       open_q          <= open_next;
       open_fail_q     <= open_fail_next;
       fail_marked_q   <= fail_marked_next;
@@ -485,6 +512,15 @@ module ppr_rx_buffer_write
   assert property (s1_clear && open_q |-> old_close && old_kind == VERDICT_DROP);
   // No more than two words are touched in a cycle
   assert property (32'(base_offset) + 32'(list_len) <= CAT_COLS);
+  // The kept free columns match the limit of the reader
+  logic [PTR_W-1:0] limit_col;
+
+  assign limit_col = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
+
+  assert property (read_col[PTR_W-1:COL_IDX_BITS] == read_word_q ||
+      read_col[PTR_W-1:COL_IDX_BITS] == read_word_q + 1'b1);
+  assert property (free_wr == PTR_W'(limit_col - wr_q));
+  assert property (free_start == PTR_W'(limit_col - open_start_q));
   // The writer never passes the oldest unread column
   assert property (PTR_W'(wr_q - read_col) <= PTR_W'(BUFFER_COLS));
   assert property (PTR_W'(commit_now - read_col) <= PTR_W'(wr_q - read_col));
