@@ -39,23 +39,47 @@ module ppr_rx_buffer_prefetch
   } side_t;
 
   // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  // A beat is written to the banks from a register, because the write enables
+  // of the flop banks fan out too far to follow the parser in the same cycle.
+  // The register counts as one entry of the FIFO, and a read in the same cycle
+  // makes room for it, so a full FIFO still takes a beat every second cycle.
+  logic                   stage_valid_q;
+  rec_beat_t              stage_beat_q;
+
+  // ---------------------------------------------------------------------------
   // Pointers and arbitration
   // ---------------------------------------------------------------------------
-  logic [ PTR_W-1:0] wr_ptr_q;
-  logic [ PTR_W-1:0] rd_ptr_q;
-  logic [ PTR_W-1:0] used;
-  logic              rd_fire;
-  logic              wr_fire;
-  logic [OUT_CW-1:0] out_count_q;
-  logic              inflight_q;
+  logic      [ PTR_W-1:0] wr_ptr_q;
+  logic      [ PTR_W-1:0] rd_ptr_q;
+  logic      [ PTR_W-1:0] used;
+  logic                   rd_fire;
+  logic                   wr_fire;
+  logic      [OUT_CW-1:0] out_count_q;
+  logic                   inflight_q;
 
   // A write wins a bank conflict. With the read first, a consumer at half a
   // word per cycle locks both pointers to one parity and the FIFO never fills.
   assign used = wr_ptr_q - rd_ptr_q;
-  assign in_ready = 32'(used) < DEPTH;
-  assign wr_fire = in_valid && in_ready;
+  assign in_ready = 32'(used) + 32'(stage_valid_q) - 32'(rd_fire) < DEPTH;
+  assign wr_fire = stage_valid_q;
   assign rd_fire  = used != '0 && 32'(out_count_q) + 32'(inflight_q) < OUT_DEPTH &&
       !(wr_fire && rd_ptr_q[0] == wr_ptr_q[0]);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= in_valid && in_ready;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (in_valid && in_ready) begin
+      stage_beat_q <= in_beat;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -79,12 +103,12 @@ module ppr_rx_buffer_prefetch
   side_t in_side;
 
   always_comb begin
-    in_side.kind  = in_beat.kind;
-    in_side.first = in_beat.beat.first;
-    in_side.last  = in_beat.beat.last;
+    in_side.kind  = stage_beat_q.kind;
+    in_side.first = stage_beat_q.beat.first;
+    in_side.last  = stage_beat_q.beat.last;
     in_side.cols  = '0;
     for (int c = 0; c < WORD_COLS; c++) begin
-      if (in_beat.beat.col_valid[c]) begin
+      if (stage_beat_q.beat.col_valid[c]) begin
         in_side.cols = COUNT_W'(c + 1);
       end
     end
@@ -114,7 +138,7 @@ module ppr_rx_buffer_prefetch
         .en   (bank_write || bank_read),
         .we   (bank_write),
         .addr (bank_addr),
-        .wdata(in_beat.beat.data),
+        .wdata(stage_beat_q.beat.data),
         .rdata(bank_data[b])
     );
 
@@ -196,7 +220,7 @@ module ppr_rx_buffer_prefetch
   endclocking
   default disable iff (!core_rst_n);
 
-  assert property (32'(used) <= DEPTH);
+  assert property (32'(used) + 32'(stage_valid_q) <= DEPTH);
   assert property (32'(out_count_q) <= OUT_DEPTH);
   // One access per bank and cycle
   assert property (!(wr_fire && rd_fire && rd_ptr_q[0] == wr_ptr_q[0]));
