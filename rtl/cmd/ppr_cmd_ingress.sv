@@ -29,6 +29,7 @@ module ppr_cmd_ingress
   localparam int unsigned MAX_PACKET_COLS = 1032;
   localparam int unsigned COUNT_W = $clog2(WORD_COLS + 1);
   localparam int unsigned LEN_W = RECORD_COLS_W;
+  localparam int unsigned GROUP_NUM_W = $clog2(NUM_GROUPS + 1);
 
   typedef logic [WORD_COLS-1:0] mask_t;
   typedef logic [WORD_COLS-1:0][COL_BITS-1:0] cols_t;
@@ -47,37 +48,48 @@ module ppr_cmd_ingress
   endfunction
 
   // Field, range and length checks of an acted-on packet
+  // A count above its range fails the check whatever the length, so the
+  // length and group sums take only the low bits of N and FRAMES, which keeps
+  // the carry chains short.
   function automatic logic fields_ok(logic [23:0] s_fields, logic [31:0] col1, logic [31:0] col2,
                                      len_t len);
-    logic [ 7:0] code;
-    logic [15:0] field;
-    logic [16:0] entries;
-    logic [16:0] first_entry;
-    logic [16:0] last_group;
-    logic [31:0] frames;
-    logic [31:0] cycles;
-    logic [ 7:0] id;
-    logic [ 7:0] icsu;
-    logic        id_ok;
-    logic        shape_ok;
-    code        = s_fields[7:0];
-    field       = {s_fields[15:8], s_fields[23:16]};
-    entries     = {1'b0, col1[7:0], col1[15:8]};
+    logic [          7:0] code;
+    logic [         15:0] field;
+    logic [         16:0] entries;
+    logic                 entries_high;
+    logic [         16:0] first_entry;
+    logic [GROUP_NUM_W:0] last_group;
+    logic [         31:0] frames_col;
+    logic                 frames_high;
+    logic [         31:0] frames;
+    logic [         31:0] cycles;
+    logic [          7:0] id;
+    logic [          7:0] icsu;
+    logic                 id_ok;
+    logic                 shape_ok;
+    code = s_fields[7:0];
+    field = {s_fields[15:8], s_fields[23:16]};
+    entries = {1'b0, col1[7:0], col1[15:8]};
     first_entry = {1'b0, col1[23:16], col1[31:24]};
-    last_group  = {1'b0, field} + entries - 17'd1;
-    frames      = be32(col1);
-    cycles      = be32(col2);
-    id          = s_fields[15:8];
-    icsu        = s_fields[23:16];
+    entries_high = entries[16:GROUP_NUM_W] != '0;
+    last_group  = (GROUP_NUM_W + 1)'(field[GROUP_NUM_W-1:0]) +
+        (GROUP_NUM_W + 1)'(entries[GROUP_NUM_W-1:0]) - 1'b1;
+    frames_col = be32(col1);
+    frames_high = frames_col[31:FRAMES_BITS] != '0;
+    frames = 32'(frames_col[FRAMES_BITS-1:0]);
+    cycles = be32(col2);
+    id = s_fields[15:8];
+    icsu = s_fields[23:16];
     case (code)
       CMD_CONFIG: return len == len_t'(1) && field != 16'h0000;
       CMD_TARGET: return len == len_t'(1);
       CMD_RESET:  return len == len_t'(1) && (field == RESET_TYPE_TMS || field == RESET_TYPE_TRST);
       CMD_RAW:    return len == len_t'(2) && CFG.has_raw;
       CMD_CHSELECT: begin
-        shape_ok = entries != '0 && 17'(len) == 17'd2 + (entries >> 1);
+        shape_ok = entries != '0 && !entries_high &&
+            17'(len) == 17'd2 + 17'(entries[GROUP_NUM_W-1:1]);
         if (field >= 16'd1 && field <= 16'(NUM_GROUPS)) begin
-          return shape_ok && last_group <= 17'(NUM_GROUPS);
+          return shape_ok && last_group <= (GROUP_NUM_W + 1)'(NUM_GROUPS);
         end
         if (field == 16'(SCAN_ID_BRIDGE)) begin
           return shape_ok && entries == 17'd1 && first_entry <= 17'd1;
@@ -89,8 +101,9 @@ module ppr_cmd_ingress
       end
       CMD_SCAN: begin
         id_ok = id <= 8'(NUM_GROUPS) || id == SCAN_ID_ALL || (id == SCAN_ID_BCAST && CFG.has_compare);
-        shape_ok = (icsu[ICSU_S] && cycles != '0) || (!icsu[ICSU_S] && cycles == '0 && frames == '0);
-        return id_ok && icsu[7:4] == 4'h0 && frames <= 32'(MAX_PAYLOAD_FRAMES) &&
+        shape_ok = (icsu[ICSU_S] && cycles != '0) ||
+            (!icsu[ICSU_S] && cycles == '0 && !frames_high && frames == '0);
+        return id_ok && icsu[7:4] == 4'h0 && !frames_high && frames <= 32'(MAX_PAYLOAD_FRAMES) &&
             32'(len) == 32'd3 + frames && shape_ok;
       end
       default:    return 1'b0;
@@ -149,13 +162,22 @@ module ppr_cmd_ingress
 
   // An abort without a CLEAR is a dropped packet after a loss of alignment,
   // unless an S inside the packet or the length limit cut it, which fails it.
-  assign drop_old     = open_q && frm.abort;
-  assign drop_fail    = !restart && (start || 32'(span_q) + 32'(ones(old_span)) >= MAX_PACKET_COLS);
+  // The limit is compared for every column count of the word, and the count
+  // only picks the result.
+  logic [WORD_COLS:0] span_full;
+
+  always_comb begin
+    for (int k = 0; k <= WORD_COLS; k++) begin
+      span_full[k] = 32'(span_q) + 32'(k) >= MAX_PACKET_COLS;
+    end
+  end
+  assign drop_old  = open_q && frm.abort;
+  assign drop_fail = !restart && (start || span_full[ones(old_span)]);
 
   // A CRC column in column 7 is marked as body until its T is seen, so an end
   // in column 0 takes one column off the length.
-  assign old_len      = body_q + len_t'(ones(old_body)) - len_t'(end_old && frm.eop_col[0] == '0);
-  assign new_len      = len_t'(ones(new_body));
+  assign old_len   = body_q + len_t'(ones(old_body)) - len_t'(end_old && frm.eop_col[0] == '0);
+  assign new_len   = len_t'(ones(new_body));
 
   always_comb begin
     old_col1 = col1_q;
