@@ -119,9 +119,15 @@ module ppr_tx_encode
   // ---------------------------------------------------------------------------
   // Block k of a word (columns 2k and 2k+1) goes to lane k mod n in cycle
   // k / n, so x4 sends one block per lane, x2 two per lane, x1 four on lane 0.
-  plain_t [NUM_LANES-1:0] plain;
+  // The four blocks of the word are encoded ahead of the lane select, which
+  // keeps the select out of the encoder.
+  plain_t [WORD_COLS/2-1:0] word_block;
+  plain_t [  NUM_LANES-1:0] plain;
 
   always_comb begin
+    for (int unsigned block = 0; block < WORD_COLS / 2; block++) begin
+      word_block[block] = encode_pair(slot_word[2*block], slot_word[2*block+1]);
+    end
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       automatic logic       active;
       automatic logic [1:0] index;
@@ -143,7 +149,7 @@ module ppr_tx_encode
       if (!active) begin
         plain[lane] = link_block(CHAR_IDLE);
       end else if (slot_link == LINK_NONE) begin
-        plain[lane] = encode_pair(slot_word[2*index], slot_word[2*index+1]);
+        plain[lane] = word_block[index];
       end else if (slot_link == LINK_BOND) begin
         plain[lane].ctrl = 1'b1;
         if (slot_blk[0] == 1'b0) begin

@@ -73,9 +73,14 @@ module ppr_tx_loop
         endless_q <= count == '0;
         send      <= '0;
       end else begin
+        // The count goes down in two halves, the upper one on a borrow seen
+        // from the register, which keeps the carry chains short
         for (int unsigned l = 0; l < NUM_LANES; l++) begin
           if (counted[l] && !endless_q) begin
-            remain_q[l] <= remain_q[l] - 1'b1;
+            remain_q[l][15:0] <= remain_q[l][15:0] - 1'b1;
+            if (remain_q[l][15:0] == '0) begin
+              remain_q[l][31:16] <= remain_q[l][31:16] - 1'b1;
+            end
           end
         end
         looping_q <= tap_reset ? '0 : looping_q & ~last;
