@@ -24,20 +24,26 @@ module ppr_cmd_scan_check
   // ---------------------------------------------------------------------------
   check_t       check_in_q;
   logic         check_change;
+  logic         active_q;
   logic   [1:0] stable_q;
 
   assign check_change = check_in != check_in_q;
   // A result is taken once the inputs have held for the last four clock edges,
-  // which covers the four register stages of the layout check.
+  // which covers the four register stages of the layout check. The count
+  // restarts in the first cycle of a check whatever the inputs did before,
+  // because inputs left over from the cycle before may match by chance, or be
+  // unknown in simulation, and then look steady.
   assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       check_in_q <= '0;
+      active_q   <= 1'b0;
       stable_q   <= '0;
     end else begin
       check_in_q <= check_in;
-      if (check_change || !(check_head || check_next)) begin
+      active_q   <= check_head || check_next;
+      if (check_change || !(check_head || check_next) || !active_q) begin
         stable_q <= '0;
       end else if (stable_q != 2'd3) begin
         stable_q <= stable_q + 1'b1;
