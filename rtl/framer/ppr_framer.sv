@@ -48,21 +48,19 @@ module ppr_framer
 
   // Result of one word, carried down the pipeline
   typedef struct packed {
-    logic                    valid;
-    link_e                   evt;
-    logic                    aborted;
-    col_mask_t               pkt;
-    col_mask_t               body;
-    logic                    sop;
-    col_idx_t                sop_col;
-    logic [NUM_ENDS-1:0]     eop;
-    col_idx_t [NUM_ENDS-1:0] eop_col;
-    logic [NUM_ENDS-1:0]     eop_engine;
-    logic [NUM_ENDS-1:0]     fail_frame;
-    logic [NUM_ENDS-1:0]     fail_data;
-    col_mask_t               start_rejected;
-    col_mask_t               end_outside;
-    logic                    frame_abort;
+    logic                     valid;
+    link_e                    evt;
+    logic                     aborted;
+    col_mask_t                pkt;
+    col_mask_t                body;
+    logic                     sop;
+    col_idx_t                 sop_col;
+    logic [NUM_ENDS-1:0]      eop;
+    col_idx_t [NUM_ENDS-1:0]  eop_col;
+    logic [NUM_ENDS-1:0]      eop_engine;
+    logic [NUM_ENDS-1:0]      fail_frame;
+    logic [NUM_ENDS-1:0]      fail_data;
+    logic [FRAME_COUNT_W-1:0] frame_errors;
   } result_t;
 
   // Column masks of one word after the framing state, from which the result is
@@ -89,6 +87,24 @@ module ppr_framer
     logic      fail_data_old;
     logic      fail_data_new;
   } raw_t;
+
+  // Columns set in a mask, counted in pairs and then in fours
+  function automatic logic [FRAME_COUNT_W-1:0] count_cols(col_mask_t mask);
+    logic [WORD_COLS/2-1:0][1:0] pairs;
+    logic [WORD_COLS/4-1:0][2:0] fours;
+    logic [FRAME_COUNT_W-1:0]    count;
+    for (int unsigned i = 0; i < WORD_COLS / 2; i++) begin
+      pairs[i] = 2'(mask[2*i]) + 2'(mask[2*i+1]);
+    end
+    for (int unsigned i = 0; i < WORD_COLS / 4; i++) begin
+      fours[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    count = '0;
+    for (int unsigned i = 0; i < WORD_COLS / 4; i++) begin
+      count = count + FRAME_COUNT_W'(fours[i]);
+    end
+    return count;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Input register
@@ -419,26 +435,26 @@ module ppr_framer
       engine_check[e] = (s1_q.engine == 1'(e)) ? old_close_col : new_close_col;
     end
 
-    result.valid          = s1_q.valid;
-    result.evt            = s1_q.evt;
-    result.aborted        = s1_q.aborted;
-    result.pkt            = s1_q.pkt;
-    result.body           = body;
-    result.sop            = s1_q.accept;
-    result.sop_col        = s1_q.accept_col;
-    result.eop[0]         = end_old || s1_end_new;
-    result.eop[1]         = end_old && s1_end_new;
-    result.eop_col[0]     = end_old ? old_close_col : new_close_col;
-    result.eop_col[1]     = new_close_col;
-    result.eop_engine[0]  = end_old ? s1_q.engine : !s1_q.engine;
-    result.eop_engine[1]  = !s1_q.engine;
-    result.fail_frame[0]  = end_old ? s1_q.fail_frame_old : s1_q.fail_frame_new;
-    result.fail_frame[1]  = s1_q.fail_frame_new;
-    result.fail_data[0]   = end_old ? s1_q.fail_data_old : s1_q.fail_data_new;
-    result.fail_data[1]   = s1_q.fail_data_new;
-    result.start_rejected = s1_q.is_start & ~s1_q.accept_mark;
-    result.end_outside    = end_outside;
-    result.frame_abort    = s1_q.frame_abort;
+    result.valid = s1_q.valid;
+    result.evt = s1_q.evt;
+    result.aborted = s1_q.aborted;
+    result.pkt = s1_q.pkt;
+    result.body = body;
+    result.sop = s1_q.accept;
+    result.sop_col = s1_q.accept_col;
+    result.eop[0] = end_old || s1_end_new;
+    result.eop[1] = end_old && s1_end_new;
+    result.eop_col[0] = end_old ? old_close_col : new_close_col;
+    result.eop_col[1] = new_close_col;
+    result.eop_engine[0] = end_old ? s1_q.engine : !s1_q.engine;
+    result.eop_engine[1] = !s1_q.engine;
+    result.fail_frame[0] = end_old ? s1_q.fail_frame_old : s1_q.fail_frame_new;
+    result.fail_frame[1] = s1_q.fail_frame_new;
+    result.fail_data[0] = end_old ? s1_q.fail_data_old : s1_q.fail_data_new;
+    result.fail_data[1] = s1_q.fail_data_new;
+    // A rejected S and a T outside a packet never share a column
+    result.frame_errors = FRAME_COUNT_W'(s1_q.frame_abort) +
+        count_cols((s1_q.is_start & ~s1_q.accept_mark) | end_outside);
   end
 
   // ---------------------------------------------------------------------------
@@ -488,12 +504,8 @@ module ppr_framer
   logic [FRAME_COUNT_W-1:0] frame_errors;
 
   always_comb begin
-    frame_errors = FRAME_COUNT_W'(s2_q.frame_abort);
-    for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      frame_errors = frame_errors + FRAME_COUNT_W'(s2_q.start_rejected[c])
-                     + FRAME_COUNT_W'(s2_q.end_outside[c]);
-    end
-    crc_errors = '0;
+    frame_errors = s2_q.frame_errors;
+    crc_errors   = '0;
     for (int unsigned r = 0; r < NUM_ENDS; r++) begin
       eop_good[r] = s2_q.eop[r] && engine_match[s2_q.eop_engine[r]] && !s2_q.fail_frame[r]
                     && !s2_q.fail_data[r];
