@@ -47,7 +47,6 @@ module ppr_cmd_layout
   logic                                       id_ok;
   logic [            31:0]                    whole_rounds;
   logic                                       part_round;
-  logic [    ROUNDS_W-1:0]                    rounds;
   logic                                       rounds_over;
 
   always_comb begin
@@ -69,11 +68,12 @@ module ppr_cmd_layout
     end
   end
 
-  // Rounds are CYCLES over the interleave, rounded up
+  // Rounds are CYCLES over the interleave, rounded up. The round that the
+  // rounding adds is kept apart and joins the product as one more partial
+  // product, so no carry chain is needed here.
   assign whole_rounds = cycles >> ilv;
   assign part_round = (cycles & ((32'd1 << ilv) - 32'd1)) != '0;
-  assign {rounds_over, rounds} = (ROUNDS_W + 1)'(whole_rounds[ROUNDS_W-1:0]) +
-      (ROUNDS_W + 1)'(part_round);
+  assign rounds_over = whole_rounds[31:ROUNDS_W] != '0 || (whole_rounds[ROUNDS_W-1:0] == '1 && part_round);
 
   logic [ROUND_W-1:0] slot_bits;
   logic [ROUND_W-1:0] round_size;
@@ -82,6 +82,7 @@ module ppr_cmd_layout
   assign round_size = (round_bits == '0) ? slot_bits : round_bits;
 
   logic [   ROUNDS_W-1:0] s1_rounds;
+  logic                   s1_part_round;
   logic [    ROUND_W-1:0] s1_slot_bits;
   logic [    ROUND_W-1:0] s1_round_size;
   logic                   s1_bad;
@@ -91,17 +92,18 @@ module ppr_cmd_layout
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       s1_rounds     <= '0;
+      s1_part_round <= 1'b0;
       s1_slot_bits  <= '0;
       s1_round_size <= '0;
       s1_bad        <= 1'b1;
       s1_triple     <= 1'b0;
       s1_frames     <= '0;
     end else begin
-      s1_rounds <= rounds;
+      s1_rounds <= whole_rounds[ROUNDS_W-1:0];
+      s1_part_round <= part_round;
       s1_slot_bits <= slot_bits;
       s1_round_size <= round_size;
-      s1_bad <= !id_ok || count == '0 || rounds_over || whole_rounds[31:ROUNDS_W] != '0 ||
-          (id == SCAN_ID_BCAST && group_set == '0);
+      s1_bad <= !id_ok || rounds_over || (id == SCAN_ID_BCAST && group_set == '0);
       s1_triple <= CFG.has_compare && id == SCAN_ID_BCAST && compare_mode == 2'd2;
       s1_frames <= frames;
     end
@@ -113,21 +115,25 @@ module ppr_cmd_layout
   // The multiply is split into slices of the round count, and the partial
   // products are added in stage 3.
   logic [      PARTS-1:0][PART_W-1:0] s2_parts;
+  logic [    ROUND_W-1:0]             s2_part_round;
   logic                               s2_bad;
   logic                               s2_triple;
   logic [FRAMES_BITS-1:0]             s2_frames;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      s2_parts  <= '0;
-      s2_bad    <= 1'b1;
-      s2_triple <= 1'b0;
-      s2_frames <= '0;
+      s2_parts      <= '0;
+      s2_part_round <= '0;
+      s2_bad        <= 1'b1;
+      s2_triple     <= 1'b0;
+      s2_frames     <= '0;
     end else begin
       for (int k = 0; k < PARTS; k++) begin
         s2_parts[k] <= PART_W'(s1_rounds[k*SLICE_W+:SLICE_W]) * PART_W'(s1_round_size);
       end
-      s2_bad <= s1_bad || s1_round_size < s1_slot_bits || 32'(s1_round_size) > MAX_ROUND_BITS;
+      s2_part_round <= s1_part_round ? s1_round_size : '0;
+      s2_bad <= s1_bad || s1_slot_bits == '0 || s1_round_size < s1_slot_bits ||
+          32'(s1_round_size) > MAX_ROUND_BITS;
       s2_triple <= s1_triple;
       s2_frames <= s1_frames;
     end
@@ -144,8 +150,8 @@ module ppr_cmd_layout
   // A passing SCAN returns at most 1,024 frames, so the high bits of the
   // product are dropped
   always_comb begin
-    product   = '0;
-    back_bits = '0;
+    product   = PRODUCT_W'(s2_part_round);
+    back_bits = BACK_W'(s2_part_round);
     for (int k = 0; k < PARTS; k++) begin
       product   = product + (PRODUCT_W'(s2_parts[k]) << (k * SLICE_W));
       back_bits = back_bits + BACK_W'(BACK_W'(s2_parts[k]) << (k * SLICE_W));
@@ -221,7 +227,9 @@ module ppr_cmd_layout
 
   assign need_frames = (sent_bits + NEED_W'(COL_BITS - 1)) >> COL_SHIFT;
 
-  assert property (!s1_bad |=> product == $past(PRODUCT_W'(s1_rounds) * PRODUCT_W'(s1_round_size)));
+  assert property (!s1_bad |=> product == $past(
+      (PRODUCT_W'(s1_rounds) + PRODUCT_W'(s1_part_round)) * PRODUCT_W'(s1_round_size)
+  ));
   assert property (!s3_bad |-> sent_bits == (s3_triple ? NEED_W'(s3_product) * 3 : NEED_W'(s3_product)));
   assert property (!s2_bad |-> back_frames == FRAMES_BITS'((product + PRODUCT_W'(COL_BITS - 1)) >> COL_SHIFT));
   assert property (!s3_bad |-> frames_match == (need_frames == NEED_W'(s3_frames)));
