@@ -179,14 +179,40 @@ module ppr_rx_buffer_write
   logic                 old_overflow;
   logic                 old_bad;
   logic                 keep_old;
-  logic                 old_mark;
-  logic     [PTR_W-1:0] base;
-  room_t                space_base;
-  logic                 clear_mark;
+  logic                 old_mark_want;
   logic                 new_keep_try;
+
+  // Decisions with the old record kept
+  logic                 w_clear_fit;
+  logic                 w_clear;
+  logic                 w_new_fit;
+  logic                 w_new_overflow;
+  logic                 w_new_mark_want;
+  logic                 w_mark_fit;
+  logic                 w_new_mark;
+  count_t               w_old_len;
+  count_t               w_new_len;
+  count_t               w_list_len;
+
+  // Decisions with the old record taken back to its start
+  logic                 s_old_mark_fit;
+  logic                 s_old_mark;
+  logic                 s_clear_fit;
+  logic                 s_clear;
+  count_t               s_mid_len;
+  logic                 s_new_fit;
+  logic                 s_new_overflow;
+  logic                 s_new_mark_want;
+  logic                 s_mark_fit;
+  logic                 s_new_mark;
+  count_t               s_new_len;
+  count_t               s_list_len;
+
+  logic                 old_mark;
+  logic     [PTR_W-2:0] base;
+  logic                 clear_mark;
   logic                 new_overflow;
-  logic                 keep_new;
-  logic                 new_bad;
+
   logic                 new_mark;
   count_t               old_len;
   count_t               mid_len;
@@ -196,10 +222,19 @@ module ppr_rx_buffer_write
   logic                 fail_marked_mid;
   logic                 fail_marked_next;
 
+  count_t               both_count;
+
+  assign both_count = s1_old_count + s1_new_count;
+
   function automatic logic fits(count_t cols, room_t space);
     return ROOM_W'(cols) <= space;
   endfunction
 
+  // A dropped old record leaves no columns, so each of the two outcomes of the
+  // old record has its own space and its own fixed columns ahead of the
+  // markers. Both are decided at once from space checks of every column count
+  // they can need, and the old record picks one. That keeps the chain of
+  // dependent checks out of the write pointer loop.
   always_comb begin
     old_close = open_q && s1_verdict.valid[0];
     old_kind = s1_verdict.kind[0];
@@ -212,59 +247,151 @@ module ppr_rx_buffer_write
         !fits(s1_old_count + count_t'(RESERVE_COLS), space_wr);
     old_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow);
     keep_old = old_keep_try && !old_overflow;
-    base = old_bad ? open_start_q : wr_q;
-    space_base = old_bad ? space_start : space_wr;
-    old_len = keep_old ? s1_old_count : '0;
-    marker_lost = 1'b0;
-
-    // Markers between the records
-    old_mark = old_bad && old_kind != VERDICT_DROP && !fail_marked_q;
-    if (old_mark && !fits(old_len + 1'b1, space_base)) begin
-      old_mark    = 1'b0;
-      marker_lost = 1'b1;
-    end
-    clear_mark = s1_clear;
-    if (clear_mark && !fits(old_len + count_t'(old_mark) + 1'b1, space_base)) begin
-      clear_mark  = 1'b0;
-      marker_lost = 1'b1;
-    end
-    mid_len = count_t'(old_mark) + count_t'(clear_mark);
-    fail_marked_mid = clear_mark ? 1'b0 : (fail_marked_q || old_mark);
-
-    // New record
+    old_mark_want = old_kind != VERDICT_DROP && !fail_marked_q;
     new_keep_try = s1_has_first && !(new_close && new_kind != VERDICT_GOOD);
-    new_overflow = new_keep_try &&
-        !fits(old_len + mid_len + s1_new_count + count_t'(RESERVE_COLS), space_base);
-    keep_new = new_keep_try && !new_overflow;
-    new_bad = new_close && (new_kind != VERDICT_GOOD || new_overflow);
-    new_len = keep_new ? s1_new_count : '0;
-    new_mark = new_bad && new_kind != VERDICT_DROP && !fail_marked_mid;
-    if (new_mark && !fits(old_len + mid_len + 1'b1, space_base)) begin
-      new_mark    = 1'b0;
-      marker_lost = 1'b1;
+
+    // Old record kept, no FAIL marker ahead of the CLEAR marker
+    w_old_len = keep_old ? s1_old_count : '0;
+    w_clear_fit = keep_old ? fits(s1_old_count + 1'b1, space_wr) : fits(count_t'(1), space_wr);
+    w_clear = s1_clear && w_clear_fit;
+    unique case ({
+      keep_old, w_clear
+    })
+      2'b00:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS), space_wr);
+      2'b01:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 1), space_wr);
+      2'b10:   w_new_fit = fits(both_count + count_t'(RESERVE_COLS), space_wr);
+      default: w_new_fit = fits(both_count + count_t'(RESERVE_COLS + 1), space_wr);
+    endcase
+    w_new_overflow = new_keep_try && !w_new_fit;
+    w_new_len = (new_keep_try && w_new_fit) ? s1_new_count : '0;
+    w_new_mark_want = new_close && (new_kind != VERDICT_GOOD || w_new_overflow) &&
+        new_kind != VERDICT_DROP && (w_clear || !fail_marked_q);
+    unique case ({
+      keep_old, w_clear
+    })
+      2'b00:   w_mark_fit = fits(count_t'(1), space_wr);
+      2'b01:   w_mark_fit = fits(count_t'(2), space_wr);
+      2'b10:   w_mark_fit = fits(s1_old_count + 1'b1, space_wr);
+      default: w_mark_fit = fits(s1_old_count + count_t'(2), space_wr);
+    endcase
+    w_new_mark = w_new_mark_want && w_mark_fit;
+    w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
+
+    // Old record taken back, from the space at its start
+    s_old_mark_fit = fits(count_t'(1), space_start);
+    s_old_mark = old_mark_want && s_old_mark_fit;
+    s_clear_fit = s_old_mark ? fits(count_t'(2), space_start) : fits(count_t'(1), space_start);
+    s_clear = s1_clear && s_clear_fit;
+    s_mid_len = count_t'(s_old_mark) + count_t'(s_clear);
+    unique case ({
+      s_old_mark, s_clear
+    })
+      2'b00:   s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS), space_start);
+      2'b11:   s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 2), space_start);
+      default: s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 1), space_start);
+    endcase
+    s_new_overflow = new_keep_try && !s_new_fit;
+    s_new_len = (new_keep_try && s_new_fit) ? s1_new_count : '0;
+    s_new_mark_want = new_close && (new_kind != VERDICT_GOOD || s_new_overflow) &&
+        new_kind != VERDICT_DROP && (s_clear || !(fail_marked_q || s_old_mark));
+    unique case ({
+      s_old_mark, s_clear
+    })
+      2'b00:   s_mark_fit = fits(count_t'(1), space_start);
+      2'b11:   s_mark_fit = fits(count_t'(3), space_start);
+      default: s_mark_fit = fits(count_t'(2), space_start);
+    endcase
+    s_new_mark = s_new_mark_want && s_mark_fit;
+    s_list_len = s_mid_len + s_new_len + count_t'(s_new_mark);
+
+    // Outcome of the old record
+    base = old_bad ? open_start_q[PTR_W-2:0] : wr_q[PTR_W-2:0];
+    if (old_bad) begin
+      old_len = '0;
+      old_mark = s_old_mark;
+      clear_mark = s_clear;
+      new_overflow = s_new_overflow;
+      new_len = s_new_len;
+      new_mark = s_new_mark;
+      list_len = s_list_len;
+      fail_marked_mid = s_clear ? 1'b0 : (fail_marked_q || s_old_mark);
+      marker_lost      = (old_mark_want && !s_old_mark_fit) || (s1_clear && !s_clear_fit) ||
+          (s_new_mark_want && !s_mark_fit);
+    end else begin
+      old_len         = w_old_len;
+      old_mark        = 1'b0;
+      clear_mark      = w_clear;
+      new_overflow    = w_new_overflow;
+      new_len         = w_new_len;
+      new_mark        = w_new_mark;
+      list_len        = w_list_len;
+      fail_marked_mid = w_clear ? 1'b0 : fail_marked_q;
+      marker_lost     = (s1_clear && !w_clear_fit) || (w_new_mark_want && !w_mark_fit);
     end
+
+    mid_len          = count_t'(old_mark) + count_t'(clear_mark);
     fail_marked_next = fail_marked_mid || new_mark;
-    list_len = old_len + mid_len + new_len + count_t'(new_mark);
   end
 
   // ---------------------------------------------------------------------------
   // Word positions
   // ---------------------------------------------------------------------------
-  logic [COL_IDX_BITS-1:0] base_offset;
-  logic [COL_IDX_BITS+1:0] cat_end;
-  logic                    low_full;
-  logic                    high_full;
-  logic [       PTR_W-1:0] wr_next;
-  logic [       PTR_W-1:0] new_start;
-  logic                    new_start_high;
+  // The column counts of a cycle come late, so they are added to the low bits
+  // alone and pick one of two upper parts formed ahead from the registers. Both
+  // outcomes of the old record are added up, and the old record picks one.
+  localparam int unsigned UPPER_W = PTR_W - COUNT_W;
 
-  assign base_offset    = base[COL_IDX_BITS-1:0];
-  assign cat_end        = (COL_IDX_BITS + 2)'(base_offset) + (COL_IDX_BITS + 2)'(list_len);
-  assign low_full       = cat_end >= (COL_IDX_BITS + 2)'(WORD_COLS);
-  assign high_full      = cat_end >= (COL_IDX_BITS + 2)'(CAT_COLS);
-  assign wr_next        = base + PTR_W'(list_len);
-  assign new_start      = base + PTR_W'(old_len) + PTR_W'(mid_len);
-  assign new_start_high = (32'(base_offset) + 32'(old_len) + 32'(mid_len)) >= WORD_COLS;
+  typedef logic [UPPER_W-1:0] upper_t;
+
+  function automatic logic [PTR_W-1:0] add_count(logic [PTR_W-1:0] ptr, upper_t ptr_up,
+                                                 count_t count);
+    logic [COUNT_W:0] low;
+    low = {1'b0, ptr[COUNT_W-1:0]} + {1'b0, count};
+    return {low[COUNT_W] ? ptr_up : ptr[PTR_W-1:COUNT_W], low[COUNT_W-1:0]};
+  endfunction
+
+  function automatic logic [PTR_W-1:0] sub_count(logic [PTR_W-1:0] free, upper_t free_down,
+                                                 count_t count);
+    logic [COUNT_W:0] low;
+    low = {1'b0, free[COUNT_W-1:0]} - {1'b0, count};
+    return {low[COUNT_W] ? free_down : free[PTR_W-1:COUNT_W], low[COUNT_W-1:0]};
+  endfunction
+
+  localparam int unsigned END_W = COL_IDX_BITS + 2;
+
+  logic   [COL_IDX_BITS-1:0] base_offset;
+  count_t                    w_start_len;
+  upper_t                    wr_up;
+  upper_t                    open_up;
+  logic   [       END_W-1:0] w_cat_end;
+  logic   [       END_W-1:0] s_cat_end;
+  logic                      low_full;
+  logic                      high_full;
+  logic   [       PTR_W-1:0] wr_next;
+  logic   [       PTR_W-1:0] new_start;
+  logic                      new_start_high;
+
+  assign base_offset = base[COL_IDX_BITS-1:0];
+  assign w_start_len = w_old_len + count_t'(w_clear);
+  assign wr_up = wr_q[PTR_W-1:COUNT_W] + 1'b1;
+  assign open_up = open_start_q[PTR_W-1:COUNT_W] + 1'b1;
+  assign w_cat_end = END_W'(wr_q[COL_IDX_BITS-1:0]) + END_W'(w_list_len);
+  assign s_cat_end = END_W'(open_start_q[COL_IDX_BITS-1:0]) + END_W'(s_list_len);
+  assign low_full = old_bad ? s_cat_end >= END_W'(WORD_COLS) : w_cat_end >= END_W'(WORD_COLS);
+  assign high_full = old_bad ? s_cat_end >= END_W'(CAT_COLS) : w_cat_end >= END_W'(CAT_COLS);
+  assign wr_next = old_bad ? add_count(
+      open_start_q, open_up, s_list_len
+  ) : add_count(
+      wr_q, wr_up, w_list_len
+  );
+  assign new_start = old_bad ? add_count(
+      open_start_q, open_up, s_mid_len
+  ) : add_count(
+      wr_q, wr_up, w_start_len
+  );
+  assign new_start_high = old_bad ?
+      32'(open_start_q[COL_IDX_BITS-1:0]) + 32'(s_mid_len) >= WORD_COLS :
+      32'(wr_q[COL_IDX_BITS-1:0]) + 32'(w_start_len) >= WORD_COLS;
 
   // ---------------------------------------------------------------------------
   // Record state and commit point
@@ -287,14 +414,25 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------
-  logic [PTR_W-1:0] free_base;
-  logic [PTR_W-1:0] free_wr_next;
-  logic [PTR_W-1:0] free_start_next;
+  upper_t             free_wr_down;
+  upper_t             free_start_down;
+  logic   [PTR_W-1:0] free_wr_next;
+  logic   [PTR_W-1:0] free_start_next;
 
-  assign free_base = old_bad ? free_start : free_wr;
-  assign free_wr_next = free_base - PTR_W'(list_len);
-  assign free_start_next = (s1_has_first && !new_close) ?
-      free_base - PTR_W'(old_len) - PTR_W'(mid_len) : free_start;
+  assign free_wr_down = free_wr[PTR_W-1:COUNT_W] - 1'b1;
+  assign free_start_down = free_start[PTR_W-1:COUNT_W] - 1'b1;
+  assign free_wr_next = old_bad ? sub_count(
+      free_start, free_start_down, s_list_len
+  ) : sub_count(
+      free_wr, free_wr_down, w_list_len
+  );
+  always_comb begin
+    free_start_next = free_start;
+    if (s1_has_first && !new_close) begin
+      free_start_next = old_bad ? sub_count(free_start, free_start_down, s_mid_len) :
+          sub_count(free_wr, free_wr_down, w_start_len);
+    end
+  end
 
   logic [1:0] overflow_pending_q;
   logic [1:0] overflow_events;
