@@ -175,8 +175,19 @@ module ppr_cmd_ingress
   assign drop_fail = !restart && (start || span_full[ones(old_span)]);
 
   // A CRC column in column 7 is marked as body until its T is seen, so an end
-  // in column 0 takes one column off the length.
-  assign old_len   = body_q + len_t'(ones(old_body)) - len_t'(end_old && frm.eop_col[0] == '0);
+  // in column 0 takes one column off the length. Every length the word can give
+  // is formed from the register ahead, and the column count picks one.
+  len_t [WORD_COLS+1:0] body_lens;
+  logic                 end_first;
+
+  always_comb begin
+    for (int k = 0; k <= WORD_COLS + 1; k++) begin
+      body_lens[k] = body_q + len_t'(k) - len_t'(1);
+    end
+  end
+
+  assign end_first = end_old && frm.eop_col[0] == '0;
+  assign old_len   = body_lens[ones(old_body)+COUNT_W'(!end_first)];
   assign new_len   = len_t'(ones(new_body));
 
   always_comb begin
