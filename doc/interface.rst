@@ -764,6 +764,9 @@ data, and the ATE and the loop need about 930 core cycles to deliver and commit
 the next packet. The prefetch FIFO covers that time at 256 channels, where the
 engine consumes half a word per cycle, so the scan clock never stalls.
 
+With the RX buffer and the prefetch FIFO empty, a record reaches the executor
+nine core cycles after the verdict of its packet enters the RX buffer.
+
 9.3 Merging
 -----------
 
