@@ -24,20 +24,26 @@ module ppr_cmd_scan_check
   // ---------------------------------------------------------------------------
   check_t       check_in_q;
   logic         check_change;
+  logic         active_q;
   logic   [1:0] stable_q;
 
   assign check_change = check_in != check_in_q;
-  // The layout check has three register stages, so its result belongs to the
-  // inputs once they have been steady for three cycles.
+  // A result is taken once the inputs have held for the last four clock edges,
+  // which covers the four register stages of the layout check. The count
+  // restarts in the first cycle of a check whatever the inputs did before,
+  // because inputs left over from the cycle before may match by chance, or be
+  // unknown in simulation, and then look steady.
   assign check_done   = (check_head || check_next) && stable_q == 2'd3 && !check_change && !tables_pending;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       check_in_q <= '0;
+      active_q   <= 1'b0;
       stable_q   <= '0;
     end else begin
       check_in_q <= check_in;
-      if (check_change || !(check_head || check_next)) begin
+      active_q   <= check_head || check_next;
+      if (check_change || !(check_head || check_next) || !active_q) begin
         stable_q <= '0;
       end else if (stable_q != 2'd3) begin
         stable_q <= stable_q + 1'b1;
@@ -65,5 +71,20 @@ module ppr_cmd_scan_check
       .pass        (check_pass),
       .resp_frames (check_resp_frames)
   );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // The checks read the reset as data, which lint reports as mixed use
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  default clocking @(posedge core_clk);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // A taken result belongs to the inputs that entered the layout check
+  assert property (check_done |-> $past(check_in, 4) == check_in);
+`endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
