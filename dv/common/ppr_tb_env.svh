@@ -191,10 +191,10 @@ class ppr_env extends ppr_item_sink;
         ppr_log::check(mons[l].code_errors == 0, $sformatf(
                        "%s: %0d code errors on a clean link", mons[l].name, mons[l].code_errors));
       if (l >= 1)
-        ppr_log::check(mons[l].max_idle_gap < DEVICE_IDLE_BLOCKS, $sformatf(
-                       "%s: %0d blocks between IDLE blocks from D%0d",
+        ppr_log::check(mons[l].max_rate_gap < DEVICE_IDLE_BLOCKS, $sformatf(
+                       "%s: %0d blocks between IDLE sets or re-sent flow words from D%0d",
                        mons[l].name,
-                       mons[l].max_idle_gap,
+                       mons[l].max_rate_gap,
                        l - 1
                        ));
     end

@@ -222,12 +222,12 @@ class ppr_test_idle_gap_ring extends ppr_test;
                   "target D%0d: %0d words sent at full load", dev, env.ate.words_sent - words));
     for (int l = 1; l <= env.last_link(); l++) begin
       ppr_log::measure($sformatf("idle_gap_max_link%0d_target%0d", l, dev),
-                       real'(env.mons[l].max_idle_gap), "blocks", $sformatf(
+                       real'(env.mons[l].max_rate_gap), "blocks", $sformatf(
                        "<%0d", DEVICE_IDLE_BLOCKS));
-      ppr_log::check(env.mons[l].max_idle_gap < DEVICE_IDLE_BLOCKS, $sformatf(
-                     "target D%0d: %0d blocks between IDLE sets from D%0d",
+      ppr_log::check(env.mons[l].max_rate_gap < DEVICE_IDLE_BLOCKS, $sformatf(
+                     "target D%0d: %0d blocks between IDLE sets or re-sent flow words from D%0d",
                      dev,
-                     env.mons[l].max_idle_gap,
+                     env.mons[l].max_rate_gap,
                      l - 1
                      ));
     end
