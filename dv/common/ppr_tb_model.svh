@@ -39,11 +39,13 @@ class ppr_ref_device;
   bit               [          63:0] status_care;
   int unsigned                       reg_writes;
 
-  // Bridge controller
+  // Bridge controller, parked in Pause of the IR or the DR
   bit               [           3:0] bridge_ir;
   jtag_data_t                        bridge_sr;
   int unsigned                       bridge_width;
   bit                                bridge_paused;
+  bit                                bridge_paused_ir;
+  jtag_data_t                        bridge_care;
   int unsigned                       bridge_scans;
   bit                                bridge_tdo_unknown;
   int unsigned                       trst_packets;
@@ -150,6 +152,12 @@ class ppr_ref_device;
   function void bridge_reset();
     bridge_ir     = IR_IDCODE;
     bridge_paused = 1'b0;
+  endfunction
+
+  // Update of the IR, or of the DR of the register the IR selects
+  function void bridge_update(bit use_ir);
+    if (use_ir) bridge_ir = bridge_sr[3:0];
+    else if (writable(bridge_ir)) apply_reg(bridge_ir, bridge_sr);
   endfunction
 
   function void apply_reg(bit [3:0] code, jtag_data_t value);
@@ -726,7 +734,6 @@ class ppr_ref_device;
     int unsigned i = ilv();
     int unsigned r = round_size(1);
     ppr_pkt_scan resp;
-    jtag_data_t  care;
 
     scans_executed++;
     bridge_scans++;
@@ -741,28 +748,36 @@ class ppr_ref_device;
 
     if (bridge_tdo_unknown && scan.frames > 0)
       for (int k = 0; k < scan.frames; k++) resp_ignore[resp][k] = '1;
-    if (scan.flag(ICSU_C)) begin
-      bridge_width = use_ir ? IR_BITS : reg_width(bridge_ir);
-      bridge_sr    = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
-      care         = use_ir ? jtag_data_t'(4'hF) : reg_care(bridge_ir);
-    end else begin
-      care = '1;
+
+    // Capture unless C is clear and the scan continues one parked on the
+    // same register. A parked scan that does not continue passes its Update.
+    if (scan.flags[2:0] != 3'b000 && (scan.flag(
+            ICSU_C
+        ) || !bridge_paused || bridge_paused_ir != use_ir)) begin
+      if (bridge_paused) bridge_update(bridge_paused_ir);
+      bridge_paused = 1'b0;
+      bridge_width  = use_ir ? IR_BITS : reg_width(bridge_ir);
+      bridge_sr     = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
+      bridge_care   = use_ir ? jtag_data_t'(4'hF) : reg_care(bridge_ir);
     end
 
     if (scan.flag(ICSU_S)) begin
       for (int k = 0; k < scan.cycles; k++) begin
         int unsigned position = (k / i) * r + k % i;
         resp.set_bit(position, bridge_sr[0]);
-        if (k < bridge_width && !care[k]) resp_ignore[resp][position/32][position%32] = 1'b1;
+        if (!bridge_care[0]) resp_ignore[resp][position/32][position%32] = 1'b1;
         bridge_sr = bridge_sr >> 1;
         bridge_sr[bridge_width-1] = scan.get_bit(position);
+        bridge_care = bridge_care >> 1;
+        bridge_care[bridge_width-1] = 1'b1;
       end
     end
 
-    bridge_paused = scan.flag(ICSU_S) && !scan.flag(ICSU_U);
-    if (scan.flag(ICSU_U)) begin
-      if (use_ir) bridge_ir = bridge_sr[3:0];
-      else if (writable(bridge_ir)) apply_reg(bridge_ir, bridge_sr);
+    // Without U every move ends parked in Pause
+    if (scan.flag(ICSU_U)) bridge_update(use_ir);
+    if (scan.flags[2:0] != 3'b000) begin
+      bridge_paused    = !scan.flag(ICSU_U);
+      bridge_paused_ir = use_ir;
     end
     resp_q.push_back(resp);
   endfunction
