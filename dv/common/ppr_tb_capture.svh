@@ -4,6 +4,14 @@
 
 typedef class ppr_ref_device;
 
+// CAPTURE fields and scan clock divider in force for one capture
+typedef struct {
+  int unsigned pulses;
+  int unsigned spacing;
+  int unsigned settle;
+  int unsigned divider;
+} capture_setting_t;
+
 // -----------------------------------------------------------------------------
 // One capture train as seen on one channel
 // -----------------------------------------------------------------------------
@@ -62,8 +70,9 @@ class ppr_tile_clocks;
   event                  wake             [NUM_GROUPS];
   event                  started;
 
-  // The model holds the applied CAPTURE register
+  // The model queues the settings of each capture, taken as scan enable falls
   ppr_ref_device         model;
+  capture_setting_t      in_force         [NUM_GROUPS];
 
   // Edges of the current capture window of each channel
   realtime               func_rises       [NUM_GROUPS] [$];
@@ -92,6 +101,7 @@ class ppr_tile_clocks;
       phase_ps[g] = (h / 4099) % period_ps[g];
       restart_state[g] = h ^ 32'h5BD1_E995;
     end
+    foreach (in_force[g]) in_force[g] = '{pulses: 1, spacing: 1, settle: 2, divider: 2};
   endfunction
 
   static function int unsigned hash(int unsigned seed, int unsigned device, int unsigned tile);
@@ -237,6 +247,9 @@ class ppr_tile_clocks;
   function void en_change(int unsigned tile, logic level, realtime t);
     if (level === 1'b0) begin
       en_fall[tile] = t;
+      if (model != null)
+        in_force[tile] = model.capture_q[tile].size() > 0 ? model.capture_q[tile].pop_front() :
+            model.capture_setting();
       return;
     end
     for (int c = tile * GROUP_CHANS; c < (tile + 1) * GROUP_CHANS; c++) begin
@@ -276,8 +289,8 @@ class ppr_tile_clocks;
     realtime high   = (train.period_ps / 2) * 1ps;
     realtime low    = period - high;
     int unsigned n  = train.pulses();
-    int unsigned pulses = model.capture_pulses;
-    int unsigned space = model.capture_reg[7:2] == 0 ? 1 : model.capture_reg[7:2];
+    int unsigned pulses = in_force[train.tile].pulses;
+    int unsigned space = in_force[train.tile].spacing;
 
     trains_checked++;
     ppr_log::checks++;

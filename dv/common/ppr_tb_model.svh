@@ -64,6 +64,9 @@ class ppr_ref_device;
   ppr_chain                          chains               [   NUM_CHANS];
   int unsigned                       scan_seq;
 
+  // Settings of every capture, by tile in SCAN order, for the train checks
+  capture_setting_t                  capture_q            [  NUM_GROUPS] [$];
+
   // Capture controllers that cannot answer, and the STATUS they leave
   bit               [NUM_GROUPS-1:0] starved;
   int unsigned                       partial_pulses       [  NUM_GROUPS];
@@ -256,6 +259,20 @@ class ppr_ref_device;
     return capture_reg[11:8];
   endfunction
 
+  function capture_setting_t capture_setting();
+    capture_setting_t setting;
+    setting.pulses  = capture_pulses;
+    setting.spacing = capture_reg[7:2] == 0 ? 1 : capture_reg[7:2];
+    setting.settle  = se_settle();
+    setting.divider = divider();
+    return setting;
+  endfunction
+
+  // A later register write must not change the checks of an earlier capture
+  function void queue_captures(bit [NUM_GROUPS-1:0] tiles);
+    for (int g = 0; g < NUM_GROUPS; g++) if (tiles[g]) capture_q[g].push_back(capture_setting());
+  endfunction
+
   function void sync_chains(ppr_chain_bank bank);
     foreach (chains[c]) chains[c].copy_from(bank.chains[c]);
   endfunction
@@ -283,6 +300,7 @@ class ppr_ref_device;
     in_reset = 1'b1;
     fwd_q.delete();
     resp_q.delete();
+    foreach (capture_q[g]) capture_q[g].delete();
     sb.flush();
     sb.enabled = 1'b0;
   endfunction
@@ -627,6 +645,7 @@ class ppr_ref_device;
             ICSU_C
         ) && cfg.has_capture && (capture_timeouts > 0 || (starved & tiles) != 0)) begin
       if (capture_timeouts > 0) capture_timeouts--;
+      queue_captures(tiles);
       starved_tile = reference;
       for (int g = NUM_GROUPS - 1; g >= 0; g--) if (tiles[g] && starved[g]) starved_tile = g;
       status_timeout = 1'b1;
@@ -655,6 +674,7 @@ class ppr_ref_device;
     for (int k = 0; k < resp.frames; k++) resp.cols.push_back(32'h0);
 
     if (scan.flag(ICSU_C)) begin
+      queue_captures(tiles);
       foreach (chans[j]) begin
         for (int p = 0; p < capture_pulses; p++) begin
           sb.expect_op(chans[j], OP_CAPTURE, 1'b0, scan_seq, p);

@@ -32,15 +32,11 @@ module ppr_tb_tiles
     return ppr_env::current == null ? null : ppr_env::current.tile_clocks[DEVICE];
   endfunction
 
-  // Scan cycle and SE settle time from the registers the model has applied
-  function automatic realtime scan_cycle();
-    if (ppr_env::current == null) return 2 * CORE_PERIOD;
-    return ppr_env::current.models[DEVICE].divider() * CORE_PERIOD;
-  endfunction
-
-  function automatic realtime settle();
-    if (ppr_env::current == null) return 4 * CORE_PERIOD;
-    return ppr_env::current.models[DEVICE].se_settle() * scan_cycle();
+  // SE settle time of the tile's last capture, with the divider in force then
+  function automatic realtime settle(int unsigned tile);
+    automatic ppr_tile_clocks tiles = clocks();
+    if (tiles == null) return 4 * CORE_PERIOD;
+    return tiles.in_force[tile].settle * tiles.in_force[tile].divider * CORE_PERIOD;
   endfunction
 
   realtime en_rise[NUM_GROUPS];
@@ -190,7 +186,9 @@ module ppr_tb_tiles
             $sformatf(
             "D%0d channel %0d: chan_clk low for only %0.3f ns", DEVICE, c, $realtime - t_fall[c]));
       if (en_rise[g] >= 0.0 && $realtime - en_rise[g] < SETTLE_MAX
-          && $realtime - en_rise[g] < settle() - TOLERANCE)
+          && $realtime - en_rise[g] < settle(
+              g
+          ) - TOLERANCE)
         ppr_log::error($sformatf(
                        "D%0d channel %0d: shift edge %0.3f ns after tile_scan_en rose",
                        DEVICE,
@@ -198,7 +196,9 @@ module ppr_tb_tiles
                        $realtime - en_rise[g]
                        ));
     end else if (en_fall[g] >= 0.0 && $realtime - en_fall[g] < SETTLE_MAX
-               && $realtime - en_fall[g] < settle() - TOLERANCE) begin
+               && $realtime - en_fall[g] < settle(
+            g
+        ) - TOLERANCE) begin
       ppr_log::error($sformatf(
                      "D%0d channel %0d: capture edge %0.3f ns after tile_scan_en fell",
                      DEVICE,
