@@ -58,6 +58,36 @@ class ppr_test_capture_base extends ppr_test_tap_base;
     env.ate.send_link(LINK_CLEAR);
     quiet();
   endtask
+
+  // COMPARE through the pin against the model, field by field. Update-DR of
+  // the read writes MODE back, which clears the results, so the read is a
+  // write for the model too and is given time to be applied.
+  task check_compare(string what, int dev = 0);
+    jtag_data_t value;
+    bit [1567:0] expected = env.models[dev].compare_value();
+    pin_read(dev, IR_COMPARE, value);
+    model(dev).pin_write(IR_COMPARE, value[1:0]);
+    env.jtag[dev].idle(8);
+    ppr_log::check(
+        value[31:0] == expected[31:0], $sformatf(
+        "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0], expected[31:0]));
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ppr_log::check(value[32+16*g+:16] == expected[32+16*g+:16], $sformatf(
+                     "%s: tile %0d FAIL %04h, expected %04h",
+                     what,
+                     g + 1,
+                     value[32+16*g+:16],
+                     expected[32+16*g+:16]
+                     ));
+      ppr_log::check(value[544+32*g+:32] == expected[544+32*g+:32], $sformatf(
+                     "%s: tile %0d FIRST_FAIL %08h, expected %08h",
+                     what,
+                     g + 1,
+                     value[544+32*g+:32],
+                     expected[544+32*g+:32]
+                     ));
+    end
+  endtask
 endclass
 
 // -----------------------------------------------------------------------------
@@ -395,36 +425,6 @@ class ppr_test_bcast_compare extends ppr_test_capture_base;
     end
     return pkt;
   endfunction
-
-  // COMPARE through the pin against the model, field by field. Update-DR of
-  // the read writes MODE back, which clears the results, so the read is a
-  // write for the model too and is given time to be applied.
-  task check_compare(string what);
-    jtag_data_t value;
-    bit [1567:0] expected = env.models[0].compare_value();
-    pin_read(0, IR_COMPARE, value);
-    model(0).pin_write(IR_COMPARE, value[1:0]);
-    env.jtag[0].idle(8);
-    ppr_log::check(
-        value[31:0] == expected[31:0], $sformatf(
-        "%s: COMPARE bits 31:0 read %08h, expected %08h", what, value[31:0], expected[31:0]));
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      ppr_log::check(value[32+16*g+:16] == expected[32+16*g+:16], $sformatf(
-                     "%s: tile %0d FAIL %04h, expected %04h",
-                     what,
-                     g + 1,
-                     value[32+16*g+:16],
-                     expected[32+16*g+:16]
-                     ));
-      ppr_log::check(value[544+32*g+:32] == expected[544+32*g+:32], $sformatf(
-                     "%s: tile %0d FIRST_FAIL %08h, expected %08h",
-                     what,
-                     g + 1,
-                     value[544+32*g+:32],
-                     expected[544+32*g+:32]
-                     ));
-    end
-  endtask
 
   function bit [15:0] fail_bits(int unsigned tile);
     return env.models[0].cmp_fail[tile*GROUP_CHANS+:16];
