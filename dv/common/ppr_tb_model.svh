@@ -78,6 +78,7 @@ class ppr_ref_device;
   bit               [          31:0] first_fail           [  NUM_GROUPS];
   int unsigned                       faults               [   NUM_CHANS] [$];
   int unsigned                       bcast_scans;
+  int unsigned                       cmp_mismatches;
 
   // Expected output in order: forwarded stream and own responses
   ppr_rx_item                        fwd_q                [           $];
@@ -713,6 +714,7 @@ class ppr_ref_device;
                 round * sub * r + r + offset
             );
           if (fail) begin
+            cmp_mismatches++;
             cmp_fail[c] = 1'b1;
             if (first_fail[tile] == '1) first_fail[tile] = k;
           end
@@ -902,6 +904,24 @@ class ppr_ref_device;
                    fwd_q.size() > 0 ? fwd_q[0].sprint() : "none",
                    resp_q.size() > 0 ? {resp_q[0].name(), resp_q[0].dump()} : "none"
                    ));
+    if (resp_q.size() > 0) resp_diff(resp_q[0], item);
+  endfunction
+
+  // The first columns in which a response of the expected length differs
+  function void resp_diff(ppr_pkt exp, ppr_rx_item item);
+    bit [31:0] data[$];
+    int unsigned shown;
+    item.record(data);
+    if (data.size() != exp.cols.size()) return;
+    foreach (data[i]) begin
+      bit [31:0] ignore = 32'h0;
+      if (resp_ignore.exists(exp) && i >= 3 && i - 3 < resp_ignore[exp].size())
+        ignore = resp_ignore[exp][i-3];
+      if (((data[i] ^ exp.cols[i]) & ~ignore) == 0 || shown >= 8) continue;
+      ppr_log::note($sformatf(
+                    "D%0d column %0d: got %08h, expected %08h", device, i, data[i], exp.cols[i]));
+      shown++;
+    end
   endfunction
 
   function void final_check();
