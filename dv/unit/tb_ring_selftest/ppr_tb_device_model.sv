@@ -56,7 +56,8 @@ module ppr_tb_device_model
       if (model != null) trst_seen = model.trst_packets;
       tap_state <= JTAG_RESET;
       tap_ir    <= IR_IDCODE;
-      if (model != null) model.test_reset();
+      // A RESET TRST has reset the registers already, at its record
+      if (model != null && !trst_n) model.test_reset();
     end else begin
       case (tap_state)
         JTAG_RESET:      tap_ir <= IR_IDCODE;
