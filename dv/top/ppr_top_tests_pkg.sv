@@ -9,11 +9,11 @@ package ppr_top_tests_pkg;
   `include "ppr_test_directed.svh"
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
-  `include "ppr_test_random.svh"
   `include "ppr_test_bond.svh"
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
   `include "ppr_test_raw.svh"
+  `include "ppr_test_random.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name

@@ -16,3 +16,4 @@ dv/top/tb.sv
 +LANE_SKEW=64
 +LANE_PPM=1
 +BIT_ERRORS=100
++STANDIN=1

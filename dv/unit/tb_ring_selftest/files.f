@@ -9,3 +9,4 @@ dv/common/ppr_tb_tiles.sv
 dv/unit/tb_ring_selftest/ppr_tb_device_model.sv
 dv/top/ppr_top_tests_pkg.sv
 dv/top/tb.sv
++STANDIN=1
