@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi openocd synth tools-check all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi openocd synth tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -70,6 +70,11 @@ top-tests: $(DPI_LIB).so
 
 test-%: $(DPI_LIB).so
 	@dv/bin/run_test $* dv/unit/$*/files.f $(BUILD)/test/$*
+
+# A longer sweep of random seeds and settings (outside CI)
+REGRESS_LIST ?= dv/top/regress_seeds
+regress: $(DPI_LIB).so
+	@dv/bin/run_suite $(BUILD)/regress --list=$(REGRESS_LIST)
 
 # One top-level test: make top-NAME [SEED=n] [LEAN=1] [STANDIN=1] [ARGS="+RING=1 ..."]
 # STANDIN=1 runs it against the behavioural stand-in of the device
