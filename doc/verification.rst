@@ -120,7 +120,8 @@ related. A test can stop the clock of a tile (it stays low from its next falling
 edge) and hold its ``func_rst_n`` low.
 
 The capture tests (capture_timeout, capture_trains, capture_many_tiles,
-capture_stopped_clock and capture_func_reset) keep every functional clock running,
+capture_stopped_clock and capture_func_reset) and random_traffic keep every
+functional clock running,
 so that the switch between the scan clock and the functional clock meets the
 functional clock at any phase. In every other test a clock runs only while its
 tile's ``tile_scan_en`` is low and for 128 functional periods after it rises, and
@@ -157,8 +158,20 @@ TARGET_ID, match flag, error hold, channel-select tables and its own copy of the
 chains. For every packet it decides, by section 5 of the specification, whether
 the device acts on it, forwards it, or both. It predicts the forwarded stream,
 the responses (CONFIGR, TARGETR, RESETR, CH-SELECTR and SCANR bit for bit), the
-ERROR words, and the shift, capture and update events of every channel. Register
-values are the reset values, so the interleave is 1 and the round size is N.
+ERROR words, and the shift, capture and update events of every channel. A pin
+write applies in the model at once, because the tests write through the pin only
+on a quiet link, and a bridge write applies in record order. The scan layout
+(interleave, round size, divider), the broadcast set, the compare mode and the
+capture settings follow both. The bridge controller moves as section 11.5 of the
+specification gives: a SCAN without C captures unless it continues a scan parked
+on the same register, and a parked scan that another SCAN leaves passes its
+Update.
+
+The model queues the PULSES, SPACING, SE settle and divider in force for every
+capture, by tile in SCAN order. The tile model takes the next entry when the
+tile's ``tile_scan_en`` falls and checks the train and the settle times against
+it, so a later register write or TAP reset never changes the check of an earlier
+capture.
 
 RAW returns RAWR with the packet's COUNT and bytes 2 and 3, and every record
 behind it waits until the loop has ended. The test switches the model to the
@@ -287,8 +300,10 @@ scan_no_stall                   no gap between shifts at 256 channels over 40   
 one_lane_e2e, x2                x2 alignment and traffic through the ring, ATE    bonding
                                 lanes at their own offsets
 target_two_packets_one_word, x4 TARGET and the next packet in one bonded word     corner case
-random_traffic, x4              random traffic in the ring with bit errors on     random
-                                the ATE lanes, a BOND set before every CLEAR
+random_traffic, x2 and x4       the same random traffic in x2 and x4, alone and   random
+                                in the ring, with up to 64 blocks of skew, ATE
+                                lanes at their own offsets and bit errors on the
+                                ATE lanes, a BOND set before every CLEAR
 bond_idle_deletion              160 BOND sets 300 blocks apart, ATE lane 1        bonding
                                 200 ppm faster than the device and the other
                                 lanes at its rate, IDLE only beside the BOND
@@ -336,9 +351,20 @@ hold_deselected                 a failed TARGET naming the ID of a deselected   
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
                                 capture is one scan-clock pulse with four
                                 programmed
-random_traffic                  random commands with CRC, E column, format,       random
-                                FRAMES and lane bit errors, CLEAR, backpressure,
-                                random chains, clocks, skews and reaction times
+random_traffic                  random commands and episodes mixed in one run:    random
+                                SCANs to groups, 0xFF, 0xFE and the bridge,
+                                CH-SELECT of groups, the bridge entry and the
+                                broadcast entry, RESET of both types, TARGET,
+                                CONFIG, unknown codes and CLEAR, register writes
+                                and reads through the bridge that change the
+                                interleave, round size, divider, GROUP, CAPTURE
+                                and COMPARE at record boundaries, some split over
+                                two SCANs parked in Pause-DR, pin writes and
+                                reads, broadcast episodes in both compare modes
+                                with scan-out faults, and RAW episodes ended by
+                                COUNT, CLEAR or ``trst_n``, with CRC, E column,
+                                format, FRAMES and lane bit errors, capture trains
+                                of one to four pulses on free-running tile clocks
 raw_count                       RAW with COUNT 1 and 1,000, in x1 and in x4 with  RAW
                                 64 blocks of skew: RAWR echoes COUNT and bytes 2
                                 and 3, each lane loops exactly COUNT blocks other
@@ -373,6 +399,74 @@ monitors and the scoreboard before the design is wired. ``tb_bond_selftest`` run
 blocks of skew, ATE lanes on clocks of their own and bit errors, so the striping,
 the deskew of the monitors and the position-paired latency are checked without
 the design's bonding.
+
+2.3 Random traffic
+------------------
+
+random_traffic randomizes one command at a time (``ppr_random_cmd``): its kind,
+its fault and the fields that shape it. Payloads and channel-select entries are
+sized and filled after randomization, because the simulator randomizes slowly
+and mishandles constraints on array sizes. The test keeps its own expectation of
+the target's tables and registers, so that it can build each packet in the
+layout that will be in force when the packet executes, and takes that
+expectation from the model again whenever the link is quiet. Expected values
+come from the model alone, so a packet built on a wrong expectation (after a bit
+error, for example) is still checked, as the layout or format error it becomes.
+
+The kinds and their weights are given below. A fault (CRC, E column, format,
+FRAMES or a lane bit error) is drawn for every packet command, and none for the
+episodes.
+
+============== ====== ==================================================================
+Kind           Weight Stimulus
+============== ====== ==================================================================
+SCAN           30     to a group in use, 0xFF, 0xFE or now and then an empty group, C
+                      and U at random, at most 160 shifts and one packet of payload
+large SCAN     3      the same with as many shifts as 1,024 frames hold, at most 2,048
+CH-SELECT      14     one to four groups, the bridge entry or the broadcast entry
+RESET          5      TMS or TRST
+TARGET         6      the device's own ID or another; in the ring a new target
+CONFIG         3      an ID that every configured device forwards
+unknown code   2      a code outside the command set
+CLEAR          4      a CLEAR set
+bridge write   10     IR scan, then a DR scan of SCAN (interleave, round size, divider),
+                      GROUP, CAPTURE or COMPARE
+bridge read    5      the same for IDCODE, SCAN, GROUP, CAPTURE, STATUS, COMPARE or
+                      BYPASS, writing back the expected value; a read-only register
+                      now and then in two SCANs parked in Pause-DR between them
+pin access     2      a write of SCAN, GROUP, CAPTURE or COMPARE, or a read checked
+                      against the model, on a quiet link
+broadcast      3      episode below
+RAW            2      episode below
+============== ====== ==================================================================
+
+A broadcast episode starts on a quiet link with the target selected. It writes
+the SCAN layout, GROUP and COMPARE mode 1 through the bridge or the pin, writes
+the broadcast entry, and sends a shift-only broadcast SCAN as long as the longest
+selected chain. Every tile has the chain lengths of tile 1, so afterwards the
+selected chains of the set agree. A write of the episode's mode then clears the
+results. Once the link is quiet, up to four scan-out faults are armed for the
+first of one to three broadcast SCANs. In mode 2 the expected sub-round comes
+from copies of the reference tile's chains in the model, each mask bit is 1 with
+a probability of 0.9, and one SCAN in six carries a wrong expected bit. COMPARE
+is then read through the bridge, whose SCANR the model checks bit for bit, or
+one time in eight through the pin, field by field.
+
+A RAW episode runs the code of raw_count, raw_clear or raw_trst on the target,
+with the bit errors of the ATE lanes paused, and ends with a CLEAR set and a
+BOND set. In the ring the target is D1 or D2, on x1 links only.
+
+Every run holds a broadcast episode and a RAW episode among its first 20
+commands, where the build and the setup allow them. The ATE holds at most 24
+packets in its queue, so that ``+TIME_LIMIT_US`` bounds the simulated time of a
+run. At the end the SCAN, GROUP and CAPTURE registers of every device are read
+through the pin and compared with the model.
+
+Three choices keep the outcome predictable. TIMEOUT of CAPTURE stays at 1,024
+scan cycles or more, so that no free-running tile clock can time out. LINK is
+never written, because a change needs a BOND set. A split bridge scan parks
+only on a read-only register, because the specification does not say whether a
+RESET of type TMS passes Update-DR on its way to Test-Logic-Reset.
 
 3 Measurements
 ==============
@@ -451,6 +545,14 @@ hold one run a line as name, seed and the further arguments of the run, and
 with seed N, by the simulator option that ``tools/tools.mk`` names. The
 self-tests run with ``make test-tb_selftest`` and ``make test-tb_ring_selftest``.
 
+``make regress`` runs the lines of ``dv/top/regress_seeds`` on the default build,
+a longer sweep of random_traffic seeds and settings outside CI, with the same
+runner, so ``JOBS`` sets the number of parallel runs. ``make test`` holds eleven
+random_traffic lines on the default build and two on the lean build, spread over
+x1, x2 and x4, one device and the ring, skew, ATE lane offsets, bit errors and
+two random start states. Each stops issuing commands after 60 us of simulated
+time, or 30 us in the ring, whose set-up alone takes about 25 us.
+
 ``make test`` runs every seed of a unit testbench and every line of the two lists
 as a job of its own and starts the jobs longest first, by the processor seconds
 given for each in ``dv/bin/durations``. A job that the table does not hold
@@ -471,7 +573,13 @@ Plusarg             Effect
 +RING=0 or 1        single device or ring, where the build forwards
 +MAX_CYCLES=n       watchdog in ATE cycles
 +VERBOSE=n          1 for lock and error hold events, 2 for every packet
-+COMMANDS=n         commands of random_traffic
++COMMANDS=n         commands of random_traffic, 100 by default
++TIME_LIMIT_US=n    random_traffic issues no command after n us of simulated time
++BIT_ERRORS=n       random bit errors per 10^9 bits on every ATE lane
++FREE_CLOCKS=0 or 1 tile functional clocks of random_traffic free-running after
+                    the set-up, 1 by default
++STANDIN=1          random_traffic against the stand-in: no RAW, no scan-out
+                    faults, divider and SE settle at their reset values
 +SCANS=n            SCANs per phase of forward_latency
 +COUNT=n            COUNT of the RAW in raw_count, 1 by default
 +QUIET_TIMEOUT=n     upper limit in ATE cycles of every wait for the devices
@@ -489,9 +597,13 @@ The cases below are written or planned but not in the test lists.
 =================================== ==================================================================
 Case                                Reason
 =================================== ==================================================================
-interleave 2, 4 and 8 at the top    needs the SCAN register, written through the TAP or the bridge
 forwarding soak of a million words  forward_latency sends about 3,000 words a phase to stay within a
                                     minute, and +SCANS scales it
+RAW episodes of random_traffic in   the monitor of the target's input drops its alignment with the
+a ring on x2 or x4 links            device, and so can no longer check the forwarded words of the
+                                    device before it until the next BOND set
+forwarded packet over 1,032 columns sections 5.2 and 8.1 do not settle how a device forwards it, so
+                                    random_traffic keeps every packet within the limit
 =================================== ==================================================================
 
 forward_latency, target_rule_broken and the ring variants are left out of the
