@@ -339,7 +339,8 @@ capture_stopped_clock           a stopped functional clock: no shift, update or 
                                 TIMEOUT_TILE, then captures again
 capture_func_reset              ``func_rst_n`` between the first two pulses of a  resets
                                 four-pulse train, captures on another tile and on
-                                the same one, and a request pending at the release
+                                the same one, and a request pending at the
+                                release
 bcast_compare                   modes 1 and 2 with faults at known shifts, a      compare
                                 masked fault, a fault in the reference tile, MODE
                                 rewritten, COMPARE read field by field, results
@@ -363,8 +364,9 @@ random_traffic                  random commands and episodes mixed in one run:  
                                 reads, broadcast episodes in both compare modes
                                 with scan-out faults, and RAW episodes ended by
                                 COUNT, CLEAR or ``trst_n``, with CRC, E column,
-                                format, FRAMES and lane bit errors, capture trains
-                                of one to four pulses on free-running tile clocks
+                                format, FRAMES and lane bit errors, and capture
+                                trains of one to four pulses on free-running tile
+                                clocks
 raw_count                       RAW with COUNT 1 and 1,000, in x1 and in x4 with  RAW
                                 64 blocks of skew: RAWR echoes COUNT and bytes 2
                                 and 3, each lane loops exactly COUNT blocks other
