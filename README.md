@@ -117,8 +117,8 @@ The features and checks below are not built or not run.
   an equivalence proof of a netlist.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
-* RAW mode at the top level is run alone and on the three-device ring in x1
-  and alone in x4. The ring in x4 and x2 links are not run with RAW.
+* RAW mode at the top level is run alone in x1, x2 and x4 and on the
+  three-device ring in x1. The ring on x2 and x4 links is not run with RAW.
 
 ## Known issues
 
@@ -151,9 +151,18 @@ counted apart (see `dv/known_failures`).
   few cycles, so a deselected device can send an XOFF and XON pair after it.
 * The IDLE deletions of bond_idle_deletion are counted by hand from a probe run
   (11 on one lane, 10 of them at a BOND set). The test does not assert a count.
-* Only the capture tests run the tile functional clocks free. The other tests
-  start a tile clock at its capture, so only the capture tests meet the clock
-  switch at arbitrary phases.
+* Only the capture tests and random_traffic run the tile functional clocks
+  free. The other tests start a tile clock at its capture, so only those tests
+  meet the clock switch at arbitrary phases.
+* From random start state 4, random_traffic seed 4 sees no broadcast compare
+  mismatch where the model expects 505, and the same seed from a zero start
+  state passes (see `dv/known_failures`). Some compare state of the design may
+  keep its start value through the core reset.
+* A forwarded packet longer than 1,032 columns left a device cut short and
+  closed with an E column, where section 8.1 says that a forwarded packet with a
+  framing error passes unchanged and the model expected none. The
+  specification needs to settle the case, and random_traffic keeps every
+  packet within 1,032 columns until then.
 * The synthesis figures above predate the last changes of the capture
   controller, the register queues, the deskew unit and the executor, and
   `make synth` was not run after them.
@@ -173,6 +182,7 @@ counted apart (see `dv/known_failures`).
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
+| `make regress`      | the random_traffic runs of `dv/top/regress_seeds`, longer and over more seeds and settings than CI (outside CI, `JOBS=n`) |
 
 CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
 elab`, and then runs `make mutants` and the test command `make test` side by
