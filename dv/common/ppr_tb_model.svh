@@ -39,11 +39,13 @@ class ppr_ref_device;
   bit               [          63:0] status_care;
   int unsigned                       reg_writes;
 
-  // Bridge controller
+  // Bridge controller, parked in Pause of the IR or the DR
   bit               [           3:0] bridge_ir;
   jtag_data_t                        bridge_sr;
   int unsigned                       bridge_width;
   bit                                bridge_paused;
+  bit                                bridge_paused_ir;
+  jtag_data_t                        bridge_care;
   int unsigned                       bridge_scans;
   bit                                bridge_tdo_unknown;
   int unsigned                       trst_packets;
@@ -62,6 +64,9 @@ class ppr_ref_device;
   ppr_chain                          chains               [   NUM_CHANS];
   int unsigned                       scan_seq;
 
+  // Settings of every capture, by tile in SCAN order, for the train checks
+  capture_setting_t                  capture_q            [  NUM_GROUPS] [$];
+
   // Capture controllers that cannot answer, and the STATUS they leave
   bit               [NUM_GROUPS-1:0] starved;
   int unsigned                       partial_pulses       [  NUM_GROUPS];
@@ -73,6 +78,7 @@ class ppr_ref_device;
   bit               [          31:0] first_fail           [  NUM_GROUPS];
   int unsigned                       faults               [   NUM_CHANS] [$];
   int unsigned                       bcast_scans;
+  int unsigned                       cmp_mismatches;
 
   // Expected output in order: forwarded stream and own responses
   ppr_rx_item                        fwd_q                [           $];
@@ -150,6 +156,12 @@ class ppr_ref_device;
   function void bridge_reset();
     bridge_ir     = IR_IDCODE;
     bridge_paused = 1'b0;
+  endfunction
+
+  // Update of the IR, or of the DR of the register the IR selects
+  function void bridge_update(bit use_ir);
+    if (use_ir) bridge_ir = bridge_sr[3:0];
+    else if (writable(bridge_ir)) apply_reg(bridge_ir, bridge_sr);
   endfunction
 
   function void apply_reg(bit [3:0] code, jtag_data_t value);
@@ -248,6 +260,20 @@ class ppr_ref_device;
     return capture_reg[11:8];
   endfunction
 
+  function capture_setting_t capture_setting();
+    capture_setting_t setting;
+    setting.pulses  = capture_pulses;
+    setting.spacing = capture_reg[7:2] == 0 ? 1 : capture_reg[7:2];
+    setting.settle  = se_settle();
+    setting.divider = divider();
+    return setting;
+  endfunction
+
+  // A later register write must not change the checks of an earlier capture
+  function void queue_captures(bit [NUM_GROUPS-1:0] tiles);
+    for (int g = 0; g < NUM_GROUPS; g++) if (tiles[g]) capture_q[g].push_back(capture_setting());
+  endfunction
+
   function void sync_chains(ppr_chain_bank bank);
     foreach (chains[c]) chains[c].copy_from(bank.chains[c]);
   endfunction
@@ -275,6 +301,7 @@ class ppr_ref_device;
     in_reset = 1'b1;
     fwd_q.delete();
     resp_q.delete();
+    foreach (capture_q[g]) capture_q[g].delete();
     sb.flush();
     sb.enabled = 1'b0;
   endfunction
@@ -619,6 +646,7 @@ class ppr_ref_device;
             ICSU_C
         ) && cfg.has_capture && (capture_timeouts > 0 || (starved & tiles) != 0)) begin
       if (capture_timeouts > 0) capture_timeouts--;
+      queue_captures(tiles);
       starved_tile = reference;
       for (int g = NUM_GROUPS - 1; g >= 0; g--) if (tiles[g] && starved[g]) starved_tile = g;
       status_timeout = 1'b1;
@@ -647,6 +675,7 @@ class ppr_ref_device;
     for (int k = 0; k < resp.frames; k++) resp.cols.push_back(32'h0);
 
     if (scan.flag(ICSU_C)) begin
+      queue_captures(tiles);
       foreach (chans[j]) begin
         for (int p = 0; p < capture_pulses; p++) begin
           sb.expect_op(chans[j], OP_CAPTURE, 1'b0, scan_seq, p);
@@ -685,6 +714,7 @@ class ppr_ref_device;
                 round * sub * r + r + offset
             );
           if (fail) begin
+            cmp_mismatches++;
             cmp_fail[c] = 1'b1;
             if (first_fail[tile] == '1) first_fail[tile] = k;
           end
@@ -726,7 +756,6 @@ class ppr_ref_device;
     int unsigned i = ilv();
     int unsigned r = round_size(1);
     ppr_pkt_scan resp;
-    jtag_data_t  care;
 
     scans_executed++;
     bridge_scans++;
@@ -741,28 +770,36 @@ class ppr_ref_device;
 
     if (bridge_tdo_unknown && scan.frames > 0)
       for (int k = 0; k < scan.frames; k++) resp_ignore[resp][k] = '1;
-    if (scan.flag(ICSU_C)) begin
-      bridge_width = use_ir ? IR_BITS : reg_width(bridge_ir);
-      bridge_sr    = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
-      care         = use_ir ? jtag_data_t'(4'hF) : reg_care(bridge_ir);
-    end else begin
-      care = '1;
+
+    // Capture unless C is clear and the scan continues one parked on the
+    // same register. A parked scan that does not continue passes its Update.
+    if (scan.flags[2:0] != 3'b000 && (scan.flag(
+            ICSU_C
+        ) || !bridge_paused || bridge_paused_ir != use_ir)) begin
+      if (bridge_paused) bridge_update(bridge_paused_ir);
+      bridge_paused = 1'b0;
+      bridge_width  = use_ir ? IR_BITS : reg_width(bridge_ir);
+      bridge_sr     = use_ir ? jtag_data_t'(4'b0001) : reg_value(bridge_ir);
+      bridge_care   = use_ir ? jtag_data_t'(4'hF) : reg_care(bridge_ir);
     end
 
     if (scan.flag(ICSU_S)) begin
       for (int k = 0; k < scan.cycles; k++) begin
         int unsigned position = (k / i) * r + k % i;
         resp.set_bit(position, bridge_sr[0]);
-        if (k < bridge_width && !care[k]) resp_ignore[resp][position/32][position%32] = 1'b1;
+        if (!bridge_care[0]) resp_ignore[resp][position/32][position%32] = 1'b1;
         bridge_sr = bridge_sr >> 1;
         bridge_sr[bridge_width-1] = scan.get_bit(position);
+        bridge_care = bridge_care >> 1;
+        bridge_care[bridge_width-1] = 1'b1;
       end
     end
 
-    bridge_paused = scan.flag(ICSU_S) && !scan.flag(ICSU_U);
-    if (scan.flag(ICSU_U)) begin
-      if (use_ir) bridge_ir = bridge_sr[3:0];
-      else if (writable(bridge_ir)) apply_reg(bridge_ir, bridge_sr);
+    // Without U every move ends parked in Pause
+    if (scan.flag(ICSU_U)) bridge_update(use_ir);
+    if (scan.flags[2:0] != 3'b000) begin
+      bridge_paused    = !scan.flag(ICSU_U);
+      bridge_paused_ir = use_ir;
     end
     resp_q.push_back(resp);
   endfunction
@@ -867,6 +904,24 @@ class ppr_ref_device;
                    fwd_q.size() > 0 ? fwd_q[0].sprint() : "none",
                    resp_q.size() > 0 ? {resp_q[0].name(), resp_q[0].dump()} : "none"
                    ));
+    if (resp_q.size() > 0) resp_diff(resp_q[0], item);
+  endfunction
+
+  // The first columns in which a response of the expected length differs
+  function void resp_diff(ppr_pkt exp, ppr_rx_item item);
+    bit [31:0] data[$];
+    int unsigned shown;
+    item.record(data);
+    if (data.size() != exp.cols.size()) return;
+    foreach (data[i]) begin
+      bit [31:0] ignore = 32'h0;
+      if (resp_ignore.exists(exp) && i >= 3 && i - 3 < resp_ignore[exp].size())
+        ignore = resp_ignore[exp][i-3];
+      if (((data[i] ^ exp.cols[i]) & ~ignore) == 0 || shown >= 8) continue;
+      ppr_log::note($sformatf(
+                    "D%0d column %0d: got %08h, expected %08h", device, i, data[i], exp.cols[i]));
+      shown++;
+    end
   endfunction
 
   function void final_check();

@@ -9,7 +9,6 @@ package ppr_top_tests_pkg;
   `include "ppr_test_directed.svh"
   `include "ppr_test_reset.svh"
   `include "ppr_test_flow.svh"
-  `include "ppr_test_random.svh"
   `include "ppr_test_bond.svh"
   `include "ppr_test_tap.svh"
   `include "ppr_test_capture.svh"
@@ -18,6 +17,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_status_sat.svh"
   `include "ppr_test_flow_rules.svh"
   `include "ppr_test_link_words.svh"
+  `include "ppr_test_random.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name

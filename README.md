@@ -163,9 +163,18 @@ counted apart (see `dv/known_failures`).
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
-* Only the capture tests run the tile functional clocks free. The other tests
-  start a tile clock at its capture, so only the capture tests meet the clock
-  switch at arbitrary phases.
+* Only the capture tests and random_traffic run the tile functional clocks
+  free. The other tests start a tile clock at its capture, so only those tests
+  meet the clock switch at arbitrary phases.
+* From random start state 4, random_traffic seed 4 sees no broadcast compare
+  mismatch where the model expects 505, and the same seed from a zero start
+  state passes (see `dv/known_failures`). Some compare state of the design may
+  keep its start value through the core reset.
+* A forwarded packet longer than 1,032 columns left a device cut short and
+  closed with an E column, where section 8.1 says that a forwarded packet with a
+  framing error passes unchanged and the model expected none. The
+  specification needs to settle the case, and random_traffic keeps every
+  packet within 1,032 columns until then.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
   run compiles the whole design, which takes about 8 s of processor time before
@@ -185,6 +194,7 @@ counted apart (see `dv/known_failures`).
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
+| `make regress`      | the random_traffic runs of `dv/top/regress_seeds`, longer and over more seeds and settings than CI (outside CI, `JOBS=n`) |
 
 CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
 elab`, and then runs `make mutants` and the test command `make test` side by
