@@ -7,6 +7,7 @@
 module ppr_ram_1r1w #(
     parameter  int unsigned DEPTH = 64,
     parameter  int unsigned WIDTH = 64,
+    parameter  bit USE_MACROS = 1'b0,
     localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,

@@ -4,7 +4,8 @@
 (* blackbox *)
 module ppr_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned WIDTH = 64,
+    parameter bit USE_MACROS = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     wr_en,

@@ -4,9 +4,10 @@
 module ppr_ram_1r1w
   import ppr_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH      = 64,
+    parameter  int unsigned WIDTH      = 64,
+    parameter  bit          USE_MACROS = 1'b0,
+    localparam int unsigned AW         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             wr_en,
@@ -17,7 +18,10 @@ module ppr_ram_1r1w
     output logic [WIDTH-1:0] rd_data
 );
 
-  if (DEPTH * WIDTH <= RAM_FLOP_LIMIT) begin : g_flops
+  // An array over RAM_FLOP_LIMIT bits is built from register file macros, and
+  // so is a smaller one whose owner sets USE_MACROS. Every other array is
+  // built from flops.
+  if (!USE_MACROS && DEPTH * WIDTH <= RAM_FLOP_LIMIT) begin : g_flops
 
     // ---------------------------------------------------------------------------
     // Flop array

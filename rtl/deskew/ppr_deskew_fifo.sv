@@ -196,9 +196,12 @@ module ppr_deskew_fifo #(
                    || (reads == 2'd2 && rd_ptr_q[0] != 1'(bank));
     assign rd_addr = BANK_AW'((rd_ptr_q[0] == 1'(bank) ? rd_ptr_q : rd_ptr_second) >> 1);
 
+    // A bank is under the wrapper's flop limit, but eight of them in flops
+    // would be a quarter of the block's registers, so macros are requested.
     ppr_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (BANK_DEPTH),
+        .WIDTH     (WIDTH),
+        .USE_MACROS(1'b1)
     ) u_ram (
         .clk    (core_clk),
         .wr_en  (ram_write && wr_ptr_q[0] == 1'(bank)),

@@ -3,7 +3,7 @@
 // =============================================================================
 module tb;
 
-  localparam int unsigned BENCHES = 9;
+  localparam int unsigned BENCHES = 10;
   localparam int unsigned CYCLES = 12000;
   localparam int unsigned MIN_CHECKS = 3000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
@@ -117,6 +117,19 @@ module tb;
       .errors(errors[8])
   );
 
+  // A deskew lane FIFO bank, under the flop limit but placed on macros
+  tb_ram_1r1w_bench #(
+      .DEPTH (48),
+      .WIDTH (77),
+      .MACROS(1'b1),
+      .CYCLES(CYCLES)
+  ) u_1r1w_48x77_macros (
+      .clk   (clk),
+      .done  (done[9]),
+      .checks(checks[9]),
+      .errors(errors[9])
+  );
+
   initial begin
     names = '{
         "sp 1024x256",
@@ -127,7 +140,8 @@ module tb;
         "1r1w 256x256",
         "1r1w 96x74",
         "1r1w 64x74",
-        "1r1w 32x40"
+        "1r1w 32x40",
+        "1r1w 48x77 on macros"
     };
   end
 
@@ -135,9 +149,15 @@ module tb;
   // Watchdog and result
   // ---------------------------------------------------------------------------
   int unsigned cycle = 0;
+  int unsigned macro_bypasses = 0;
 
+  // The macro bench must read through the held write, which exists only on
+  // the macro path
   always @(posedge clk) begin
     cycle++;
+    if (u_1r1w_48x77_macros.u_dut.g_macros.bypass && u_1r1w_48x77_macros.rd_en) begin
+      macro_bypasses++;
+    end
     if (cycle > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: benches not done after %0d cycles", WATCHDOG_CYCLES);
     end
@@ -157,6 +177,10 @@ module tb;
         enough = 1'b0;
       end
     end
+    $display("48x77 on macros: %0d reads from the held write", macro_bypasses);
+    if (macro_bypasses == 0) begin
+      enough = 1'b0;
+    end
     if (total_errors == 0 && enough) begin
       $display("TEST PASSED");
     end else begin
@@ -168,9 +192,10 @@ module tb;
 
   // Same-address reads in the 1R1W benches exercise the held-write path.
   final begin
-    $display("same-cycle read and write of one address: %0d, %0d, %0d, %0d, %0d",
+    $display("same-cycle read and write of one address: %0d, %0d, %0d, %0d, %0d, %0d",
              u_1r1w_1024x256.same_address, u_1r1w_256x256.same_address, u_1r1w_96x74.same_address,
-             u_1r1w_64x74.same_address, u_1r1w_32x40.same_address);
+             u_1r1w_64x74.same_address, u_1r1w_32x40.same_address,
+             u_1r1w_48x77_macros.same_address);
   end
 
 endmodule

@@ -4,6 +4,7 @@
 module tb_ram_1r1w_bench #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
+    parameter  bit          MACROS = 1'b0,
     parameter  int unsigned CYCLES = 4000,
     localparam int unsigned AW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -21,8 +22,9 @@ module tb_ram_1r1w_bench #(
   logic [WIDTH-1:0] rd_data;
 
   ppr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH     (DEPTH),
+      .WIDTH     (WIDTH),
+      .USE_MACROS(MACROS)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),

@@ -63,6 +63,7 @@ module tb;
   int unsigned held_writes = 0;
   int unsigned double_reads = 0;
   int unsigned visible_checks = 0;
+  int unsigned late_reads = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -143,6 +144,8 @@ module tb;
       end
       held_writes += 32'(dut.hold);
       double_reads += 32'(dut.reads == 2'd2);
+      late_reads += 32'(dut.g_bank[0].rd_en && dut.g_bank[0].u_ram.g_macros.bypass);
+      late_reads += 32'(dut.g_bank[1].rd_en && dut.g_bank[1].u_ram.g_macros.bypass);
 
       // Next cycle
       pop = 2'd0;
@@ -180,6 +183,10 @@ module tb;
              held_writes, double_reads, visible_checks);
     check(held_writes > 20 && double_reads > 100 && visible_checks > 1000,
           "too few held writes, double reads or visibility checks");
+    // The banks sit on macros, and a read of the entry written the cycle
+    // before is served from the wrapper's held write
+    $display("deskew_fifo: %0d RAM reads of the previous cycle's write", late_reads);
+    check(late_reads > 20, "too few RAM reads of the previous cycle's write");
     if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
