@@ -43,11 +43,13 @@ module ppr_lane_rx
 
   typedef logic [EB_LEVEL_BITS-1:0] level_t;
 
-  // First block written after a gap, which restarts the read side. The plain
-  // block is the descrambled line content for the RAW loop.
+  // The buffer carries each block once, descrambled with its sync header, as
+  // the RAW loop sends it. The core side decodes it after the buffer. first
+  // marks the first block written after a gap, which restarts the read side,
+  // and deleted the block written after a deleted IDLE.
   typedef struct packed {
     logic                  first;
-    blk_t                  blk;
+    logic                  deleted;
     logic [BLOCK_BITS-1:0] plain;
   } eb_entry_t;
 
@@ -66,22 +68,20 @@ module ppr_lane_rx
   );
 
   // ---------------------------------------------------------------------------
-  // Descramble and decode
+  // Descramble
   // ---------------------------------------------------------------------------
-  logic                  decoded_valid;
-  blk_t                  decoded_block;
-  logic [BLOCK_BITS-1:0] decoded_plain;
+  logic                  plain_valid;
+  logic [BLOCK_BITS-1:0] plain;
+  logic                  plain_idle;
 
-  ppr_lane_decode #(
-      .blk_t(blk_t)
-  ) u_decode (
+  ppr_lane_descramble u_descramble (
       .clk      (rx_clk),
       .rst_n    (rx_rst_n),
       .in_valid (rx_locked),
       .in_block (aligned_block),
-      .out_valid(decoded_valid),
-      .out_block(decoded_block),
-      .out_plain(decoded_plain)
+      .out_valid(plain_valid),
+      .out_plain(plain),
+      .out_idle (plain_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,18 +101,9 @@ module ppr_lane_rx
   eb_entry_t                    wr_entry;
   level_t                       wr_level;
 
-  assign delete   = decoded_valid & fill_high_rx & (holdoff_q == '0)
-                  & (decoded_block.link == LINK_IDLE);
-  assign wr_valid = decoded_valid & ~delete;
-
-  // A build without RAW writes no plain blocks, so their storage is removed
-  always_comb begin
-    wr_entry               = '{first: first_pending_q, blk: decoded_block, plain: '0};
-    wr_entry.blk.eb_delete = deleted_q & ~first_pending_q;
-    if (CFG.has_raw) begin
-      wr_entry.plain = decoded_plain;
-    end
-  end
+  assign delete   = plain_valid & fill_high_rx & (holdoff_q == '0) & plain_idle;
+  assign wr_valid = plain_valid & ~delete;
+  assign wr_entry = '{first: first_pending_q, deleted: deleted_q & ~first_pending_q, plain: plain};
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
@@ -128,14 +119,14 @@ module ppr_lane_rx
 
       if (delete) begin
         deleted_q <= 1'b1;
-      end else if (wr_valid && wr_ready || !decoded_valid) begin
+      end else if (wr_valid && wr_ready || !plain_valid) begin
         deleted_q <= 1'b0;
       end
 
       // A block lost to lock or to a buffer reset marks the next one first
       if (wr_valid && wr_ready) begin
         first_pending_q <= 1'b0;
-      end else if (!decoded_valid || !wr_ready) begin
+      end else if (!plain_valid || !wr_ready) begin
         first_pending_q <= 1'b1;
       end
     end
@@ -184,6 +175,24 @@ module ppr_lane_rx
   assign lock_fall = locked_seen_q & ~locked_sync;
 
   // ---------------------------------------------------------------------------
+  // Decode
+  // ---------------------------------------------------------------------------
+  blk_t rd_block;
+  blk_t decoded;
+
+  ppr_lane_decode #(
+      .blk_t(blk_t)
+  ) u_decode (
+      .plain(rd_entry.plain),
+      .block(rd_block)
+  );
+
+  always_comb begin
+    decoded           = rd_block;
+    decoded.eb_delete = rd_entry.deleted;
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer read with IDLE insertion
   // ---------------------------------------------------------------------------
   // Stopped, the read side discards stale entries and starts at a first entry
@@ -212,7 +221,6 @@ module ppr_lane_rx
       fill_high_q   <= 1'b0;
       blk_valid     <= 1'b0;
       blk           <= IDLE_BLOCK;
-      blk_plain     <= IDLE_PLAIN;
       code_err      <= 1'b0;
       lock_lost     <= 1'b0;
     end else begin
@@ -228,15 +236,28 @@ module ppr_lane_rx
       fill_high_q <= running_q & (rd_level > level_t'(FILL_TARGET));
 
       blk_valid   <= start | take | insert;
-      code_err    <= (start | take) & rd_entry.blk.code_err;
+      code_err    <= (start | take) & decoded.code_err;
       if (start || take) begin
-        blk       <= rd_entry.blk;
+        blk <= decoded;
+      end else if (insert) begin
+        blk <= IDLE_BLOCK;
+      end
+    end
+  end
+
+  // Plain copy for the RAW loop, absent from a build without RAW
+  if (CFG.has_raw) begin : g_plain
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        blk_plain <= IDLE_PLAIN;
+      end else if (start || take) begin
         blk_plain <= rd_entry.plain;
       end else if (insert) begin
-        blk       <= IDLE_BLOCK;
         blk_plain <= IDLE_PLAIN;
       end
     end
+  end else begin : g_no_plain
+    assign blk_plain = IDLE_PLAIN;
   end
 
   assign locked = locked_sync;
@@ -278,9 +299,8 @@ module ppr_lane_rx
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    blk_valid && blk.eb_insert |-> blk.link == LINK_IDLE && !blk.eb_delete);
 
-  a_delete_only_idle :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
-                   delete |-> decoded_block.link == LINK_IDLE && !deleted_q);
+  a_one_delete_per_block :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) delete |-> !deleted_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

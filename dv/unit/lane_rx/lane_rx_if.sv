@@ -15,7 +15,8 @@ interface lane_rx_if;
   logic                    code_err;
   logic                    lock_lost;
 
-  // Read-side fill and state, probed from the design
+  // Fill of both sides and read-side state, probed from the design
   logic   [           4:0] fill;
+  logic   [           4:0] write_fill;
   logic                    running;
 endinterface

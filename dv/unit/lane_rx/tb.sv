@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned LANES = 2;
   localparam real NOMINAL_PERIOD = 2.56;
   localparam int unsigned FILL_TARGET = 2;
+  // Largest write-side fill by the depth reckoning of the specification
+  localparam int unsigned WRITE_FILL_LIMIT = 9;
   // Lane receive 3, buffer 4 plus 1, and under one cycle of clock phase
   localparam real LATENCY_LIMIT = 9.0;
   localparam longint MIN_CHECKS = 150000;
@@ -61,6 +63,7 @@ module tb;
     int unsigned       lock_lost_count = 0;
     int unsigned       fill_min        = 99;
     int unsigned       fill_max        = 0;
+    int unsigned       write_fill_max  = 0;
     bit                locked_before   = 0;
     bit                rx_rst_n_before = 0;
 
@@ -78,6 +81,17 @@ module tb;
         @(posedge vif.rx_clk);
         rx_cycles++;
         vif.rx_data <= tx.next_word($realtime);
+      end
+    endtask
+
+    // Write-side fill, which leads the true fill by the reads still crossing
+    task watch_write_fill();
+      forever begin
+        @(posedge vif.rx_clk);
+        if (vif.running && vif.rx_rst_n && scoreboard.mode == SB_TRACK
+            && vif.write_fill > write_fill_max) begin
+          write_fill_max = vif.write_fill;
+        end
       end
     endtask
 
@@ -156,8 +170,9 @@ module tb;
         .lock_lost (lif.lock_lost)
     );
 
-    assign lif.fill    = dut.rd_level;
-    assign lif.running = dut.running_q;
+    assign lif.fill       = dut.rd_level;
+    assign lif.write_fill = dut.wr_level;
+    assign lif.running    = dut.running_q;
 
     initial lane_vifs[g] = lif;
   end
@@ -394,8 +409,9 @@ module tb;
     core_wait(2000);
     foreach (lanes[l]) begin
       lanes[l].scoreboard.clear_counts();
-      lanes[l].fill_min = 99;
-      lanes[l].fill_max = 0;
+      lanes[l].fill_min       = 99;
+      lanes[l].fill_max       = 0;
+      lanes[l].write_fill_max = 0;
     end
     core_wait(cycles);
 
@@ -411,8 +427,11 @@ module tb;
       tb_stats::check(
           sb.window_net >= drift - 1.5 && sb.window_net <= drift + 1.5, $sformatf(
           "%s lane%0d: IDLE net %0d for a drift of %.1f blocks", label, l, sb.window_net, drift));
-      $display("%s lane%0d: %0d insertion marks, %0d deletion marks", label, l, sb.inserted_marks,
-               sb.deleted_marks);
+      $display("%s lane%0d: %0d insertion marks, %0d deletion marks, write-side fill up to %0d",
+               label, l, sb.inserted_marks, sb.deleted_marks, lanes[l].write_fill_max);
+      tb_stats::check(
+          lanes[l].write_fill_max >= FILL_TARGET && lanes[l].write_fill_max <= WRITE_FILL_LIMIT,
+          $sformatf("%s lane%0d: write-side fill %0d", label, l, lanes[l].write_fill_max));
       if (drift > 2.0) begin
         tb_stats::check(sb.inserted_marks > 0, $sformatf(
                         "%s lane%0d: no insertion mark for a drift of %.1f", label, l, drift));
@@ -440,6 +459,7 @@ module tb;
       fork
         lanes[l_copy].drive();
         lanes[l_copy].monitor();
+        lanes[l_copy].watch_write_fill();
       join_none
     end
 
