@@ -62,15 +62,15 @@ Tile g is the tile of group g.
 The block has the clock domains below. Every crossing sits behind a synchronizer
 wrapper (asynchronous FIFO, reset, pulse or level synchronizer).
 
-=============== ============================= =====================================================
-Domain          Frequency                     Contents
-=============== ============================= =====================================================
-rx_clk[l]       390.625 MHz, 100 ppm from core block lock, descrambler, block decode, EB write side
-core_clk        390.625 MHz                   everything else, scan clock generation included
-scan clock      core_clk / D, D from 2        generated clock, no logic of its own
-func_clk[g]     up to 600 MHz, asynchronous   capture controller of tile g+1
-tck             up to 50 MHz                  pin TAP controller, IR, BYPASS, IDCODE, register mirror
-=============== ============================= =====================================================
+=============== ============================== =====================================================
+Domain          Frequency                      Contents
+=============== ============================== =====================================================
+rx_clk[l]       390.625 MHz, 100 ppm from core block lock, descrambler, EB write side
+core_clk        390.625 MHz                    everything else, scan clock generation included
+scan clock      core_clk / D, D from 2         generated clock, no logic of its own
+func_clk[g]     up to 600 MHz, asynchronous    capture controller of tile g+1
+tck             up to 50 MHz                   pin TAP controller, IR, BYPASS, IDCODE, register mirror
+=============== ============================== =====================================================
 
 3 Link layer
 ============
@@ -252,6 +252,42 @@ resulting 32-bit value least significant byte first.
 Transmitters start packets at least eight columns apart. A word therefore holds
 at most one packet start and at most two packet ends. A packet is at most 1,032
 columns long from S to T.
+
+3.6 Elastic buffers
+-------------------
+
+Each lane enters the core clock through an elastic buffer of 16 blocks. The
+buffer carries every block once, descrambled and with its sync header, and the
+core side decodes it after the buffer. The RAW loop of section 6.3 sends the
+same descrambled block.
+
+The core side reads one block a cycle while the fill is at its target of two
+blocks or above, and inserts an IDLE block while the fill is below it. When the
+fill is above the target, the lane side deletes the next IDLE block it receives
+and then deletes none for 16 blocks. The hold-off is longer than the round trip
+of the fill flag through the synchronizers (about seven blocks), so one
+excursion costs exactly one block.
+
+The depth follows from the largest fill that the lane side can count, which is
+made up as follows.
+
+=================================================== ======
+Contribution                                        Blocks
+=================================================== ======
+fill target                                         2
+excursion above the target until an IDLE is deleted 1
+blocks written and not yet seen by the core side    3
+blocks read and not yet seen by the lane side       3
+largest fill counted by the lane side               9
+=================================================== ======
+
+With 100 ppm on each side, one block of drift takes 5,000 blocks. That is longer
+than the hold-off and than the spacing of IDLE blocks required by section 3.3
+(at most 4,096 blocks), so the fill never rises two blocks above the target.
+Each pointer crosses through its own register and two synchronizer flops, which
+with the clock phase leaves up to three blocks in flight each way. A buffer of 8
+blocks would therefore refuse writes, and the gray-coded pointers need a power
+of two, which gives 16.
 
 4 Commands and responses
 ========================
