@@ -57,7 +57,10 @@ module ppr_ram_1r1w
     // Held write
     // Every write reaches the macro one cycle late, so a read that meets it on
     // the same row takes the held data instead of the macro's undefined output.
-    // hold_valid copies wr_en every cycle and needs no reset.
+    // The held and read-select registers load every cycle, with no enable, so
+    // that wr_en, rd_en and the bypass compare each drive a few flops only.
+    // Like the macro output, rd_data is then valid only in the cycle after
+    // rd_en. hold_valid copies wr_en and needs no reset.
     logic                                hold_valid;
     logic [  FULL_AW-1:0]                hold_addr;
     logic [PAD_WIDTH-1:0]                hold_data;
@@ -76,10 +79,8 @@ module ppr_ram_1r1w
 
     always_ff @(posedge clk) begin
       hold_valid <= wr_en;
-      if (wr_en) begin
-        hold_addr <= FULL_AW'(wr_addr);
-        hold_data <= PAD_WIDTH'(wr_data);
-      end
+      hold_addr  <= FULL_AW'(wr_addr);
+      hold_data  <= PAD_WIDTH'(wr_data);
     end
 
     assign rd_addr_full = FULL_AW'(rd_addr);
@@ -89,13 +90,9 @@ module ppr_ram_1r1w
 
     // Read select
     always_ff @(posedge clk) begin
-      if (rd_en) begin
-        bypass_q <= bypass;
-        rd_row_q <= rd_row;
-      end
-      if (rd_en && bypass) begin
-        bypass_data <= hold_data[WIDTH-1:0];
-      end
+      bypass_q    <= bypass;
+      rd_row_q    <= rd_row;
+      bypass_data <= hold_data[WIDTH-1:0];
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
