@@ -43,13 +43,22 @@ module ppr_lane_rx
 
   typedef logic [EB_LEVEL_BITS-1:0] level_t;
 
+  // Block class from the block table: column kinds, link word, code error
+  typedef struct packed {
+    link_e           link;
+    logic            code_err;
+    col_kind_e [1:0] kind;
+  } ctrl_t;
+
   // The buffer carries each block once, descrambled with its sync header, as
-  // the RAW loop sends it. The core side decodes it after the buffer. first
-  // marks the first block written after a gap, which restarts the read side,
-  // and deleted the block written after a deleted IDLE.
+  // the RAW loop sends it, and with its class. The core side takes the column
+  // data from the block after the buffer. first marks the first block written
+  // after a gap, which restarts the read side, and deleted the block written
+  // after a deleted IDLE.
   typedef struct packed {
     logic                  first;
     logic                  deleted;
+    ctrl_t                 ctrl;
     logic [BLOCK_BITS-1:0] plain;
   } eb_entry_t;
 
@@ -68,20 +77,22 @@ module ppr_lane_rx
   );
 
   // ---------------------------------------------------------------------------
-  // Descramble
+  // Descramble and classify
   // ---------------------------------------------------------------------------
-  logic                  plain_valid;
-  logic [BLOCK_BITS-1:0] plain;
-  logic                  plain_idle;
+  logic                   plain_valid;
+  logic  [BLOCK_BITS-1:0] plain;
+  ctrl_t                  plain_ctrl;
 
-  ppr_lane_descramble u_descramble (
+  ppr_lane_decode #(
+      .ctrl_t(ctrl_t)
+  ) u_decode (
       .clk      (rx_clk),
       .rst_n    (rx_rst_n),
       .in_valid (rx_locked),
       .in_block (aligned_block),
       .out_valid(plain_valid),
       .out_plain(plain),
-      .out_idle (plain_idle)
+      .out_ctrl (plain_ctrl)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,9 +112,14 @@ module ppr_lane_rx
   eb_entry_t                    wr_entry;
   level_t                       wr_level;
 
-  assign delete   = plain_valid & fill_high_rx & (holdoff_q == '0) & plain_idle;
+  assign delete = plain_valid & fill_high_rx & (holdoff_q == '0) & (plain_ctrl.link == LINK_IDLE);
   assign wr_valid = plain_valid & ~delete;
-  assign wr_entry = '{first: first_pending_q, deleted: deleted_q & ~first_pending_q, plain: plain};
+  assign wr_entry = '{
+          first: first_pending_q,
+          deleted: deleted_q & ~first_pending_q,
+          ctrl: plain_ctrl,
+          plain: plain
+      };
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
@@ -175,15 +191,17 @@ module ppr_lane_rx
   assign lock_fall = locked_seen_q & ~locked_sync;
 
   // ---------------------------------------------------------------------------
-  // Decode
+  // Columns
   // ---------------------------------------------------------------------------
   blk_t rd_block;
   blk_t decoded;
 
-  ppr_lane_decode #(
-      .blk_t(blk_t)
-  ) u_decode (
+  ppr_lane_columns #(
+      .ctrl_t(ctrl_t),
+      .blk_t (blk_t)
+  ) u_columns (
       .plain(rd_entry.plain),
+      .ctrl (rd_entry.ctrl),
       .block(rd_block)
   );
 
@@ -237,11 +255,10 @@ module ppr_lane_rx
 
       blk_valid   <= start | take | insert;
       code_err    <= (start | take) & decoded.code_err;
-      if (start || take) begin
-        blk <= decoded;
-      end else if (insert) begin
-        blk <= IDLE_BLOCK;
-      end
+
+      // The block loads every cycle and is read only with blk_valid, so the
+      // insertion alone selects it and the buffer's first mark does not.
+      blk         <= insert ? IDLE_BLOCK : decoded;
     end
   end
 
@@ -250,10 +267,8 @@ module ppr_lane_rx
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
         blk_plain <= IDLE_PLAIN;
-      end else if (start || take) begin
-        blk_plain <= rd_entry.plain;
-      end else if (insert) begin
-        blk_plain <= IDLE_PLAIN;
+      end else begin
+        blk_plain <= insert ? IDLE_PLAIN : rd_entry.plain;
       end
     end
   end else begin : g_no_plain
