@@ -34,6 +34,7 @@ module ppr_deskew_fifo #(
   // register. Otherwise a lane whose backlog shrank would keep every new
   // entry on the slower path through the RAM.
   localparam int unsigned QUEUE = 5;
+  localparam int unsigned LIST = QUEUE + 2;
   localparam int unsigned QUEUE_BITS = $clog2(QUEUE + 1);
   localparam int unsigned BANK_DEPTH = (DEPTH + 1) / 2;
   localparam int unsigned BANK_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
@@ -48,15 +49,21 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Read and write decisions
   // ---------------------------------------------------------------------------
-  T                         queue_q       [QUEUE];
-  T                         queue_d       [QUEUE];
+  T                         queue_q         [QUEUE];
+  T                         queue_d         [QUEUE];
+  T                         list            [ LIST];
   queue_count_t             queue_count_q;
   queue_count_t             queue_base;
-  queue_count_t             space;
+  queue_count_t             queue_fill;
+  queue_count_t             space_q;
   ptr_t                     wr_ptr_q;
   ptr_t                     rd_ptr_q;
   ptr_t                     rd_ptr_second;
   ram_count_t               ram_count_q;
+  ram_count_t               ram_count_up;
+  ram_count_t               ram_count_down;
+  ram_count_t               ram_count_down2;
+  ram_count_t               ram_count_next;
   logic         [      1:0] inflight_q;
   logic                     land_bank_q;
   logic         [      1:0] reads;
@@ -66,22 +73,22 @@ module ppr_deskew_fifo #(
   T                         held_data_q;
   logic                     ram_write;
   logic         [      2:0] appends;
-  T                         append_data   [    4];
-  logic         [WIDTH-1:0] bank_rd_data  [    2];
+  T                         append_data     [    4];
+  logic         [WIDTH-1:0] bank_rd_data    [    2];
 
   function automatic ptr_t advance(ptr_t ptr);
     return (ptr == PW'(SLOTS - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign space = queue_count_t'(QUEUE) - queue_count_q - queue_count_t'(inflight_q)
-               - queue_count_t'(held_q);
   assign rd_ptr_second = advance(rd_ptr_q);
 
+  // Room left in the queue after the entries landing and held is kept in a
+  // register of its own, so that the read decision starts at a flop.
   always_comb begin
     reads = 2'd0;
-    if (ram_count_q >= ram_count_t'(2) && space >= queue_count_t'(2)) begin
+    if (ram_count_q >= ram_count_t'(2) && space_q >= queue_count_t'(2)) begin
       reads = 2'd2;
-    end else if (ram_count_q != '0 && space != '0) begin
+    end else if (ram_count_q != '0 && space_q != '0) begin
       reads = 2'd1;
     end
   end
@@ -89,11 +96,12 @@ module ppr_deskew_fifo #(
   assign queue_base = queue_count_q - queue_count_t'(pop);
   // Room is taken before this cycle's pop, so the pop does not reach the RAM
   // write enable
-  assign bypass = wr_valid && ram_count_q == '0 && space != '0;
+  assign bypass = wr_valid && ram_count_q == '0 && space_q != '0;
   assign hold = wr_valid && ram_count_q != '0 && ram_count_q == ram_count_t'(reads)
-                && 32'(space) > 32'(reads);
+                && 32'(space_q) > 32'(reads);
   assign ram_write = wr_valid && !bypass && !hold && ram_count_q != ram_count_t'(DEPTH) && !flush;
   assign appends = 3'(inflight_q) + 3'(held_q) + 3'(bypass);
+  assign queue_fill = queue_count_q + queue_count_t'(appends);
 
   // Landing entries first, then the held write, then this cycle's write
   always_comb begin
@@ -122,27 +130,35 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
+  // The queued entries and this cycle's arrivals form one list, and the pop
+  // only chooses where the new queue starts in it. The pop comes late from
+  // the set reads, so it selects last. List positions past the arrivals are
+  // never counted and take any entry.
   always_comb begin
-    for (int unsigned i = 0; i < QUEUE; i++) begin
-      queue_d[i] = queue_q[i];
-      if (i + 32'(pop) < QUEUE) begin
-        queue_d[i] = queue_q[i+32'(pop)];
+    for (int unsigned j = 0; j < LIST; j++) begin
+      list[j] = (j < QUEUE) ? queue_q[j] : append_data[0];
+      for (int unsigned a = 0; a < 4; a++) begin
+        if (32'(queue_count_q) + a == j) begin
+          list[j] = append_data[a];
+        end
       end
     end
-    for (int unsigned a = 0; a < 4; a++) begin
-      if (a < 32'(appends) && 32'(queue_base) + a < QUEUE) begin
-        queue_d[32'(queue_base)+a] = append_data[a];
-      end
+    for (int unsigned i = 0; i < QUEUE; i++) begin
+      unique case (pop)
+        2'd1:    queue_d[i] = list[i+1];
+        2'd2:    queue_d[i] = list[i+2];
+        default: queue_d[i] = list[i];
+      endcase
     end
   end
 
+  // The held write is read only in the cycle after a hold, so it loads every
+  // cycle and the hold decision drives no enable.
   always_ff @(posedge core_clk) begin
     for (int unsigned i = 0; i < QUEUE; i++) begin
       queue_q[i] <= queue_d[i];
     end
-    if (hold) begin
-      held_data_q <= wr_data;
-    end
+    held_data_q <= wr_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -151,6 +167,7 @@ module ppr_deskew_fifo #(
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       queue_count_q <= '0;
+      space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
@@ -160,6 +177,7 @@ module ppr_deskew_fifo #(
       overflow      <= 1'b0;
     end else if (flush) begin
       queue_count_q <= '0;
+      space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
@@ -168,11 +186,13 @@ module ppr_deskew_fifo #(
       held_q        <= 1'b0;
       overflow      <= 1'b0;
     end else begin
-      queue_count_q <= queue_base + queue_count_t'(appends);
-      inflight_q    <= reads;
-      land_bank_q   <= rd_ptr_q[0];
-      held_q        <= hold;
-      overflow      <= wr_valid && !bypass && !hold && !ram_write;
+      queue_count_q <= queue_fill - queue_count_t'(pop);
+      space_q       <= space_q - queue_count_t'(bypass) - queue_count_t'(reads)
+                     - queue_count_t'(hold) + queue_count_t'(pop);
+      inflight_q <= reads;
+      land_bank_q <= rd_ptr_q[0];
+      held_q <= hold;
+      overflow <= wr_valid && !bypass && !hold && !ram_write;
       if (ram_write) begin
         wr_ptr_q <= advance(wr_ptr_q);
       end
@@ -181,8 +201,26 @@ module ppr_deskew_fifo #(
       end else if (reads == 2'd1) begin
         rd_ptr_q <= rd_ptr_second;
       end
-      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(reads);
+      ram_count_q <= ram_count_next;
     end
+  end
+
+  // RAM count
+  // Each outcome is formed from the count alone, and the write and read
+  // decisions only select one.
+  assign ram_count_up    = ram_count_q + 1'b1;
+  assign ram_count_down  = ram_count_q - 1'b1;
+  assign ram_count_down2 = ram_count_q - ram_count_t'(2);
+
+  always_comb begin
+    unique case ({
+      ram_write, reads
+    })
+      3'b1_00: ram_count_next = ram_count_up;
+      3'b0_01, 3'b1_10: ram_count_next = ram_count_down;
+      3'b0_10: ram_count_next = ram_count_down2;
+      default: ram_count_next = ram_count_q;
+    endcase
   end
 
   // ---------------------------------------------------------------------------
@@ -247,6 +285,10 @@ module ppr_deskew_fifo #(
   assert property (@(posedge core_clk) disable iff (!core_rst_n) $onehot0(
       {bypass, hold, ram_write}
   ));
+
+  a_space_tracks :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(space_q) + 32'(queue_count_q) + 32'(inflight_q) + 32'(held_q) == QUEUE);
 
   a_slots_hold_depth :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) 32'(ram_count_q) <= SLOTS);
