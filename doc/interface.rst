@@ -65,7 +65,7 @@ wrapper (asynchronous FIFO, reset, pulse or level synchronizer).
 =============== ============================== =====================================================
 Domain          Frequency                      Contents
 =============== ============================== =====================================================
-rx_clk[l]       390.625 MHz, 100 ppm from core block lock, descrambler, EB write side
+rx_clk[l]       390.625 MHz, 100 ppm from core block lock, descrambler, block class, EB write side
 core_clk        390.625 MHz                    everything else, scan clock generation included
 scan clock      core_clk / D, D from 2         generated clock, no logic of its own
 func_clk[g]     up to 600 MHz, asynchronous    capture controller of tile g+1
@@ -257,9 +257,10 @@ columns long from S to T.
 -------------------
 
 Each lane enters the core clock through an elastic buffer of 16 blocks. The
-buffer carries every block once, descrambled and with its sync header, and the
-core side decodes it after the buffer. The RAW loop of section 6.3 sends the
-same descrambled block.
+buffer carries every block once, descrambled and with its sync header, together
+with its class from the block table (the kind of each column, the link word and
+the code error). The core side takes the column data from the descrambled block
+after the buffer, and the RAW loop of section 6.3 sends the same block.
 
 The core side reads one block a cycle while the fill is at its target of two
 blocks or above, and inserts an IDLE block while the fill is below it. When the
