@@ -49,21 +49,26 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Read and write decisions
   // ---------------------------------------------------------------------------
-  T                         queue_q         [QUEUE];
-  T                         queue_d         [QUEUE];
-  T                         list            [ LIST];
+  T                         queue_q           [QUEUE];
+  T                         queue_d           [QUEUE];
+  T                         list              [ LIST];
   queue_count_t             queue_count_q;
   queue_count_t             queue_base;
   queue_count_t             queue_fill;
   queue_count_t             space_q;
+  queue_count_t             space_left;
+  queue_count_t [      3:0] space_popped;
   ptr_t                     wr_ptr_q;
   ptr_t                     rd_ptr_q;
   ptr_t                     rd_ptr_second;
   ram_count_t               ram_count_q;
-  ram_count_t               ram_count_up;
-  ram_count_t               ram_count_down;
-  ram_count_t               ram_count_down2;
-  ram_count_t               ram_count_next;
+  ram_count_t               ram_count_read;
+  ram_count_t               ram_count_written;
+  logic                     ram_empty;
+  logic                     ram_one;
+  logic                     ram_two;
+  logic                     ram_many;
+  logic                     ram_full;
   logic         [      1:0] inflight_q;
   logic                     land_bank_q;
   logic         [      1:0] reads;
@@ -73,8 +78,8 @@ module ppr_deskew_fifo #(
   T                         held_data_q;
   logic                     ram_write;
   logic         [      2:0] appends;
-  T                         append_data     [    4];
-  logic         [WIDTH-1:0] bank_rd_data    [    2];
+  T                         append_data       [    4];
+  logic         [WIDTH-1:0] bank_rd_data      [    2];
 
   function automatic ptr_t advance(ptr_t ptr);
     return (ptr == PW'(SLOTS - 1)) ? '0 : ptr + 1'b1;
@@ -82,13 +87,20 @@ module ppr_deskew_fifo #(
 
   assign rd_ptr_second = advance(rd_ptr_q);
 
-  // Room left in the queue after the entries landing and held is kept in a
-  // register of its own, so that the read decision starts at a flop.
+  // The room left in the queue after the entries landing and held has a
+  // register of its own, so every decision below starts at a flop or at a
+  // compare of the RAM count with a constant.
+  assign ram_empty = ram_count_q == '0;
+  assign ram_one = ram_count_q == ram_count_t'(1);
+  assign ram_two = ram_count_q == ram_count_t'(2);
+  assign ram_many = !ram_empty && !ram_one;
+  assign ram_full = ram_count_q == ram_count_t'(DEPTH);
+
   always_comb begin
     reads = 2'd0;
-    if (ram_count_q >= ram_count_t'(2) && space_q >= queue_count_t'(2)) begin
+    if (ram_many && space_q >= queue_count_t'(2)) begin
       reads = 2'd2;
-    end else if (ram_count_q != '0 && space_q != '0) begin
+    end else if (!ram_empty && space_q != '0) begin
       reads = 2'd1;
     end
   end
@@ -96,12 +108,19 @@ module ppr_deskew_fifo #(
   assign queue_base = queue_count_q - queue_count_t'(pop);
   // Room is taken before this cycle's pop, so the pop does not reach the RAM
   // write enable
-  assign bypass = wr_valid && ram_count_q == '0 && space_q != '0;
-  assign hold = wr_valid && ram_count_q != '0 && ram_count_q == ram_count_t'(reads)
+  assign bypass = wr_valid && ram_empty && space_q != '0;
+  assign hold = wr_valid && (ram_one && reads == 2'd1 || ram_two && reads == 2'd2)
                 && 32'(space_q) > 32'(reads);
-  assign ram_write = wr_valid && !bypass && !hold && ram_count_q != ram_count_t'(DEPTH) && !flush;
+  assign ram_write = wr_valid && !bypass && !hold && !ram_full && !flush;
   assign appends = 3'(inflight_q) + 3'(held_q) + 3'(bypass);
   assign queue_fill = queue_count_q + queue_count_t'(appends);
+
+  // Room next cycle for each pop, so that the late pop only selects
+  assign space_left = space_q - queue_count_t'(bypass) - queue_count_t'(reads)
+                    - queue_count_t'(hold);
+  for (genvar popped = 0; popped < 4; popped++) begin : g_space
+    assign space_popped[popped] = space_left + queue_count_t'(popped);
+  end
 
   // Landing entries first, then the held write, then this cycle's write
   always_comb begin
@@ -187,12 +206,11 @@ module ppr_deskew_fifo #(
       overflow      <= 1'b0;
     end else begin
       queue_count_q <= queue_fill - queue_count_t'(pop);
-      space_q       <= space_q - queue_count_t'(bypass) - queue_count_t'(reads)
-                     - queue_count_t'(hold) + queue_count_t'(pop);
-      inflight_q <= reads;
-      land_bank_q <= rd_ptr_q[0];
-      held_q <= hold;
-      overflow <= wr_valid && !bypass && !hold && !ram_write;
+      space_q       <= space_popped[pop];
+      inflight_q    <= reads;
+      land_bank_q   <= rd_ptr_q[0];
+      held_q        <= hold;
+      overflow      <= wr_valid && !bypass && !hold && !ram_write;
       if (ram_write) begin
         wr_ptr_q <= advance(wr_ptr_q);
       end
@@ -201,27 +219,15 @@ module ppr_deskew_fifo #(
       end else if (reads == 2'd1) begin
         rd_ptr_q <= rd_ptr_second;
       end
-      ram_count_q <= ram_count_next;
+      ram_count_q <= ram_write ? ram_count_written : ram_count_read;
     end
   end
 
-  // RAM count
-  // Each outcome is formed from the count alone, and the write and read
-  // decisions only select one.
-  assign ram_count_up    = ram_count_q + 1'b1;
-  assign ram_count_down  = ram_count_q - 1'b1;
-  assign ram_count_down2 = ram_count_q - ram_count_t'(2);
-
-  always_comb begin
-    unique case ({
-      ram_write, reads
-    })
-      3'b1_00: ram_count_next = ram_count_up;
-      3'b0_01, 3'b1_10: ram_count_next = ram_count_down;
-      3'b0_10: ram_count_next = ram_count_down2;
-      default: ram_count_next = ram_count_q;
-    endcase
-  end
+  // The reads are known early, from flops, and the write late, so the count
+  // after the reads is formed first and the write only picks it or its
+  // successor.
+  assign ram_count_read    = ram_count_q - ram_count_t'(reads);
+  assign ram_count_written = ram_count_read + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Storage
@@ -290,8 +296,9 @@ module ppr_deskew_fifo #(
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    32'(space_q) + 32'(queue_count_q) + 32'(inflight_q) + 32'(held_q) == QUEUE);
 
-  a_slots_hold_depth :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) 32'(ram_count_q) <= SLOTS);
+  a_ram_count_pointers :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(ram_count_q) % SLOTS == (32'(wr_ptr_q) + SLOTS - 32'(rd_ptr_q)) % SLOTS);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -64,6 +64,7 @@ module tb;
   int unsigned double_reads = 0;
   int unsigned visible_checks = 0;
   int unsigned late_reads = 0;
+  int unsigned ram_peak = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -145,6 +146,7 @@ module tb;
       held_writes += 32'(dut.hold);
       double_reads += 32'(dut.reads == 2'd2);
       late_reads += 32'(dut.g_bank[0].rd_en && dut.g_bank[0].u_ram.g_macros.bypass);
+      if (32'(dut.ram_count_q) > ram_peak) ram_peak = 32'(dut.ram_count_q);
       late_reads += 32'(dut.g_bank[1].rd_en && dut.g_bank[1].u_ram.g_macros.bypass);
 
       // Next cycle
@@ -187,6 +189,9 @@ module tb;
     // before is served from the wrapper's held write
     $display("deskew_fifo: %0d RAM reads of the previous cycle's write", late_reads);
     check(late_reads > 20, "too few RAM reads of the previous cycle's write");
+    // The RAM banks hold exactly DEPTH entries before a write overflows
+    $display("deskew_fifo: RAM fill up to %0d entries", ram_peak);
+    check(ram_peak == DEPTH, $sformatf("RAM fill peaked at %0d, not %0d", ram_peak, DEPTH));
     if (errors == 0 && checks >= MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
