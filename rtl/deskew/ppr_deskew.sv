@@ -104,28 +104,32 @@ module ppr_deskew
     endcase
   endfunction
 
+  lanes_e                 mode_next;
   lanes_e                 mode_q;
   lanes_e                 mode_before_q;
   logic                   mode_x1;
-  logic                   hold_q;
   logic                   restart;
   logic   [NUM_LANES-1:0] lane_active;
   logic   [NUM_LANES-1:0] lane_active_before;
 
-  assign mode_x1            = mode_q == LANES_X1;
-  assign restart            = mode_q != mode_before_q || hold_q;
-  assign lane_active        = mode_lanes(mode_q);
+  // The x1 flag, the active lanes and the restart fan out to every lane, so
+  // they are decoded from the next mode and registered beside it.
+  assign mode_next          = (lanes inside {LANES_X2, LANES_X4}) ? lanes : LANES_X1;
   assign lane_active_before = mode_lanes(mode_before_q);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       mode_q        <= LANES_X1;
       mode_before_q <= LANES_X1;
-      hold_q        <= 1'b0;
+      mode_x1       <= 1'b1;
+      restart       <= 1'b0;
+      lane_active   <= mode_lanes(LANES_X1);
     end else begin
-      mode_q        <= (lanes inside {LANES_X2, LANES_X4}) ? lanes : LANES_X1;
+      mode_q        <= mode_next;
       mode_before_q <= mode_q;
-      hold_q        <= hold;
+      mode_x1       <= mode_next == LANES_X1;
+      restart       <= mode_next != mode_q || hold;
+      lane_active   <= mode_lanes(mode_next);
     end
   end
 
@@ -374,6 +378,19 @@ module ppr_deskew
   a_lost_when_aligned :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    align_lost |-> !aligned && ws_break);
+
+  a_mode_decoded :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   mode_x1 == (mode_q == LANES_X1) && lane_active == mode_lanes(
+      mode_q
+  ));
+
+  a_restart_on_change :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$past(
+      !core_rst_n
+  ) |-> restart == (mode_q != mode_before_q || $past(
+      hold
+  )));
 
   a_no_overflow_in_x1 :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) mode_x1 |-> overflow == '0);
