@@ -34,6 +34,7 @@ module ppr_deskew_fifo #(
   // register. Otherwise a lane whose backlog shrank would keep every new
   // entry on the slower path through the RAM.
   localparam int unsigned QUEUE = 5;
+  localparam int unsigned LIST = QUEUE + 2;
   localparam int unsigned QUEUE_BITS = $clog2(QUEUE + 1);
   localparam int unsigned BANK_DEPTH = (DEPTH + 1) / 2;
   localparam int unsigned BANK_AW = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
@@ -48,15 +49,26 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Read and write decisions
   // ---------------------------------------------------------------------------
-  T                         queue_q       [QUEUE];
-  T                         queue_d       [QUEUE];
+  T                         queue_q           [QUEUE];
+  T                         queue_d           [QUEUE];
+  T                         list              [ LIST];
   queue_count_t             queue_count_q;
   queue_count_t             queue_base;
-  queue_count_t             space;
+  queue_count_t             queue_fill;
+  queue_count_t             space_q;
+  queue_count_t             space_left;
+  queue_count_t [      3:0] space_popped;
   ptr_t                     wr_ptr_q;
   ptr_t                     rd_ptr_q;
   ptr_t                     rd_ptr_second;
   ram_count_t               ram_count_q;
+  ram_count_t               ram_count_read;
+  ram_count_t               ram_count_written;
+  logic                     ram_empty;
+  logic                     ram_one;
+  logic                     ram_two;
+  logic                     ram_many;
+  logic                     ram_full;
   logic         [      1:0] inflight_q;
   logic                     land_bank_q;
   logic         [      1:0] reads;
@@ -66,22 +78,29 @@ module ppr_deskew_fifo #(
   T                         held_data_q;
   logic                     ram_write;
   logic         [      2:0] appends;
-  T                         append_data   [    4];
-  logic         [WIDTH-1:0] bank_rd_data  [    2];
+  T                         append_data       [    4];
+  logic         [WIDTH-1:0] bank_rd_data      [    2];
 
   function automatic ptr_t advance(ptr_t ptr);
     return (ptr == PW'(SLOTS - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign space = queue_count_t'(QUEUE) - queue_count_q - queue_count_t'(inflight_q)
-               - queue_count_t'(held_q);
   assign rd_ptr_second = advance(rd_ptr_q);
+
+  // The room left in the queue after the entries landing and held has a
+  // register of its own, so every decision below starts at a flop or at a
+  // compare of the RAM count with a constant.
+  assign ram_empty = ram_count_q == '0;
+  assign ram_one = ram_count_q == ram_count_t'(1);
+  assign ram_two = ram_count_q == ram_count_t'(2);
+  assign ram_many = !ram_empty && !ram_one;
+  assign ram_full = ram_count_q == ram_count_t'(DEPTH);
 
   always_comb begin
     reads = 2'd0;
-    if (ram_count_q >= ram_count_t'(2) && space >= queue_count_t'(2)) begin
+    if (ram_many && space_q >= queue_count_t'(2)) begin
       reads = 2'd2;
-    end else if (ram_count_q != '0 && space != '0) begin
+    end else if (!ram_empty && space_q != '0) begin
       reads = 2'd1;
     end
   end
@@ -89,11 +108,19 @@ module ppr_deskew_fifo #(
   assign queue_base = queue_count_q - queue_count_t'(pop);
   // Room is taken before this cycle's pop, so the pop does not reach the RAM
   // write enable
-  assign bypass = wr_valid && ram_count_q == '0 && space != '0;
-  assign hold = wr_valid && ram_count_q != '0 && ram_count_q == ram_count_t'(reads)
-                && 32'(space) > 32'(reads);
-  assign ram_write = wr_valid && !bypass && !hold && ram_count_q != ram_count_t'(DEPTH) && !flush;
+  assign bypass = wr_valid && ram_empty && space_q != '0;
+  assign hold = wr_valid && (ram_one && reads == 2'd1 || ram_two && reads == 2'd2)
+                && 32'(space_q) > 32'(reads);
+  assign ram_write = wr_valid && !bypass && !hold && !ram_full && !flush;
   assign appends = 3'(inflight_q) + 3'(held_q) + 3'(bypass);
+  assign queue_fill = queue_count_q + queue_count_t'(appends);
+
+  // Room next cycle for each pop, so that the late pop only selects
+  assign space_left = space_q - queue_count_t'(bypass) - queue_count_t'(reads)
+                    - queue_count_t'(hold);
+  for (genvar popped = 0; popped < 4; popped++) begin : g_space
+    assign space_popped[popped] = space_left + queue_count_t'(popped);
+  end
 
   // Landing entries first, then the held write, then this cycle's write
   always_comb begin
@@ -122,27 +149,35 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
+  // The queued entries and this cycle's arrivals form one list, and the pop
+  // only chooses where the new queue starts in it. The pop comes late from
+  // the set reads, so it selects last. List positions past the arrivals are
+  // never counted and take any entry.
   always_comb begin
-    for (int unsigned i = 0; i < QUEUE; i++) begin
-      queue_d[i] = queue_q[i];
-      if (i + 32'(pop) < QUEUE) begin
-        queue_d[i] = queue_q[i+32'(pop)];
+    for (int unsigned j = 0; j < LIST; j++) begin
+      list[j] = (j < QUEUE) ? queue_q[j] : append_data[0];
+      for (int unsigned a = 0; a < 4; a++) begin
+        if (32'(queue_count_q) + a == j) begin
+          list[j] = append_data[a];
+        end
       end
     end
-    for (int unsigned a = 0; a < 4; a++) begin
-      if (a < 32'(appends) && 32'(queue_base) + a < QUEUE) begin
-        queue_d[32'(queue_base)+a] = append_data[a];
-      end
+    for (int unsigned i = 0; i < QUEUE; i++) begin
+      unique case (pop)
+        2'd1:    queue_d[i] = list[i+1];
+        2'd2:    queue_d[i] = list[i+2];
+        default: queue_d[i] = list[i];
+      endcase
     end
   end
 
+  // The held write is read only in the cycle after a hold, so it loads every
+  // cycle and the hold decision drives no enable.
   always_ff @(posedge core_clk) begin
     for (int unsigned i = 0; i < QUEUE; i++) begin
       queue_q[i] <= queue_d[i];
     end
-    if (hold) begin
-      held_data_q <= wr_data;
-    end
+    held_data_q <= wr_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -151,6 +186,7 @@ module ppr_deskew_fifo #(
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       queue_count_q <= '0;
+      space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
@@ -160,6 +196,7 @@ module ppr_deskew_fifo #(
       overflow      <= 1'b0;
     end else if (flush) begin
       queue_count_q <= '0;
+      space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
       ram_count_q   <= '0;
@@ -168,7 +205,8 @@ module ppr_deskew_fifo #(
       held_q        <= 1'b0;
       overflow      <= 1'b0;
     end else begin
-      queue_count_q <= queue_base + queue_count_t'(appends);
+      queue_count_q <= queue_fill - queue_count_t'(pop);
+      space_q       <= space_popped[pop];
       inflight_q    <= reads;
       land_bank_q   <= rd_ptr_q[0];
       held_q        <= hold;
@@ -181,9 +219,15 @@ module ppr_deskew_fifo #(
       end else if (reads == 2'd1) begin
         rd_ptr_q <= rd_ptr_second;
       end
-      ram_count_q <= ram_count_q + ram_count_t'(ram_write) - ram_count_t'(reads);
+      ram_count_q <= ram_write ? ram_count_written : ram_count_read;
     end
   end
+
+  // The reads are known early, from flops, and the write late, so the count
+  // after the reads is formed first and the write only picks it or its
+  // successor.
+  assign ram_count_read    = ram_count_q - ram_count_t'(reads);
+  assign ram_count_written = ram_count_read + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Storage
@@ -196,9 +240,12 @@ module ppr_deskew_fifo #(
                    || (reads == 2'd2 && rd_ptr_q[0] != 1'(bank));
     assign rd_addr = BANK_AW'((rd_ptr_q[0] == 1'(bank) ? rd_ptr_q : rd_ptr_second) >> 1);
 
+    // A bank is under the wrapper's flop limit, but eight of them in flops
+    // would be a quarter of the block's registers, so macros are requested.
     ppr_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH     (BANK_DEPTH),
+        .WIDTH     (WIDTH),
+        .USE_MACROS(1'b1)
     ) u_ram (
         .clk    (core_clk),
         .wr_en  (ram_write && wr_ptr_q[0] == 1'(bank)),
@@ -245,8 +292,13 @@ module ppr_deskew_fifo #(
       {bypass, hold, ram_write}
   ));
 
-  a_slots_hold_depth :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) 32'(ram_count_q) <= SLOTS);
+  a_space_tracks :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(space_q) + 32'(queue_count_q) + 32'(inflight_q) + 32'(held_q) == QUEUE);
+
+  a_ram_count_pointers :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(ram_count_q) % SLOTS == (32'(wr_ptr_q) + SLOTS - 32'(rd_ptr_q)) % SLOTS);
   // verilator lint_on SYNCASYNCNET
 `endif
 

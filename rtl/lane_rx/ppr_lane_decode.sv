@@ -1,26 +1,22 @@
 // =============================================================================
-// ppr_lane_decode.sv : descrambler and 64b/66b block decode
+// ppr_lane_decode.sv : descrambler and 64b/66b block classification
 // =============================================================================
 module ppr_lane_decode
   import ppr_pkg::*;
 #(
-    parameter type blk_t = block_t
+    parameter type ctrl_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  in_valid,
-    input  logic [BLOCK_BITS-1:0] in_block,
-    output logic                  out_valid,
-    output blk_t                  out_block,
-    output logic [BLOCK_BITS-1:0] out_plain
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  logic  [BLOCK_BITS-1:0] in_block,
+    output logic                   out_valid,
+    output logic  [BLOCK_BITS-1:0] out_plain,
+    output ctrl_t                  out_ctrl
 );
 
   localparam int unsigned PAYLOAD_BITS = BLOCK_BITS - 2;
   localparam int unsigned TAP_DISTANCE = SCRAMBLER_BITS - SCRAMBLER_TAP;
-
-  localparam col_t COL_T_CHAR = '{kind: COL_T, data: COL_DATA_T};
-  localparam col_t COL_P_CHAR = '{kind: COL_P, data: COL_DATA_P};
-  localparam col_t COL_E_CHAR = '{kind: COL_E, data: COL_DATA_E};
 
   // ---------------------------------------------------------------------------
   // Descrambler
@@ -39,13 +35,15 @@ module ppr_lane_decode
   end
 
   // ---------------------------------------------------------------------------
-  // Block decode
+  // Block table
   // ---------------------------------------------------------------------------
-  function automatic col_t char_col(logic [7:0] char);
+  // Only the column kinds, the link word and the code error are found here.
+  // The core side takes the column data from the descrambled block.
+  function automatic col_kind_e char_kind(logic [7:0] char);
     case (char)
-      CHAR_EOP:  return COL_T_CHAR;
-      CHAR_IDLE: return COL_P_CHAR;
-      default:   return COL_E_CHAR;
+      CHAR_EOP:  return COL_T;
+      CHAR_IDLE: return COL_P;
+      default:   return COL_E;
     endcase
   endfunction
 
@@ -53,64 +51,62 @@ module ppr_lane_decode
     return !(char inside {CHAR_EOP, CHAR_IDLE, CHAR_ERROR});
   endfunction
 
-  logic [7:0] block_type;
-  logic [7:0] char_first;
-  logic [7:0] char_second;
-  blk_t       decoded;
+  logic  [7:0] block_type;
+  logic  [7:0] char_first;
+  logic  [7:0] char_second;
+  ctrl_t       ctrl;
 
   assign block_type  = payload[7:0];
   assign char_first  = payload[15:8];
   assign char_second = payload[47:40];
 
   always_comb begin
-    decoded.link      = LINK_NONE;
-    decoded.code_err  = 1'b0;
-    decoded.eb_insert = 1'b0;
-    decoded.eb_delete = 1'b0;
-    decoded.col[0]    = COL_E_CHAR;
-    decoded.col[1]    = COL_E_CHAR;
+    ctrl.link     = LINK_NONE;
+    ctrl.code_err = 1'b0;
+    ctrl.kind[0]  = COL_E;
+    ctrl.kind[1]  = COL_E;
 
     if (in_block[1:0] == SYNC_DATA) begin
-      decoded.col[0] = '{kind: COL_D, data: payload[31:0]};
-      decoded.col[1] = '{kind: COL_D, data: payload[63:32]};
+      ctrl.kind[0] = COL_D;
+      ctrl.kind[1] = COL_D;
     end else if (in_block[1:0] == SYNC_CTRL) begin
       case (block_type)
         BT_S_D: begin
-          decoded.col[0] = '{kind: COL_S, data: {payload[31:8], CHAR_SOP}};
-          decoded.col[1] = '{kind: COL_D, data: payload[63:32]};
+          ctrl.kind[0] = COL_S;
+          ctrl.kind[1] = COL_D;
         end
         BT_C_S: begin
-          decoded.col[0]   = char_col(char_first);
-          decoded.col[1]   = '{kind: COL_S, data: {payload[63:40], CHAR_SOP}};
-          decoded.code_err = char_bad(char_first);
+          ctrl.kind[0]  = char_kind(char_first);
+          ctrl.kind[1]  = COL_S;
+          ctrl.code_err = char_bad(char_first);
         end
         BT_D_C: begin
-          decoded.col[0]   = '{kind: COL_D, data: payload[39:8]};
-          decoded.col[1]   = char_col(char_second);
-          decoded.code_err = char_bad(char_second);
+          ctrl.kind[0]  = COL_D;
+          ctrl.kind[1]  = char_kind(char_second);
+          ctrl.code_err = char_bad(char_second);
         end
         BT_C_C: begin
-          decoded.col[0]   = char_col(char_first);
-          decoded.col[1]   = char_col(char_second);
-          decoded.code_err = char_bad(char_first) | char_bad(char_second);
+          ctrl.kind[0]  = char_kind(char_first);
+          ctrl.kind[1]  = char_kind(char_second);
+          ctrl.code_err = char_bad(char_first) | char_bad(char_second);
         end
 
         // Link words fill the block, columns read as fill
         CHAR_IDLE, CHAR_XOFF, CHAR_XON, CHAR_CLEAR: begin
-          decoded.col[0] = COL_P_CHAR;
-          decoded.col[1] = COL_P_CHAR;
+          ctrl.kind[0] = COL_P;
+          ctrl.kind[1] = COL_P;
           case (block_type)
-            CHAR_IDLE: decoded.link = LINK_IDLE;
-            CHAR_XOFF: decoded.link = LINK_XOFF;
-            CHAR_XON:  decoded.link = LINK_XON;
-            default:   decoded.link = LINK_CLEAR;
+            CHAR_IDLE: ctrl.link = LINK_IDLE;
+            CHAR_XOFF: ctrl.link = LINK_XOFF;
+            CHAR_XON:  ctrl.link = LINK_XON;
+            default:   ctrl.link = LINK_CLEAR;
           endcase
         end
 
-        default: decoded.code_err = 1'b1;
+        default: ctrl.code_err = 1'b1;
       endcase
     end else begin
-      decoded.code_err = 1'b1;
+      ctrl.code_err = 1'b1;
     end
   end
 
@@ -127,8 +123,8 @@ module ppr_lane_decode
 
   always_ff @(posedge clk) begin
     history_q <= received[PAYLOAD_BITS+:SCRAMBLER_BITS];
-    out_block <= decoded;
     out_plain <= {payload, in_block[1:0]};
+    out_ctrl  <= ctrl;
   end
 
   // ---------------------------------------------------------------------------
@@ -141,8 +137,13 @@ module ppr_lane_decode
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
 
   a_block_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_block));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
+      {out_plain, out_ctrl}
+  ));
 
+  a_link_fills_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && out_ctrl.link != LINK_NONE |-> out_ctrl.kind == {COL_P, COL_P});
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -43,11 +43,22 @@ module ppr_lane_rx
 
   typedef logic [EB_LEVEL_BITS-1:0] level_t;
 
-  // First block written after a gap, which restarts the read side. The plain
-  // block is the descrambled line content for the RAW loop.
+  // Block class from the block table: column kinds, link word, code error
+  typedef struct packed {
+    link_e           link;
+    logic            code_err;
+    col_kind_e [1:0] kind;
+  } ctrl_t;
+
+  // The buffer carries each block once, descrambled with its sync header, as
+  // the RAW loop sends it, and with its class. The core side takes the column
+  // data from the block after the buffer. first marks the first block written
+  // after a gap, which restarts the read side, and deleted the block written
+  // after a deleted IDLE.
   typedef struct packed {
     logic                  first;
-    blk_t                  blk;
+    logic                  deleted;
+    ctrl_t                 ctrl;
     logic [BLOCK_BITS-1:0] plain;
   } eb_entry_t;
 
@@ -66,22 +77,22 @@ module ppr_lane_rx
   );
 
   // ---------------------------------------------------------------------------
-  // Descramble and decode
+  // Descramble and classify
   // ---------------------------------------------------------------------------
-  logic                  decoded_valid;
-  blk_t                  decoded_block;
-  logic [BLOCK_BITS-1:0] decoded_plain;
+  logic                   plain_valid;
+  logic  [BLOCK_BITS-1:0] plain;
+  ctrl_t                  plain_ctrl;
 
   ppr_lane_decode #(
-      .blk_t(blk_t)
+      .ctrl_t(ctrl_t)
   ) u_decode (
       .clk      (rx_clk),
       .rst_n    (rx_rst_n),
       .in_valid (rx_locked),
       .in_block (aligned_block),
-      .out_valid(decoded_valid),
-      .out_block(decoded_block),
-      .out_plain(decoded_plain)
+      .out_valid(plain_valid),
+      .out_plain(plain),
+      .out_ctrl (plain_ctrl)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,18 +112,14 @@ module ppr_lane_rx
   eb_entry_t                    wr_entry;
   level_t                       wr_level;
 
-  assign delete   = decoded_valid & fill_high_rx & (holdoff_q == '0)
-                  & (decoded_block.link == LINK_IDLE);
-  assign wr_valid = decoded_valid & ~delete;
-
-  // A build without RAW writes no plain blocks, so their storage is removed
-  always_comb begin
-    wr_entry               = '{first: first_pending_q, blk: decoded_block, plain: '0};
-    wr_entry.blk.eb_delete = deleted_q & ~first_pending_q;
-    if (CFG.has_raw) begin
-      wr_entry.plain = decoded_plain;
-    end
-  end
+  assign delete = plain_valid & fill_high_rx & (holdoff_q == '0) & (plain_ctrl.link == LINK_IDLE);
+  assign wr_valid = plain_valid & ~delete;
+  assign wr_entry = '{
+          first: first_pending_q,
+          deleted: deleted_q & ~first_pending_q,
+          ctrl: plain_ctrl,
+          plain: plain
+      };
 
   always_ff @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
@@ -128,14 +135,14 @@ module ppr_lane_rx
 
       if (delete) begin
         deleted_q <= 1'b1;
-      end else if (wr_valid && wr_ready || !decoded_valid) begin
+      end else if (wr_valid && wr_ready || !plain_valid) begin
         deleted_q <= 1'b0;
       end
 
       // A block lost to lock or to a buffer reset marks the next one first
       if (wr_valid && wr_ready) begin
         first_pending_q <= 1'b0;
-      end else if (!decoded_valid || !wr_ready) begin
+      end else if (!plain_valid || !wr_ready) begin
         first_pending_q <= 1'b1;
       end
     end
@@ -184,6 +191,26 @@ module ppr_lane_rx
   assign lock_fall = locked_seen_q & ~locked_sync;
 
   // ---------------------------------------------------------------------------
+  // Columns
+  // ---------------------------------------------------------------------------
+  blk_t rd_block;
+  blk_t decoded;
+
+  ppr_lane_columns #(
+      .ctrl_t(ctrl_t),
+      .blk_t (blk_t)
+  ) u_columns (
+      .plain(rd_entry.plain),
+      .ctrl (rd_entry.ctrl),
+      .block(rd_block)
+  );
+
+  always_comb begin
+    decoded           = rd_block;
+    decoded.eb_delete = rd_entry.deleted;
+  end
+
+  // ---------------------------------------------------------------------------
   // Buffer read with IDLE insertion
   // ---------------------------------------------------------------------------
   // Stopped, the read side discards stale entries and starts at a first entry
@@ -212,7 +239,6 @@ module ppr_lane_rx
       fill_high_q   <= 1'b0;
       blk_valid     <= 1'b0;
       blk           <= IDLE_BLOCK;
-      blk_plain     <= IDLE_PLAIN;
       code_err      <= 1'b0;
       lock_lost     <= 1'b0;
     end else begin
@@ -228,15 +254,25 @@ module ppr_lane_rx
       fill_high_q <= running_q & (rd_level > level_t'(FILL_TARGET));
 
       blk_valid   <= start | take | insert;
-      code_err    <= (start | take) & rd_entry.blk.code_err;
-      if (start || take) begin
-        blk       <= rd_entry.blk;
-        blk_plain <= rd_entry.plain;
-      end else if (insert) begin
-        blk       <= IDLE_BLOCK;
+      code_err    <= (start | take) & decoded.code_err;
+
+      // The block loads every cycle and is read only with blk_valid, so the
+      // insertion alone selects it and the buffer's first mark does not.
+      blk         <= insert ? IDLE_BLOCK : decoded;
+    end
+  end
+
+  // Plain copy for the RAW loop, absent from a build without RAW
+  if (CFG.has_raw) begin : g_plain
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
         blk_plain <= IDLE_PLAIN;
+      end else begin
+        blk_plain <= insert ? IDLE_PLAIN : rd_entry.plain;
       end
     end
+  end else begin : g_no_plain
+    assign blk_plain = IDLE_PLAIN;
   end
 
   assign locked = locked_sync;
@@ -278,9 +314,8 @@ module ppr_lane_rx
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    blk_valid && blk.eb_insert |-> blk.link == LINK_IDLE && !blk.eb_delete);
 
-  a_delete_only_idle :
-  assert property (@(posedge rx_clk) disable iff (!rx_rst_n)
-                   delete |-> decoded_block.link == LINK_IDLE && !deleted_q);
+  a_one_delete_per_block :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) delete |-> !deleted_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
