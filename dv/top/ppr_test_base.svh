@@ -134,6 +134,7 @@ class ppr_test;
   // Power-up: resets, block lock and a BOND set
   // ---------------------------------------------------------------------------
   task start(output bit ready);
+    string state;
     vif.core_rst_n = '0;
     vif.lane_rst_n = '0;
     vif.func_rst_n = '0;
@@ -145,6 +146,21 @@ class ppr_test;
       env.tile_clocks[d].free_running = free_tile_clocks;
       env.tile_clocks[d].start();
     end
+
+    // One TCK pulse on every device of the run while trst_n is low. From a
+    // random start state trst_n has no falling edge, and the pin TAP takes
+    // its reset only at a TCK edge. The fork leaves the random sequence of
+    // the test as it was.
+    state = process::self().get_randstate();
+    fork
+      begin
+        #(TCK_PERIOD_PS / 2 * 1ps);
+        for (int d = 0; d < env.ndev; d++) vif.tck[d] = 1'b1;
+        #(TCK_PERIOD_PS / 2 * 1ps);
+        for (int d = 0; d < env.ndev; d++) vif.tck[d] = 1'b0;
+      end
+    join_none
+    process::self().set_randstate(state);
 
     // Releases land between clock edges
     repeat (16) @(posedge vif.ate_clk);
