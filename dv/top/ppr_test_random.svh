@@ -752,6 +752,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       CMD_KIND_RESET: begin
         reset = reset_pkt(
             fault == FAULT_FORMAT ? 16'h0002 + $urandom_range(7) : 16'($urandom_range(1)));
+        if (cmd.split && cmd.fixed_round) scan_ahead(cmd);
         if (applies(fault) && reset.reset_type == RESET_TYPE_TRST) shadow_test_reset(dev);
         pkt = reset;
       end
@@ -780,6 +781,26 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
 
     if (fault != FAULT_NONE && expect_selected && cmd.kind != CMD_KIND_CONFIG) expect_hold = 1'b1;
     send_faulty(pkt, fault);
+    if (cmd.kind == CMD_KIND_RESET && cmd.split) capture_behind(cmd);
+  endtask
+
+  // Now and then a RESET follows a SCAN that is still shifting, and a
+  // capture follows the RESET. Each must use the registers in force at its
+  // own place in the stream.
+  task scan_ahead(ppr_random_cmd cmd);
+    bit [7:0] id = pick_scan_id(cmd);
+    int unsigned cycles = $urandom_range(100, 40);
+    if (!applies() || !layout_fits(dev, id)) return;
+    if (cycles > max_cycles_of(dev, id)) cycles = max_cycles_of(dev, id);
+    send(layout_scan(dev, id, 4'b0011, cycles));
+  endtask
+
+  task capture_behind(ppr_random_cmd cmd);
+    bit [7:0] id = pick_scan_id(cmd);
+    int unsigned cycles = cmd.cycles;
+    if (!applies() || !layout_fits(dev, id)) return;
+    if (cycles > max_cycles_of(dev, id)) cycles = max_cycles_of(dev, id);
+    send(layout_scan(dev, id, 4'b0111, cycles));
   endtask
 
   // ---------------------------------------------------------------------------
