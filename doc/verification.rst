@@ -206,7 +206,8 @@ asynchronous reset flop keeps its start value until the first clock edge of its
 domain. Assertions are therefore turned on only after every running clock has
 had one edge, and the scan chains ignore port events before the first core
 clock edge in reset. Both points lie well inside the power-up reset of 16 ATE
-cycles.
+cycles. TCK does not run during that reset, so each device of the run gets one
+TCK pulse while ``trst_n`` is low, which resets its pin TAP from any start state.
 
 The port checks below run in every test.
 
@@ -426,7 +427,8 @@ SCAN           30     to a group in use, 0xFF, 0xFE or now and then an empty gro
                       and U at random, at most 160 shifts and one packet of payload
 large SCAN     3      the same with as many shifts as 1,024 frames hold, at most 2,048
 CH-SELECT      14     one to four groups, the bridge entry or the broadcast entry
-RESET          5      TMS or TRST
+RESET          5      TMS or TRST, one in four behind a SCAN with S and U and ahead of a
+                      SCAN with C, S and U, one in four ahead of the capture alone
 TARGET         6      the device's own ID or another; in the ring a new target
 CONFIG         3      an ID that every configured device forwards
 unknown code   2      a code outside the command set

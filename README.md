@@ -154,10 +154,10 @@ counted apart (see `dv/known_failures`).
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
-* From random start state 4, random_traffic seed 4 sees no broadcast compare
-  mismatch where the model expects 505, and the same seed from a zero start
-  state passes (see `dv/known_failures`). Some compare state of the design may
-  keep its start value through the core reset.
+* A RESET of type TRST that follows SCANs still in the engine does not reset
+  SCAN and CAPTURE before the next record: a SCAN right behind it shifts in
+  the earlier layout and captures with the earlier train (random_traffic seed
+  1, listed in `dv/known_failures`).
 * A forwarded packet longer than 1,032 columns left a device cut short and
   closed with an E column, where section 8.1 says that a forwarded packet with a
   framing error passes unchanged and the model expected none. The
