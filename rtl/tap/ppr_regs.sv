@@ -425,19 +425,37 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // The refresh is skipped while the pin TAP may capture the snapshot, and a
   // skipped refresh is made up as soon as the hold ends.
+  //
+  // A hold counts only once it has been seen low after the core reset, because
+  // the TCK side keeps its start value until TCK runs, and a hold left set
+  // there would otherwise stop every refresh.
+  logic                       hold_sync;
+  logic                       hold_armed_q;
   logic                       hold_core;
   logic [SNAP_COUNT_BITS-1:0] snap_count_q;
   logic                       snap_due_q;
   logic                       refresh;
 
-  ppr_sync_bit u_hold_sync (
+  ppr_sync_bit #(
+      .RESET_VALUE(1'b1)
+  ) u_hold_sync (
       .clk  (core_clk),
       .rst_n(core_rst_n),
       .d    (snap_hold),
-      .q    (hold_core)
+      .q    (hold_sync)
   );
 
-  assign refresh = snap_due_q && !hold_core;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hold_armed_q <= 1'b0;
+    end else if (!hold_sync) begin
+      hold_armed_q <= 1'b1;
+    end
+  end
+
+  assign hold_core = hold_sync && hold_armed_q;
+
+  assign refresh   = snap_due_q && !hold_core;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -483,6 +501,21 @@ module ppr_regs
   assert property (@(posedge core_clk) disable iff (!core_rst_n) hold_core |=> $stable(
       status_snap
   ));
+
+  // Only a hold raised after the core reset delays a refresh
+  logic hold_low_seen_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      hold_low_seen_q <= 1'b0;
+    end else if (!snap_hold) begin
+      hold_low_seen_q <= 1'b1;
+    end
+  end
+
+  a_hold_after_reset :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      snap_due_q && !refresh |-> hold_low_seen_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       pin_apply |-> pin_in.seq != applied_seq_q[pin_in.sel]);
   assert property (@(posedge tck) disable iff (!mirror_rst_n) pin_wr_valid |-> !$isunknown(pin_wr));
