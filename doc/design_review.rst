@@ -236,6 +236,18 @@ built block.
      - Every top-level test. A planted fault made each of the header,
        ``tdo_en``, channel clock and tile control checks fire (tap_idcode,
        one_lane_e2e and reset_core).
+   * - DR-23
+     - The pin TAP's snapshot hold is a TCK register that only a TAP reset
+       clears. From a random start state with TCK stopped it stayed set, so
+       the core never refreshed the STATUS and COMPARE snapshot and a bridge
+       capture read FAIL 0 and FIRST_FAIL all ones after a failing broadcast
+       compare.
+     - high
+     - The core takes the hold only once it has been seen low after the core
+       reset. A concurrent assertion in ``ppr_regs`` checks that no hold from
+       before the reset delays a refresh.
+     - top-level random_traffic seed 4 from random start state 4. The
+       assertion fired on the earlier design in the same run.
 
 3 Changes from the second reading
 =================================
