@@ -92,20 +92,25 @@ module ppr_tap
   // Test data out
   // ---------------------------------------------------------------------------
   logic shifting;
+  logic tdo_en_q;
 
   assign shifting = state == TAP_SHIFT_DR || state == TAP_SHIFT_IR;
 
   always_ff @(negedge tck or negedge tap_rst_n) begin
     if (!tap_rst_n) begin
-      tdo    <= 1'b0;
-      tdo_en <= 1'b0;
+      tdo      <= 1'b0;
+      tdo_en_q <= 1'b0;
     end else begin
-      tdo_en <= shifting;
+      tdo_en_q <= shifting;
       if (shifting) begin
         tdo <= tdo_bit;
       end
     end
   end
+
+  // The pad stays off for the whole TAP reset, also at power-up before any
+  // TCK edge has let the reset reach the flop.
+  assign tdo_en = tdo_en_q && tap_rst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions

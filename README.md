@@ -166,13 +166,6 @@ counted apart (see `dv/known_failures`).
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
-* From random start state 3, one_lane_e2e seed 3 fails its first check, as
-  `tdo_en` of the third device starts at 1 and stays there while TRST_n is
-  held low from power-up and TCK does not run (see `dv/known_failures`). The
-  simulator applies an asynchronous reset that is low from the first instant
-  only at a clock edge, so every TCK register keeps its start value until TCK
-  runs. A pin TAP that has to work without a TRST_n pulse also needs a
-  power-up reset that the design does not yet have.
 * A forwarded packet longer than 1,032 columns left a device cut short and
   closed with an E column, where section 8.1 says that a forwarded packet with a
   framing error passes unchanged and the model expected none. The
