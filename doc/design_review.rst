@@ -248,6 +248,16 @@ built block.
        before the reset delays a refresh.
      - top-level random_traffic seed 4 from random start state 4. The
        assertion fired on the earlier design in the same run.
+   * - DR-24
+     - ``tdo_en`` is a falling-edge TCK flop that only the TAP reset clears.
+       With ``trst_n`` low from power-up and TCK stopped it kept its start
+       value, so the pad could drive during the TAP reset.
+     - medium
+     - ``tdo_en`` is the flop gated with the TAP reset, so it is low for the
+       whole reset whatever the flop holds.
+     - top-level one_lane_e2e seed 3 from random start state 3, by the
+       assertion at the end of ``ppr_hstap`` that ``tdo_en`` is low in TAP
+       reset.
 
 3 Changes from the second reading
 =================================
