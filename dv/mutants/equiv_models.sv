@@ -5,9 +5,10 @@
 // read back cannot count as a difference, which it would at black box pins.
 // The models take the flop array of the wrappers at every size.
 module ppr_ram_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  bit          BYPASS = 1'b1,
+    localparam int unsigned AW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             wr_en,

@@ -3,8 +3,9 @@
 // =============================================================================
 (* blackbox *)
 module ppr_ram_1r1w #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 64,
+    parameter bit          BYPASS = 1'b1
 ) (
     input  logic                     clk,
     input  logic                     wr_en,

@@ -4,9 +4,10 @@
 module ppr_ram_1r1w
   import ppr_pkg::*;
 #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  bit          BYPASS = 1'b1,
+    localparam int unsigned AW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             wr_en,
@@ -53,16 +54,16 @@ module ppr_ram_1r1w
     // Held write
     // Every write reaches the macro one cycle late, so a read that meets it on
     // the same row takes the held data instead of the macro's undefined output.
-    // hold_valid copies wr_en every cycle and needs no reset.
+    // An owner that never reads a word in the cycle after its write builds the
+    // wrapper without BYPASS, which leaves out the address compare and the
+    // bypass register on its read path. hold_valid copies wr_en every cycle
+    // and needs no reset.
     logic                                hold_valid;
     logic [  FULL_AW-1:0]                hold_addr;
     logic [PAD_WIDTH-1:0]                hold_data;
     logic [  FULL_AW-1:0]                rd_addr_full;
     logic [ ROW_BITS-1:0]                hold_row;
     logic [ ROW_BITS-1:0]                rd_row;
-    logic                                bypass;
-    logic                                bypass_q;
-    logic [    WIDTH-1:0]                bypass_data;
     logic [ ROW_BITS-1:0]                rd_row_q;
     logic [ROW_SLOTS-1:0][PAD_WIDTH-1:0] row_data;
     // Padding bits of the last column are written as zero and never read.
@@ -81,16 +82,10 @@ module ppr_ram_1r1w
     assign rd_addr_full = FULL_AW'(rd_addr);
     assign hold_row     = hold_addr[FULL_AW-1:MACRO_AW];
     assign rd_row       = rd_addr_full[FULL_AW-1:MACRO_AW];
-    assign bypass       = hold_valid && hold_addr == rd_addr_full;
 
-    // Read select
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        bypass_q <= bypass;
         rd_row_q <= rd_row;
-      end
-      if (rd_en && bypass) begin
-        bypass_data <= hold_data[WIDTH-1:0];
       end
     end
 
@@ -130,7 +125,28 @@ module ppr_ram_1r1w
     end
 
     assign macro_data = row_data[rd_row_q];
-    assign rd_data    = bypass_q ? bypass_data : macro_data[WIDTH-1:0];
+
+    // Read select
+    if (BYPASS) begin : g_bypass
+      logic             bypass;
+      logic             bypass_q;
+      logic [WIDTH-1:0] bypass_data;
+
+      assign bypass = hold_valid && hold_addr == rd_addr_full;
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          bypass_q <= bypass;
+        end
+        if (rd_en && bypass) begin
+          bypass_data <= hold_data[WIDTH-1:0];
+        end
+      end
+
+      assign rd_data = bypass_q ? bypass_data : macro_data[WIDTH-1:0];
+    end else begin : g_direct
+      assign rd_data = macro_data[WIDTH-1:0];
+    end
 
   end
 
@@ -142,5 +158,10 @@ module ppr_ram_1r1w
   assert property (@(posedge clk) !$isunknown(rd_en) |=> !$isunknown(rd_en));
   assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr) && 32'(wr_addr) < DEPTH);
   assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr) && 32'(rd_addr) < DEPTH);
+
+  // Without BYPASS the word written in the cycle before is not read
+  if (!BYPASS) begin : g_held_read_check
+    assert property (@(posedge clk) rd_en && $past(wr_en) |-> $past(wr_addr) != rd_addr);
+  end
 
 endmodule

@@ -3,7 +3,7 @@
 // =============================================================================
 module tb;
 
-  localparam int unsigned BENCHES = 9;
+  localparam int unsigned BENCHES = 10;
   localparam int unsigned CYCLES = 12000;
   localparam int unsigned MIN_CHECKS = 3000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
@@ -116,6 +116,17 @@ module tb;
       .checks(checks[8]),
       .errors(errors[8])
   );
+  tb_ram_1r1w_bench #(
+      .DEPTH (128),
+      .WIDTH (512),
+      .CYCLES(CYCLES),
+      .BYPASS(1'b0)
+  ) u_1r1w_128x512_direct (
+      .clk   (clk),
+      .done  (done[9]),
+      .checks(checks[9]),
+      .errors(errors[9])
+  );
 
   initial begin
     names = '{
@@ -127,7 +138,8 @@ module tb;
         "1r1w 256x256",
         "1r1w 96x74",
         "1r1w 64x74",
-        "1r1w 32x40"
+        "1r1w 32x40",
+        "1r1w 128x512 without bypass"
     };
   end
 

@@ -5,6 +5,7 @@ module tb_ram_1r1w_bench #(
     parameter  int unsigned DEPTH  = 64,
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned CYCLES = 4000,
+    parameter  bit          BYPASS = 1'b1,
     localparam int unsigned AW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic        clk,
@@ -21,8 +22,9 @@ module tb_ram_1r1w_bench #(
   logic [WIDTH-1:0] rd_data;
 
   ppr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .BYPASS(BYPASS)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -67,7 +69,9 @@ module tb_ram_1r1w_bench #(
   // ---------------------------------------------------------------------------
   // Stimulus and check
   // ---------------------------------------------------------------------------
-  int unsigned cycle;
+  int unsigned          cycle;
+  logic        [AW-1:0] next_rd_addr;
+  bit                   next_rd_en;
 
   initial begin
     wr_en        = 1'b0;
@@ -124,10 +128,16 @@ module tb_ram_1r1w_bench #(
         rd_en <= 1'b0;
         done  <= 1'b1;
       end else begin
+        // Without the bypass the word written now is not read next cycle
+        next_rd_addr = random_addr();
+        next_rd_en   = ($urandom_range(0, 9) < 7);
+        if (!BYPASS && wr_en && next_rd_addr == wr_addr) begin
+          next_rd_en = 1'b0;
+        end
         wr_en   <= ($urandom_range(0, 9) < 7);
-        rd_en   <= ($urandom_range(0, 9) < 7);
+        rd_en   <= next_rd_en;
         wr_addr <= random_addr();
-        rd_addr <= random_addr();
+        rd_addr <= next_rd_addr;
         wr_data <= random_word();
       end
     end
