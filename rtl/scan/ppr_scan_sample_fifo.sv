@@ -26,34 +26,45 @@ module ppr_scan_sample_fifo
     output logic [SAMPLE_PTR_W:0] fifo_count
 );
 
-  // The head is read again every cycle, so the RAM output holds it until it
-  // is taken. A sample becomes the head one cycle after its write, because a
-  // read of the row written in the same cycle returns the old data.
+  // The RAM address and read enable come straight from registers, because
+  // they drive every macro of the array. The sample at the RAM output is
+  // the head for one cycle. One that is not taken is dropped together with
+  // the read behind it and read again, which costs two cycles whenever the
+  // compress network holds back. A sample is read two cycles after its write
+  // at the earliest, once the RAM wrapper has passed it on to the macro, so
+  // the RAM is built without its bypass.
   logic [SAMPLE_DEPTH-1:0] fifo_first_q;
   logic [SAMPLE_DEPTH-1:0] fifo_last_q;
   logic [  SAMPLE_PTR_W:0] fifo_wr_ptr_q;
-  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_q;
-  logic [  SAMPLE_PTR_W:0] fifo_rd_ptr_next;
-  logic                    fifo_head_valid_q;
-  logic                    fifo_read;
+  logic [  SAMPLE_PTR_W:0] fifo_take_ptr_q;
+  logic [  SAMPLE_PTR_W:0] read_ptr_q;
+  logic [  SAMPLE_PTR_W:0] read_ptr_d;
+  logic                    read_q;
+  logic                    head_valid_q;
+  logic                    head_first_q;
+  logic                    head_last_q;
+  logic                    drop;
 
-  assign fifo_count = fifo_wr_ptr_q - fifo_rd_ptr_q;
-  assign fifo_head_valid = fifo_head_valid_q;
-  assign fifo_head_first = fifo_first_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]];
-  assign fifo_head_last = fifo_last_q[fifo_rd_ptr_q[SAMPLE_PTR_W-1:0]];
-  assign fifo_rd_ptr_next = fifo_rd_ptr_q + (SAMPLE_PTR_W + 1)'(pop);
-  assign fifo_read = fifo_wr_ptr_q != fifo_rd_ptr_next;
+  assign fifo_count      = fifo_wr_ptr_q - fifo_take_ptr_q;
+  assign fifo_head_valid = head_valid_q;
+  assign fifo_head_first = head_first_q;
+  assign fifo_head_last  = head_last_q;
+
+  // A head left standing is read again right away, else the reads run on.
+  assign drop            = head_valid_q && !pop;
+  assign read_ptr_d      = drop ? fifo_take_ptr_q : read_ptr_q + (SAMPLE_PTR_W + 1)'(read_q);
 
   ppr_ram_1r1w #(
-      .DEPTH(SAMPLE_DEPTH),
-      .WIDTH(NUM_CHANS)
+      .DEPTH (SAMPLE_DEPTH),
+      .WIDTH (NUM_CHANS),
+      .BYPASS(1'b0)
   ) u_sample_ram (
       .clk    (core_clk),
       .wr_en  (sample),
       .wr_addr(fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]),
       .wr_data(chan_scan_out),
-      .rd_en  (fifo_read),
-      .rd_addr(fifo_rd_ptr_next[SAMPLE_PTR_W-1:0]),
+      .rd_en  (read_q),
+      .rd_addr(read_ptr_q[SAMPLE_PTR_W-1:0]),
       .rd_data(fifo_head_data)
   );
 
@@ -62,19 +73,29 @@ module ppr_scan_sample_fifo
       fifo_first_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]] <= sample_first;
       fifo_last_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]]  <= sample_last;
     end
+    if (read_q) begin
+      head_first_q <= fifo_first_q[read_ptr_q[SAMPLE_PTR_W-1:0]];
+      head_last_q  <= fifo_last_q[read_ptr_q[SAMPLE_PTR_W-1:0]];
+    end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      fifo_wr_ptr_q     <= '0;
-      fifo_rd_ptr_q     <= '0;
-      fifo_head_valid_q <= 1'b0;
+      fifo_wr_ptr_q   <= '0;
+      fifo_take_ptr_q <= '0;
+      read_ptr_q      <= '0;
+      read_q          <= 1'b0;
+      head_valid_q    <= 1'b0;
     end else begin
       if (sample) begin
         fifo_wr_ptr_q <= fifo_wr_ptr_q + 1'b1;
       end
-      fifo_rd_ptr_q     <= fifo_rd_ptr_next;
-      fifo_head_valid_q <= fifo_read;
+      if (pop) begin
+        fifo_take_ptr_q <= fifo_take_ptr_q + 1'b1;
+      end
+      read_ptr_q   <= read_ptr_d;
+      read_q       <= read_ptr_d != fifo_wr_ptr_q;
+      head_valid_q <= read_q && !drop;
     end
   end
 
@@ -88,6 +109,19 @@ module ppr_scan_sample_fifo
                    sample |-> fifo_count < (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    fifo_count <= (SAMPLE_PTR_W + 1)'(SAMPLE_DEPTH));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) pop |-> fifo_head_valid);
+
+  // The head is always the oldest sample not taken, and reads stay in order.
+  logic [SAMPLE_PTR_W:0] head_ptr_q;
+
+  always_ff @(posedge core_clk) begin
+    head_ptr_q <= read_ptr_q;
+  end
+
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fifo_head_valid |-> head_ptr_q == fifo_take_ptr_q);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   read_q |-> read_ptr_q - fifo_take_ptr_q < fifo_count);
   // verilator lint_on SYNCASYNCNET
 `endif
 
