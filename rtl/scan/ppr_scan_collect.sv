@@ -53,6 +53,7 @@ module ppr_scan_collect
   localparam int unsigned LEVELS = $clog2(NUM_CHANS);
   localparam int unsigned HALF_CHANS = NUM_CHANS / 2;
   localparam int unsigned CYCLES_W = $bits(job.desc.cycles);
+  localparam int unsigned COUNT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
 
   typedef struct packed {
     logic [1:0]              ilv;
@@ -96,7 +97,8 @@ module ppr_scan_collect
   logic                                          job_bcast;
   logic                                          job_full;
   job_entry_t                                    job_entry_q    [JOB_DEPTH];
-  logic       [    CYCLES_W-1:0]                 job_cycles_q   [JOB_DEPTH];
+  logic       [     COUNT_W-1:0]                 job_rest_q     [JOB_DEPTH];
+  logic       [   JOB_DEPTH-1:0]                 job_single_q;
   logic       [     JOB_PTR_W:0]                 job_wr_ptr_q;
   logic       [     JOB_PTR_W:0]                 job_head_ptr_q;
   logic       [     JOB_PTR_W:0]                 job_tag_ptr_q;
@@ -216,7 +218,8 @@ module ppr_scan_collect
           ilv: job.ilv,
           round_bits: job.round_bits
       };
-      job_cycles_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= job.desc.cycles;
+      job_rest_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= COUNT_W'(job.desc.cycles - 1'b1);
+      job_single_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= job.desc.cycles == CYCLES_W'(1);
     end
   end
 
@@ -226,11 +229,27 @@ module ppr_scan_collect
   assign tag_valid  = job_tag_ptr_q != job_wr_ptr_q;
 
   // The selection of the last job is kept only when it changes, so the
-  // register always holds the selection of the pending changed job.
+  // register always holds the selection of the pending changed job. A
+  // broadcast job packs the channels of its lowest tile alone, which the
+  // groups kept beside the selection mark.
+  logic [NUM_GROUPS-1:0] job_groups;
+  logic [NUM_GROUPS-1:0] job_lowest;
+  logic [NUM_GROUPS-1:0] last_groups_q;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      job_groups[group] = |job.sel[group*GROUP_CHANS+:GROUP_CHANS];
+    end
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      job_lowest[group] = job_groups[group] && (job_groups & NUM_GROUPS'((64'd1 << group) - 1)) == '0;
+    end
+  end
+
   always_ff @(posedge core_clk) begin
     if (job_push && job_changed) begin
-      last_sel_q   <= job.sel;
-      last_bcast_q <= job_bcast;
+      last_sel_q    <= job.sel;
+      last_bcast_q  <= job_bcast;
+      last_groups_q <= job_bcast ? job_lowest : '1;
     end
   end
 
@@ -260,22 +279,10 @@ module ppr_scan_collect
   // last network stage. A job on the selection of the job before reuses the
   // bank with no check.
 
-  // Reference tile
-  logic [NUM_GROUPS-1:0] group_any;
-  logic [NUM_GROUPS-1:0] group_lowest;
-
-  always_comb begin
-    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-      group_any[group] = |last_sel_q[group*GROUP_CHANS+:GROUP_CHANS];
-    end
-  end
-
-  assign group_lowest = group_any & ~(group_any - 1'b1);
-
   always_comb begin
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       sel_eff[group*GROUP_CHANS+:GROUP_CHANS] =
-          last_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{!last_bcast_q || group_lowest[group]}};
+          last_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{last_groups_q[group]}};
     end
   end
 
@@ -339,15 +346,18 @@ module ppr_scan_collect
   // Sample intake
   // ---------------------------------------------------------------------------
   // Samples are counted against the Cycle-Count of their job to mark the
-  // first and last vector of every job.
-  logic [CYCLES_W-1:0] remaining_q;
-  logic [CYCLES_W-1:0] start_cycles;
-  logic                sample_first;
-  logic                sample_last;
+  // first and last vector of every job. The queue holds each count less one,
+  // so the first sample of a job loads the countdown without a subtract.
+  logic [COUNT_W-1:0] remaining_q;
+  logic [COUNT_W-1:0] start_rest;
+  logic               start_single;
+  logic               sample_first;
+  logic               sample_last;
 
   assign sample_first = remaining_q == '0;
-  assign start_cycles = job_cycles_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
-  assign sample_last  = sample_first ? start_cycles == CYCLES_W'(1) : remaining_q == CYCLES_W'(1);
+  assign start_rest   = job_rest_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
+  assign start_single = job_single_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
+  assign sample_last  = sample_first ? start_single : remaining_q == COUNT_W'(1);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -355,7 +365,7 @@ module ppr_scan_collect
       job_tag_ptr_q <= '0;
     end else begin
       if (sample) begin
-        remaining_q <= (sample_first ? start_cycles : remaining_q) - 1'b1;
+        remaining_q <= sample_first ? start_rest : remaining_q - 1'b1;
       end
       job_tag_ptr_q <= job_tag_ptr_q + (JOB_PTR_W + 1)'(sample && sample_last);
     end
@@ -549,8 +559,12 @@ module ppr_scan_collect
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    job_take && !job.desc.icsu[ICSU_S] |-> job.desc.cycles == '0 && job.desc.frames == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_push |-> job.desc.cycles <= CYCLES_W'(MAX_PAYLOAD_FRAMES * COL_BITS));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    job_take |-> CFG.has_compare || job.desc.id != SCAN_ID_BCAST);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) setup_start |-> sel_eff != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   setup_busy |-> !pop_first && bank_users_q == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pop_first |-> job_layout.used_bits <= job_layout.round_bits
                                  && job_layout.round_bits <= ROUND_BITS_W'(MAX_ROUND_BITS));
