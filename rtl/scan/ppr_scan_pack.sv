@@ -36,11 +36,15 @@ module ppr_scan_pack
   localparam int unsigned WIDTH_W = FILL_W + 1;
   localparam int unsigned COL_SHIFT = $clog2(COL_BITS);
 
+  // Each round keeps its last chunk and width, and the chunk and bit where
+  // its used bits end, so the drain side needs no arithmetic.
   typedef struct packed {
-    logic                    first;
-    logic                    last;
-    logic [ROUND_BITS_W-1:0] round_bits;
-    logic [ROUND_BITS_W-1:0] used_bits;
+    logic                           first;
+    logic                           last;
+    logic [CHUNK_W-1:0]             last_chunk;
+    logic [WIDTH_W-1:0]             last_width;
+    logic [ROUND_BITS_W-FILL_W-1:0] used_chunk;
+    logic [FILL_W-1:0]              used_rest;
   } round_meta_t;
 
   // ---------------------------------------------------------------------------
@@ -99,6 +103,10 @@ module ppr_scan_pack
     end
   end
 
+  logic [ROUND_BITS_W-1:0] round_last_bit;
+
+  assign round_last_bit = in_round_bits - 1'b1;
+
   always_ff @(posedge core_clk) begin
     if (take && plane_q == '0) begin
       round_first_q <= in_first;
@@ -107,8 +115,10 @@ module ppr_scan_pack
       meta_q[fill_sel_q] <= '{
           first: (plane_q == '0) ? in_first : round_first_q,
           last: in_last,
-          round_bits: in_round_bits,
-          used_bits: in_used_bits
+          last_chunk: CHUNK_W'(round_last_bit >> FILL_W),
+          last_width: WIDTH_W'(round_last_bit[FILL_W-1:0]) + 1'b1,
+          used_chunk: in_used_bits[ROUND_BITS_W-1:FILL_W],
+          used_rest: in_used_bits[FILL_W-1:0]
       };
     end
   end
@@ -117,39 +127,34 @@ module ppr_scan_pack
   // Chunk select
   // ---------------------------------------------------------------------------
   // A round leaves as chunks of up to one word, one chunk per cycle, with the
-  // bits from used_bits up forced to zero.
-  logic                           chunk_take;
-  logic        [     CHUNK_W-1:0] chunk_q;
-  logic        [     CHUNK_W-1:0] last_chunk;
-  round_meta_t                    drain_meta;
-  logic        [ROUND_BITS_W-1:0] chunk_start;
-  logic        [ROUND_BITS_W-1:0] chunk_used;
-  logic        [     WIDTH_W-1:0] chunk_rest;
-  logic        [   WORD_BITS-1:0] chunk_mask;
-  logic                           piece_valid_q;
-  logic        [   WORD_BITS-1:0] piece_data_q;
-  logic        [     WIDTH_W-1:0] piece_width_q;
-  logic                           piece_first_q;
-  logic                           piece_last_q;
-  logic                           merge_take;
+  // bits from used_bits up forced to zero. The chunk is picked in each buffer
+  // before the buffer is, so the buffer select drives one word of muxes.
+  logic                                       chunk_take;
+  logic        [  CHUNK_W-1:0]                chunk_q;
+  logic        [  CHUNK_W-1:0]                last_chunk;
+  round_meta_t                                drain_meta;
+  logic        [  BUFFERS-1:0][WORD_BITS-1:0] buffer_chunk;
+  logic        [WORD_BITS-1:0]                chunk_mask;
+  logic                                       piece_valid_q;
+  logic        [WORD_BITS-1:0]                piece_data_q;
+  logic        [  WIDTH_W-1:0]                piece_width_q;
+  logic                                       piece_first_q;
+  logic                                       piece_last_q;
+  logic                                       merge_take;
 
-  assign drain_meta  = meta_q[drain_sel_q];
-  assign last_chunk  = CHUNK_W'((drain_meta.round_bits - 1'b1) >> FILL_W);
-  assign chunk_take  = full_q[drain_sel_q] && (!piece_valid_q || merge_take);
-  assign chunk_start = ROUND_BITS_W'(chunk_q) << FILL_W;
-  assign chunk_rest  = WIDTH_W'(drain_meta.round_bits - chunk_start);
+  assign drain_meta = meta_q[drain_sel_q];
+  assign last_chunk = drain_meta.last_chunk;
+  assign chunk_take = full_q[drain_sel_q] && (!piece_valid_q || merge_take);
 
-  always_comb begin
-    if (drain_meta.used_bits <= chunk_start) begin
-      chunk_used = '0;
-    end else begin
-      chunk_used = drain_meta.used_bits - chunk_start;
-    end
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_chunk
+    assign buffer_chunk[buffer] = round_q[buffer][chunk_q*WORD_BITS+:WORD_BITS];
   end
 
   always_comb begin
     for (int unsigned pos = 0; pos < WORD_BITS; pos++) begin
-      chunk_mask[pos] = ROUND_BITS_W'(pos) < chunk_used;
+      chunk_mask[pos] = (ROUND_BITS_W - FILL_W)'(chunk_q) < drain_meta.used_chunk
+          || ((ROUND_BITS_W - FILL_W)'(chunk_q) == drain_meta.used_chunk
+          && FILL_W'(pos) < drain_meta.used_rest);
     end
   end
 
@@ -165,8 +170,8 @@ module ppr_scan_pack
 
   always_ff @(posedge core_clk) begin
     if (chunk_take) begin
-      piece_data_q  <= round_q[drain_sel_q][chunk_q*WORD_BITS+:WORD_BITS] & chunk_mask;
-      piece_width_q <= (chunk_q == last_chunk) ? chunk_rest : WIDTH_W'(WORD_BITS);
+      piece_data_q  <= buffer_chunk[drain_sel_q] & chunk_mask;
+      piece_width_q <= (chunk_q == last_chunk) ? drain_meta.last_width : WIDTH_W'(WORD_BITS);
       piece_first_q <= drain_meta.first && chunk_q == '0;
       piece_last_q  <= drain_meta.last && chunk_q == last_chunk;
     end
