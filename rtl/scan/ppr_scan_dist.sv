@@ -79,7 +79,7 @@ module ppr_scan_dist
   typedef struct packed {
     desc_t                    desc;
     logic [ROUND_BITS_W-1:0]  round_bits;
-    logic [ROUND_COUNT_W-1:0] rounds;
+    logic [ROUND_COUNT_W-1:0] last_round;
     logic [CHUNK_IDX_W-1:0]   last_chunk;
     logic [CHUNK_BITS_W-1:0]  last_bits;
     logic [PLANE_W-1:0]       last_planes;
@@ -145,14 +145,20 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // One entry per SCAN, read in order by the extractor, the job output and
   // the sequencer, and freed when the sequencer has planned its last cycle.
-  scan_ctx_t                    ctx_q           [CTX_DEPTH];
+  // A SCAN is accepted into a staging register, which takes its selection
+  // count and round size, and enters the queue from there with the rest of
+  // its layout in the next cycle.
+  scan_ctx_t                    ctx_q          [CTX_DEPTH];
   scan_ctx_t                    ctx_new;
   logic      [     CTX_PTR_W:0] wr_ptr_q;
+  logic      [     CTX_PTR_W:0] wr_seen_ptr_q;
   logic      [     CTX_PTR_W:0] ext_ptr_q;
   logic      [     CTX_PTR_W:0] job_ptr_q;
   logic      [     CTX_PTR_W:0] job_done_ptr_q;
   logic      [     CTX_PTR_W:0] seq_ptr_q;
   logic                         accept;
+  logic                         room;
+  logic                         stage_move;
   logic                         ext_done;
   logic                         seq_done;
   logic                         job_load;
@@ -162,18 +168,31 @@ module ppr_scan_dist
   logic      [ GROUP_IDX_W-1:0] new_group;
   logic      [CHAN_COUNT_W-1:0] new_count;
   logic      [ROUND_BITS_W-1:0] new_round_bits;
-  logic      [ROUND_LAST_W-1:0] new_round_last;
-  logic      [ROUND_BITS_W+1:0] new_joined_bits;
   logic                         new_split;
-  logic                         new_joined;
-  logic      [     PLANE_W-1:0] plane_mask;
-  logic      [            32:0] padded_cycles;
 
-  assign scan_desc_ready = active_q && wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH) && !ctrl_busy
-      && !chsel_valid;
-  assign accept = scan_desc_valid && scan_desc_ready;
+  // Staging register
+  typedef struct packed {
+    desc_t                   desc;
+    logic [ROUND_BITS_W-1:0] round_bits;
+    logic                    all;
+    logic [GROUP_CHANS-1:0]  mask;
+    logic                    split;
+  } scan_stage_t;
 
-  // Layout of the new SCAN
+  logic                           stage_valid_q;
+  scan_stage_t                    stage_q;
+  logic        [ROUND_LAST_W-1:0] stage_round_last;
+  logic        [ROUND_BITS_W+1:0] stage_joined_bits;
+  logic                           stage_joined;
+  logic        [     PLANE_W-1:0] plane_mask;
+  logic        [            31:0] cycles_less_one;
+
+  assign room            = wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH);
+  assign stage_move      = stage_valid_q && room;
+  assign scan_desc_ready = active_q && (!stage_valid_q || room) && !ctrl_busy && !chsel_valid;
+  assign accept          = scan_desc_valid && scan_desc_ready;
+
+  // Selection count and round size
   always_comb begin
     new_group = GROUP_IDX_W'(scan_desc.id - 8'd1);
     if (scan_desc.id == SCAN_ID_ALL) begin
@@ -184,46 +203,70 @@ module ppr_scan_dist
       new_count = CHAN_COUNT_W'(sel_count.group[new_group]);
     end
     new_round_bits = regs.round_bits != '0 ? regs.round_bits : ROUND_BITS_W'(new_count) << regs.ilv;
-
-    // Three expected-and-mask sub-rounds that fit one chunk are extracted
-    // together, so that such a round still takes a single cycle.
     new_split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
         && regs.compare_mode == CMP_EXPECTED;
-    new_joined_bits = (ROUND_BITS_W + 2)'({new_round_bits, 1'b0}) + (ROUND_BITS_W + 2)'(new_round_bits);
-    new_joined = new_split && new_joined_bits <= (ROUND_BITS_W + 2)'(WORD_BITS);
-    new_round_last = new_joined ? ROUND_LAST_W'(new_joined_bits - 1'b1)
-        : ROUND_LAST_W'(new_round_bits - 1'b1);
-    plane_mask = PLANE_W'((1 << regs.ilv) - 1);
-    padded_cycles = 33'(scan_desc.cycles) + 33'(plane_mask);
-
-    ctx_new.desc = scan_desc;
-    ctx_new.round_bits = new_round_bits;
-    ctx_new.rounds = ROUND_COUNT_W'(padded_cycles >> regs.ilv);
-    ctx_new.last_chunk = new_round_last[$clog2(WORD_BITS)+:CHUNK_IDX_W];
-    ctx_new.last_bits = CHUNK_BITS_W'(new_round_last[$clog2(WORD_BITS)-1:0]) + 1'b1;
-    ctx_new.last_planes = (PLANE_W'(scan_desc.cycles - 1'b1) & plane_mask) + 1'b1;
-    ctx_new.all = scan_desc.id == SCAN_ID_ALL;
-    ctx_new.mask = scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group];
-    ctx_new.split = new_split && !new_joined;
-    ctx_new.joined = new_joined;
-    ctx_new.offset = JOIN_OFFSET_W'(new_round_bits);
   end
 
   always_ff @(posedge core_clk) begin
     if (accept) begin
+      stage_q <= '{
+          desc: scan_desc,
+          round_bits: new_round_bits,
+          all: scan_desc.id == SCAN_ID_ALL,
+          mask: scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group],
+          split: new_split
+      };
+    end
+  end
+
+  // Layout of the staged SCAN
+  // Three expected-and-mask sub-rounds that fit one chunk are extracted
+  // together, so that such a round still takes a single cycle.
+  always_comb begin
+    stage_joined_bits = (ROUND_BITS_W + 2)'({stage_q.round_bits, 1'b0})
+        + (ROUND_BITS_W + 2)'(stage_q.round_bits);
+    stage_joined = stage_q.split && stage_joined_bits <= (ROUND_BITS_W + 2)'(WORD_BITS);
+    stage_round_last = stage_joined ? ROUND_LAST_W'(stage_joined_bits - 1'b1)
+        : ROUND_LAST_W'(stage_q.round_bits - 1'b1);
+    plane_mask = PLANE_W'((1 << regs.ilv) - 1);
+    cycles_less_one = stage_q.desc.cycles - 1'b1;
+
+    ctx_new.desc = stage_q.desc;
+    ctx_new.round_bits = stage_q.round_bits;
+    ctx_new.last_round = ROUND_COUNT_W'(cycles_less_one >> regs.ilv);
+    ctx_new.last_chunk = stage_round_last[$clog2(WORD_BITS)+:CHUNK_IDX_W];
+    ctx_new.last_bits = CHUNK_BITS_W'(stage_round_last[$clog2(WORD_BITS)-1:0]) + 1'b1;
+    ctx_new.last_planes = (PLANE_W'(cycles_less_one) & plane_mask) + 1'b1;
+    ctx_new.all = stage_q.all;
+    ctx_new.mask = stage_q.mask;
+    ctx_new.split = stage_q.split && !stage_joined;
+    ctx_new.joined = stage_joined;
+    ctx_new.offset = JOIN_OFFSET_W'(stage_q.round_bits);
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_move) begin
       ctx_q[wr_ptr_q[CTX_PTR_W-1:0]] <= ctx_new;
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      stage_valid_q  <= 1'b0;
       wr_ptr_q       <= '0;
+      wr_seen_ptr_q  <= '0;
       ext_ptr_q      <= '0;
       job_ptr_q      <= '0;
       job_done_ptr_q <= '0;
       seq_ptr_q      <= '0;
     end else begin
-      wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(accept);
+      if (accept) begin
+        stage_valid_q <= 1'b1;
+      end else if (stage_move) begin
+        stage_valid_q <= 1'b0;
+      end
+      wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(stage_move);
+      wr_seen_ptr_q  <= wr_ptr_q;
       ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
       job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
       job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
@@ -231,10 +274,69 @@ module ppr_scan_dist
     end
   end
 
+  // Queue heads
+  // Each reader takes the fields it needs from a register, loaded every cycle
+  // from the entry at its next pointer. An entry is read from the cycle after
+  // its write, so the readers count entries up to wr_seen_ptr_q.
+  typedef struct packed {
+    logic                     shift;
+    logic [ROUND_COUNT_W-1:0] last_round;
+    logic [CHUNK_IDX_W-1:0]   last_chunk;
+    logic [CHUNK_BITS_W-1:0]  last_bits;
+    logic [PLANE_W-1:0]       last_planes;
+    logic                     all;
+    logic [GROUP_CHANS-1:0]   mask;
+    logic                     split;
+    logic                     joined;
+    logic [JOIN_OFFSET_W-1:0] offset;
+  } ext_head_t;
+
+  typedef struct packed {
+    desc_t                   desc;
+    logic [ROUND_BITS_W-1:0] round_bits;
+  } job_head_t;
+
+  typedef struct packed {
+    logic [7:0]  id;
+    logic [3:0]  icsu;
+    logic [31:0] cycles;
+  } seq_head_t;
+
+  logic      [CTX_PTR_W-1:0] ext_next;
+  logic      [CTX_PTR_W-1:0] job_next;
+  logic      [CTX_PTR_W-1:0] seq_next;
+  ext_head_t                 ext_head_q;
+  job_head_t                 job_head_q;
+  seq_head_t                 seq_head_q;
+
+  assign ext_next = ext_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(ext_done);
+  assign job_next = job_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(job_load || job_skip);
+  assign seq_next = seq_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(seq_done);
+
+  always_ff @(posedge core_clk) begin
+    ext_head_q <= '{
+        shift: ctx_q[ext_next].desc.icsu[ICSU_S],
+        last_round: ctx_q[ext_next].last_round,
+        last_chunk: ctx_q[ext_next].last_chunk,
+        last_bits: ctx_q[ext_next].last_bits,
+        last_planes: ctx_q[ext_next].last_planes,
+        all: ctx_q[ext_next].all,
+        mask: ctx_q[ext_next].mask,
+        split: ctx_q[ext_next].split,
+        joined: ctx_q[ext_next].joined,
+        offset: ctx_q[ext_next].offset
+    };
+    job_head_q <= '{desc: ctx_q[job_next].desc, round_bits: ctx_q[job_next].round_bits};
+    seq_head_q <= '{
+        id: ctx_q[seq_next].desc.id,
+        icsu: ctx_q[seq_next].desc.icsu,
+        cycles: ctx_q[seq_next].desc.cycles
+    };
+  end
+
   // ---------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------
-  logic [ CTX_PTR_W-1:0] job_idx;
   logic [ NUM_CHANS-1:0] job_sel;
   logic [NUM_GROUPS-1:0] job_tiles;
   job_t                  job_q;
@@ -246,15 +348,14 @@ module ppr_scan_dist
   // collector only once its capture is acknowledged, and never when the
   // capture times out, so the collector writes no payload for an abandoned
   // SCAN.
-  assign job_idx = job_ptr_q[CTX_PTR_W-1:0];
-  assign job_gated = CFG.has_capture && ctx_q[job_idx].desc.icsu[ICSU_C]
+  assign job_gated = CFG.has_capture && job_head_q.desc.icsu[ICSU_C]
       && !(job_ptr_q == seq_ptr_q && capture_ok);
-  assign job_skip  = CFG.has_capture && job_ptr_q != wr_ptr_q && job_ptr_q == seq_ptr_q
+  assign job_skip  = CFG.has_capture && job_ptr_q != wr_seen_ptr_q && job_ptr_q == seq_ptr_q
       && capture_abandoned && !job_valid_q;
-  assign job_load = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready) && !job_gated;
+  assign job_load = job_ptr_q != wr_seen_ptr_q && (!job_valid_q || job_ready) && !job_gated;
 
   ppr_scan_select u_job_select (
-      .id       (ctx_q[job_idx].desc.id),
+      .id       (job_head_q.desc.id),
       .entry    (entry),
       .bcast    (bcast),
       .group_set(regs.group_set),
@@ -274,10 +375,10 @@ module ppr_scan_dist
 
   always_ff @(posedge core_clk) begin
     if (job_load) begin
-      job_q.desc       <= ctx_q[job_idx].desc;
+      job_q.desc       <= job_head_q.desc;
       job_q.sel        <= job_sel;
       job_q.ilv        <= regs.ilv;
-      job_q.round_bits <= ctx_q[job_idx].round_bits;
+      job_q.round_bits <= job_head_q.round_bits;
     end
   end
 
@@ -287,7 +388,6 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
-  logic [     CTX_PTR_W-1:0] ext_idx;
   logic                      round_valid;
   logic                      round_ready;
   logic [MAX_ROUND_BITS-1:0] round_data;
@@ -312,24 +412,23 @@ module ppr_scan_dist
   logic                      expand_idle;
   logic                      extract_ready;
 
-  assign ext_idx       = ext_ptr_q[CTX_PTR_W-1:0];
   assign payload_ready = extract_ready && active_q;
 
   ppr_scan_extract u_extract (
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
       .ilv             (regs.ilv),
-      .scan_valid      (ext_ptr_q != wr_ptr_q),
-      .scan_shift      (ctx_q[ext_idx].desc.icsu[ICSU_S]),
-      .scan_rounds     (ctx_q[ext_idx].rounds),
-      .scan_last_chunk (ctx_q[ext_idx].last_chunk),
-      .scan_last_bits  (ctx_q[ext_idx].last_bits),
-      .scan_last_planes(ctx_q[ext_idx].last_planes),
-      .scan_all        (ctx_q[ext_idx].all),
-      .scan_mask       (ctx_q[ext_idx].mask),
-      .scan_split      (ctx_q[ext_idx].split),
-      .scan_joined     (ctx_q[ext_idx].joined),
-      .scan_offset     (ctx_q[ext_idx].offset),
+      .scan_valid      (ext_ptr_q != wr_seen_ptr_q),
+      .scan_shift      (ext_head_q.shift),
+      .scan_last_round (ext_head_q.last_round),
+      .scan_last_chunk (ext_head_q.last_chunk),
+      .scan_last_bits  (ext_head_q.last_bits),
+      .scan_last_planes(ext_head_q.last_planes),
+      .scan_all        (ext_head_q.all),
+      .scan_mask       (ext_head_q.mask),
+      .scan_split      (ext_head_q.split),
+      .scan_joined     (ext_head_q.joined),
+      .scan_offset     (ext_head_q.offset),
       .scan_done       (ext_done),
       .payload_valid   (payload_valid && active_q),
       .payload         (payload),
@@ -392,19 +491,17 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Shift sequencer
   // ---------------------------------------------------------------------------
-  logic [CTX_PTR_W-1:0] seq_idx;
-  logic                 seq_valid;
-  logic                 seq_job_done;
-  logic                 shift_idle;
+  logic seq_valid;
+  logic seq_job_done;
+  logic shift_idle;
 
   // A SCAN without shifts waits until the extractor has passed it, so the
   // sequencer never frees an entry that the extractor still reads. A SCAN
   // with a capture controller run may start before its job has left.
-  assign seq_idx = seq_ptr_q[CTX_PTR_W-1:0];
   assign seq_job_done = seq_ptr_q != job_done_ptr_q;
-  assign seq_valid = seq_ptr_q != wr_ptr_q
-      && (seq_job_done || (CFG.has_capture && ctx_q[seq_idx].desc.icsu[ICSU_C]))
-      && (ctx_q[seq_idx].desc.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
+  assign seq_valid = seq_ptr_q != wr_seen_ptr_q
+      && (seq_job_done || (CFG.has_capture && seq_head_q.icsu[ICSU_C]))
+      && (seq_head_q.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
 
   ppr_scan_shift #(
       .CFG       (CFG),
@@ -427,11 +524,11 @@ module ppr_scan_dist
       .vec_last         (net_last),
       .vec_pop          (vec_pop),
       .scan_valid       (seq_valid),
-      .scan_id          (ctx_q[seq_idx].desc.id),
-      .scan_capture     (ctx_q[seq_idx].desc.icsu[ICSU_C]),
-      .scan_shift       (ctx_q[seq_idx].desc.icsu[ICSU_S]),
-      .scan_update      (ctx_q[seq_idx].desc.icsu[ICSU_U]),
-      .scan_cycles      (ctx_q[seq_idx].desc.cycles),
+      .scan_id          (seq_head_q.id),
+      .scan_capture     (seq_head_q.icsu[ICSU_C]),
+      .scan_shift       (seq_head_q.icsu[ICSU_S]),
+      .scan_update      (seq_head_q.icsu[ICSU_U]),
+      .scan_cycles      (seq_head_q.cycles),
       .scan_job_done    (seq_job_done),
       .scan_done        (seq_done),
       .capture_ok       (capture_ok),
@@ -460,7 +557,8 @@ module ppr_scan_dist
     if (!core_rst_n) begin
       scan_idle_q <= 1'b0;
     end else begin
-      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !chsel_valid && !ctrl_busy && !job_valid_q
+      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !stage_valid_q && !chsel_valid && !ctrl_busy
+          && !job_valid_q
           && extract_idle && plane_idle && expand_idle && shift_idle && collect_idle;
     end
   end
@@ -535,11 +633,11 @@ module ppr_scan_dist
 
   a_no_change_in_flight :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      ctx_count != '0 |-> !chsel_valid && regs === regs_before_q);
+      ctx_count != '0 || stage_valid_q |-> !chsel_valid && regs === regs_before_q);
 
   a_job_skip_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && ctx_q[job_idx].desc.icsu[ICSU_C]);
+      job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && job_head_q.desc.icsu[ICSU_C]);
 
   // The executor takes the abandon before the engine can report idle
   a_abandon_before_idle :
@@ -552,7 +650,7 @@ module ppr_scan_dist
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      job_load && ctx_q[job_idx].desc.icsu[ICSU_S] |-> job_tiles != '0);
+      job_load && job_head_q.desc.icsu[ICSU_S] |-> job_tiles != '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -19,7 +19,7 @@ module ppr_scan_extract
     // SCAN in extraction
     input  logic                     scan_valid,
     input  logic                     scan_shift,
-    input  logic [ROUND_COUNT_W-1:0] scan_rounds,
+    input  logic [ROUND_COUNT_W-1:0] scan_last_round,
     input  logic [  CHUNK_IDX_W-1:0] scan_last_chunk,
     input  logic [ CHUNK_BITS_W-1:0] scan_last_bits,
     input  logic [      PLANE_W-1:0] scan_last_planes,
@@ -120,7 +120,7 @@ module ppr_scan_extract
   logic [    WORD_BITS-1:0] chunk;
 
   assign last_chunk  = chunk_q == scan_last_chunk;
-  assign last_round  = round_q == scan_rounds - 1'b1;
+  assign last_round  = round_q == scan_last_round;
   assign last_sub    = !scan_split || sub_q == SUB_MASK;
   assign final_chunk = last_chunk && last_round && last_sub;
   assign need        = last_chunk ? scan_last_bits : CHUNK_BITS_W'(WORD_BITS);
