@@ -53,19 +53,45 @@ module ppr_scan_expand_ctrl
   // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
-  // Steps 0 to CHUNKS-1 walk the mask one chunk at a time, step CHUNKS
-  // turns the counts into controls.
+  // Steps 0 to CHUNKS-1 fetch the mask one chunk at a time, steps 1 to CHUNKS
+  // count the chunk fetched the step before, step CHUNKS+1 compares the
+  // two counts of every block, and step CHUNKS+2 turns them into controls.
   logic [  STEP_W-1:0] step_q;
   logic                busy_q;
   logic [PREFIX_W-1:0] base_q;
+  logic                fetch_step;
   logic                scan_step;
+  logic [  CHUNKS-1:0] scan_chunk_q;
+  logic                block_step;
   logic                ctrl_step;
   logic [   CHUNK-1:0] chunk_bits;
 
-  assign chunk_bits = mask[step_q[STEP_W-2:0]*CHUNK+:CHUNK];
+  assign fetch_step = busy_q && step_q < STEP_W'(CHUNKS);
+  assign scan_step  = scan_chunk_q != '0;
 
-  assign scan_step  = busy_q && step_q < STEP_W'(CHUNKS);
-  assign ctrl_step  = busy_q && step_q == STEP_W'(CHUNKS);
+  always_ff @(posedge core_clk) begin
+    if (fetch_step) begin
+      chunk_bits <= mask[step_q[$clog2(CHUNKS)-1:0]*CHUNK+:CHUNK];
+    end
+  end
+
+  // The chunk counted in each step, and the last two steps, are decoded a
+  // step ahead, because each of them loads many registers.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      scan_chunk_q <= '0;
+      block_step   <= 1'b0;
+      ctrl_step    <= 1'b0;
+    end else if (start) begin
+      scan_chunk_q <= '0;
+      block_step   <= 1'b0;
+      ctrl_step    <= 1'b0;
+    end else begin
+      scan_chunk_q <= {scan_chunk_q[CHUNKS-2:0], busy_q && step_q == '0};
+      block_step   <= busy_q && step_q == STEP_W'(CHUNKS);
+      ctrl_step    <= block_step;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -79,7 +105,9 @@ module ppr_scan_expand_ctrl
     end else if (busy_q) begin
       step_q <= step_q + 1'b1;
       busy_q <= !ctrl_step;
-      base_q <= base_q + PREFIX_W'($countones(chunk_bits));
+      if (scan_step) begin
+        base_q <= base_q + PREFIX_W'($countones(chunk_bits));
+      end
     end
   end
 
@@ -133,7 +161,7 @@ module ppr_scan_expand_ctrl
     localparam int unsigned WIDTH = mid_width(STAGE);
     localparam int unsigned LSB = mid_offset(STAGE) + BLOCK * WIDTH;
 
-    assign mid_d[LSB+:WIDTH] = scan_step && step_q == STEP_W'(position / CHUNK)
+    assign mid_d[LSB+:WIDTH] = scan_chunk_q[position/CHUNK]
         ? prefix[position%CHUNK][WIDTH-1:0] : mid_q[LSB+:WIDTH];
   end
 
@@ -150,19 +178,25 @@ module ppr_scan_expand_ctrl
   // a[top] ^ (a mod n/2 >= c). The packed bits of the block then leave the
   // stage with the low c in the low half and the rest in the high half,
   // rotated by P(mid), which is the same problem one stage down.
+  //
+  // The test is taken apart so that no pair needs an adder. With h = n/2,
+  // r = rh*h + rl and P(mid) = mh*h + ml, a[top] is rh ^ (p < rl), and
+  // a mod h >= c holds unless p lies in the cyclic range [rl, ml) of the
+  // half, or c = h, which is mh ^ rh ^ (rl > ml). The wrap rl > ml and the
+  // full half of each block are held for one step in the first two control
+  // bits of the block, which the next step rewrites.
   logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_q;
+  logic [EXPAND_STAGES-1:0][PAIRS-1:0] block_d;
   logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_d;
 
   for (genvar stage = 0; stage < EXPAND_STAGES; stage++) begin : g_ctrl
-    localparam int unsigned SIZE = NUM_CHANS >> stage;
-    localparam int unsigned HALF = SIZE / 2;
+    localparam int unsigned HALF = (NUM_CHANS >> stage) / 2;
     localparam int unsigned WIDTH = mid_width(stage);
-    localparam logic [PREFIX_W-1:0] SIZE_MASK = PREFIX_W'(SIZE - 1);
-    localparam logic [PREFIX_W-1:0] HALF_MASK = PREFIX_W'(HALF - 1);
+    localparam int unsigned MID_LSB = mid_offset(stage);
 
     for (genvar block = 0; block < (1 << stage); block++) begin : g_block
-      logic [PREFIX_W-1:0] rotate;
-      logic [PREFIX_W-1:0] low_count;
+      logic [WIDTH-1:0] rotate;
+      logic [WIDTH-1:0] middle;
 
       // P(start) is the midpoint count of an earlier stage, or zero
       if (block == 0) begin : g_first
@@ -176,19 +210,44 @@ module ppr_scan_expand_ctrl
         ) + START_BLOCK * mid_width(
             START_STAGE
         );
-        assign rotate = PREFIX_W'(mid_q[START_LSB+:WIDTH]);
+        assign rotate = mid_q[START_LSB+:WIDTH];
       end
 
-      assign low_count = (PREFIX_W'(mid_q[mid_offset(
-          stage
-      )+block*WIDTH+:WIDTH]) - rotate) & SIZE_MASK;
+      assign middle = mid_q[MID_LSB+block*WIDTH+:WIDTH];
 
-      for (genvar pair = 0; pair < HALF; pair++) begin : g_pair
-        logic [PREFIX_W-1:0] offset;
-        assign offset = (PREFIX_W'(pair) - rotate) & SIZE_MASK;
+      if (HALF == 1) begin : g_pair
+        assign block_d[stage][block] = 1'b0;
+        assign swap_d[stage][block]  = rotate[0] ^ !(middle[0] ^ rotate[0]);
+      end else begin : g_pairs
+        localparam int unsigned HALF_W = WIDTH - 1;
 
-        assign swap_d[stage][block*HALF+pair] = (offset >= PREFIX_W'(HALF))
-            ^ ((offset & HALF_MASK) >= low_count);
+        logic            wrap;
+        logic [HALF-1:0] below_start;
+        logic [HALF-1:0] below_middle;
+
+        // Block 0 is not rotated, so its compares against zero are constant
+        // verilator lint_off UNSIGNED
+        assign wrap = rotate[HALF_W-1:0] > middle[HALF_W-1:0];
+        assign block_d[stage][block*HALF+:HALF] = HALF'({
+          middle[HALF_W] ^ rotate[HALF_W] ^ wrap, wrap
+        });
+
+        always_comb begin
+          for (int unsigned pair = 0; pair < HALF; pair++) begin
+            below_start[pair]  = HALF_W'(pair) < rotate[HALF_W-1:0];
+            below_middle[pair] = HALF_W'(pair) < middle[HALF_W-1:0];
+          end
+        end
+        // verilator lint_on UNSIGNED
+
+        for (genvar pair = 0; pair < HALF; pair++) begin : g_pair
+          logic in_range;
+
+          assign in_range = swap_q[stage][block*HALF] ? !below_start[pair] || below_middle[pair]
+              : !below_start[pair] && below_middle[pair];
+          assign swap_d[stage][block*HALF+pair] = rotate[HALF_W] ^ below_start[pair]
+              ^ (!swap_q[stage][block*HALF+1] && !in_range);
+        end
       end
     end
   end
@@ -196,6 +255,8 @@ module ppr_scan_expand_ctrl
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       swap_q <= '0;
+    end else if (block_step) begin
+      swap_q <= block_d;
     end else if (ctrl_step) begin
       swap_q <= swap_d;
     end
@@ -211,7 +272,7 @@ module ppr_scan_expand_ctrl
   // verilator lint_off SYNCASYNCNET
   a_step_in_range :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      busy_q |-> step_q <= STEP_W'(CHUNKS));
+      busy_q |-> step_q <= STEP_W'(CHUNKS + 2));
 
   a_ends_after_ctrl :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) ctrl_step && !start |=> !busy_q);
