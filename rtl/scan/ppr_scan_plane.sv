@@ -99,10 +99,7 @@ module ppr_scan_plane
   // Slot of each channel of a group in the packed vector
   always_comb begin
     for (int unsigned chan = 0; chan < GROUP_CHANS; chan++) begin
-      slot_d[chan] = '0;
-      for (int unsigned lower = 0; lower < chan; lower++) begin
-        slot_d[chan] += SLOT_W'(round_mask[lower]);
-      end
+      slot_d[chan] = SLOT_W'($countones(round_mask & GROUP_CHANS'((1 << chan) - 1)));
     end
   end
 
@@ -213,30 +210,13 @@ module ppr_scan_plane
   end
 
   // ---------------------------------------------------------------------------
-  // Output register
+  // Output
   // ---------------------------------------------------------------------------
-  logic                 vec_valid_q;
-  logic [NUM_CHANS-1:0] vec_data_q;
-  logic                 vec_bypass_q;
-  logic                 vec_last_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      vec_valid_q  <= 1'b0;
-      vec_bypass_q <= 1'b0;
-      vec_last_q   <= 1'b0;
-    end else begin
-      vec_valid_q  <= issue;
-      vec_bypass_q <= issue && !all_q;
-      vec_last_q   <= issue && last_q && final_plane;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (issue) begin
-      vec_data_q <= all_q ? packed_bits : {NUM_GROUPS{group_bits}};
-    end
-  end
+  // The plane select feeds the first register stage of the expand network.
+  assign vec_valid  = issue;
+  assign vec_data   = all_q ? packed_bits : {NUM_GROUPS{group_bits}};
+  assign vec_bypass = issue && !all_q;
+  assign vec_last   = issue && last_q && final_plane;
 
   // ---------------------------------------------------------------------------
   // Compare FIFO
@@ -268,12 +248,7 @@ module ppr_scan_plane
   assign pop_expected = cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
   assign pop_mask = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
 
-  assign vec_valid = vec_valid_q;
-  assign vec_data = vec_data_q;
-  assign vec_bypass = vec_bypass_q;
-  assign vec_last = vec_last_q;
-
-  assign idle = !full_q && !vec_valid_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
+  assign idle = !full_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
