@@ -140,6 +140,7 @@ module ppr_scan_collect
 
   logic [   OWED_W-1:0] owed_q;
   logic                 owed_room;
+  logic                 released_q;
   logic [  EXTRA_W-1:0] extra_cycles_q  [EXTRA_JOBS];
   logic [EXTRA_PTR_W:0] extra_wr_ptr_q;
   logic [EXTRA_PTR_W:0] extra_rd_ptr_q;
@@ -167,20 +168,26 @@ module ppr_scan_collect
   assign job_take = job_valid && job_ready;
   assign job_push = job_take && job_shifts;
 
+  // A release is counted a cycle late, which only holds back a job, so the
+  // release path from the TX ends in a register here.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      owed_q <= '0;
-    end else if (job_push && !released) begin
-      owed_q <= owed_q + 1'b1;
-    end else if (!job_push && released) begin
-      owed_q <= owed_q - 1'b1;
+      released_q <= 1'b0;
+      owed_q     <= '0;
+    end else begin
+      released_q <= released;
+      if (job_push && !released_q) begin
+        owed_q <= owed_q + 1'b1;
+      end else if (!job_push && released_q) begin
+        owed_q <= owed_q - 1'b1;
+      end
     end
   end
 
   // Jobs past the buffer, oldest first
-  assign extra_push = job_push && (released ? owed_q > OWED_W'(PAYLOAD_SLOTS)
+  assign extra_push = job_push && (released_q ? owed_q > OWED_W'(PAYLOAD_SLOTS)
                                             : owed_q >= OWED_W'(PAYLOAD_SLOTS));
-  assign extra_pop = released && owed_q > OWED_W'(PAYLOAD_SLOTS);
+  assign extra_pop = released_q && owed_q > OWED_W'(PAYLOAD_SLOTS);
 
   always_comb begin
     extra_samples_d = extra_samples_q;
@@ -401,15 +408,30 @@ module ppr_scan_collect
       .core_rst_n     (core_rst_n),
       .sample         (sample),
       .chan_scan_out  (chan_scan_out),
-      .sample_first   (sample_first),
-      .sample_last    (sample_last),
       .fifo_head_valid(fifo_head_valid),
-      .fifo_head_first(fifo_head_first),
-      .fifo_head_last (fifo_head_last),
       .fifo_head_data (fifo_head_data),
       .pop            (pop),
       .fifo_count     (fifo_count)
   );
+
+  // The pop side counts the samples of the head job as the sample side does,
+  // so the FIFO keeps no flags. The first sample of a job reaches the head
+  // only after the first samples of all jobs before it, so the head job of
+  // the queue is its job.
+  logic [COUNT_W-1:0] pop_remaining_q;
+
+  assign fifo_head_first = pop_remaining_q == '0;
+  assign fifo_head_last  = fifo_head_first ? job_single_q[job_head_ptr_q[JOB_PTR_W-1:0]]
+      : pop_remaining_q == COUNT_W'(1);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pop_remaining_q <= '0;
+    end else if (pop) begin
+      pop_remaining_q <= fifo_head_first ? job_rest_q[job_head_ptr_q[JOB_PTR_W-1:0]]
+          : pop_remaining_q - 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Compress network
@@ -584,7 +606,9 @@ module ppr_scan_collect
                    head_valid && !head.changed |-> bank_valid_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pop_first && head.changed |-> changed_wait_q);
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) released |-> owed_q != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) released_q |-> owed_q != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fifo_count == '0 && remaining_q == '0 |-> pop_remaining_q == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    extra_samples_q <= EXTRA_W'(EXTRA_SAMPLES) && OWED_W'(extra_count) == owed_extra);
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// ppr_scan_sample_fifo.sv : sample FIFO with first and last flags
+// ppr_scan_sample_fifo.sv : sample FIFO in front of the compress network
 // =============================================================================
 module ppr_scan_sample_fifo
   import ppr_pkg::*;
@@ -13,13 +13,9 @@ module ppr_scan_sample_fifo
     // Samples
     input logic                 sample,
     input logic [NUM_CHANS-1:0] chan_scan_out,
-    input logic                 sample_first,
-    input logic                 sample_last,
 
     // Head
     output logic                 fifo_head_valid,
-    output logic                 fifo_head_first,
-    output logic                 fifo_head_last,
     output logic [NUM_CHANS-1:0] fifo_head_data,
     input  logic                 pop,
 
@@ -33,26 +29,24 @@ module ppr_scan_sample_fifo
   // compress network holds back. A sample is read two cycles after its write
   // at the earliest, once the RAM wrapper has passed it on to the macro, so
   // the RAM is built without its bypass.
-  logic [SAMPLE_DEPTH-1:0] fifo_first_q;
-  logic [SAMPLE_DEPTH-1:0] fifo_last_q;
-  logic [  SAMPLE_PTR_W:0] fifo_wr_ptr_q;
-  logic [  SAMPLE_PTR_W:0] fifo_take_ptr_q;
-  logic [  SAMPLE_PTR_W:0] read_ptr_q;
-  logic [  SAMPLE_PTR_W:0] read_ptr_d;
-  logic                    read_q;
-  logic                    head_valid_q;
-  logic                    head_first_q;
-  logic                    head_last_q;
-  logic                    drop;
+  logic [SAMPLE_PTR_W:0] fifo_wr_ptr_q;
+  logic [SAMPLE_PTR_W:0] fifo_take_ptr_q;
+  logic [SAMPLE_PTR_W:0] read_ptr_q;
+  logic [SAMPLE_PTR_W:0] read_ptr_d;
+  logic                  read_q;
+  logic                  head_valid_q;
+  logic                  drop;
+  logic                  retry_ready;
+  logic                  next_ready;
 
   assign fifo_count      = fifo_wr_ptr_q - fifo_take_ptr_q;
   assign fifo_head_valid = head_valid_q;
-  assign fifo_head_first = head_first_q;
-  assign fifo_head_last  = head_last_q;
 
   // A head left standing is read again right away, else the reads run on.
   assign drop            = head_valid_q && !pop;
   assign read_ptr_d      = drop ? fifo_take_ptr_q : read_ptr_q + (SAMPLE_PTR_W + 1)'(read_q);
+  assign retry_ready     = fifo_take_ptr_q != fifo_wr_ptr_q;
+  assign next_ready      = read_ptr_q + (SAMPLE_PTR_W + 1)'(read_q) != fifo_wr_ptr_q;
 
   ppr_ram_1r1w #(
       .DEPTH (SAMPLE_DEPTH),
@@ -67,17 +61,6 @@ module ppr_scan_sample_fifo
       .rd_addr(read_ptr_q[SAMPLE_PTR_W-1:0]),
       .rd_data(fifo_head_data)
   );
-
-  always_ff @(posedge core_clk) begin
-    if (sample) begin
-      fifo_first_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]] <= sample_first;
-      fifo_last_q[fifo_wr_ptr_q[SAMPLE_PTR_W-1:0]]  <= sample_last;
-    end
-    if (read_q) begin
-      head_first_q <= fifo_first_q[read_ptr_q[SAMPLE_PTR_W-1:0]];
-      head_last_q  <= fifo_last_q[read_ptr_q[SAMPLE_PTR_W-1:0]];
-    end
-  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -94,7 +77,7 @@ module ppr_scan_sample_fifo
         fifo_take_ptr_q <= fifo_take_ptr_q + 1'b1;
       end
       read_ptr_q   <= read_ptr_d;
-      read_q       <= read_ptr_d != fifo_wr_ptr_q;
+      read_q       <= drop ? retry_ready : next_ready;
       head_valid_q <= read_q && !drop;
     end
   end
