@@ -74,6 +74,7 @@ module ppr_scan_dist
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned ROUND_LAST_W = $clog2(MAX_ROUND_BITS);
   localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1);
+  localparam int unsigned ROOM_W = $clog2(WORD_BITS);
 
   // SCAN as held between acceptance and its last scan cycle
   typedef struct packed {
@@ -107,15 +108,35 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Tables and expand controls
   // ---------------------------------------------------------------------------
-  logic [   NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry;
-  logic [  GROUP_CHANS-1:0]                  bcast;
-  logic [EXPAND_STAGES-1:0][      PAIRS-1:0] swap;
-  logic                                      ctrl_busy;
+  logic      [   NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry;
+  logic      [  GROUP_CHANS-1:0]                  bcast;
+  logic      [EXPAND_STAGES-1:0][      PAIRS-1:0] swap;
+  logic                                           ctrl_busy;
 
   // The bridge entry is kept for group 0, which has no channel here
   // verilator lint_off UNUSEDSIGNAL
-  logic                                      bridge;
+  logic                                           bridge;
   // verilator lint_on UNUSEDSIGNAL
+
+  // A table write is taken into a register first, so the decode of the
+  // write reaches no further back than the executor's output. The engine
+  // counts as busy from the write on.
+  logic                                           chsel_valid_q;
+  table_wr_t                                      chsel_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      chsel_valid_q <= 1'b0;
+    end else begin
+      chsel_valid_q <= chsel_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (chsel_valid) begin
+      chsel_q <= chsel;
+    end
+  end
 
   ppr_scan_tables #(
       .table_wr_t(table_wr_t),
@@ -123,8 +144,8 @@ module ppr_scan_dist
   ) u_tables (
       .core_clk   (core_clk),
       .core_rst_n (core_rst_n),
-      .chsel_valid(chsel_valid),
-      .chsel      (chsel),
+      .chsel_valid(chsel_valid_q),
+      .chsel      (chsel_q),
       .entry      (entry),
       .bcast      (bcast),
       .bridge     (bridge),
@@ -134,7 +155,7 @@ module ppr_scan_dist
   ppr_scan_expand_ctrl u_expand_ctrl (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
-      .start     (chsel_valid),
+      .start     (chsel_valid_q),
       .mask      (entry),
       .swap      (swap),
       .busy      (ctrl_busy)
@@ -151,7 +172,6 @@ module ppr_scan_dist
   scan_ctx_t                    ctx_q          [CTX_DEPTH];
   scan_ctx_t                    ctx_new;
   logic      [     CTX_PTR_W:0] wr_ptr_q;
-  logic      [     CTX_PTR_W:0] wr_seen_ptr_q;
   logic      [     CTX_PTR_W:0] ext_ptr_q;
   logic      [     CTX_PTR_W:0] job_ptr_q;
   logic      [     CTX_PTR_W:0] job_done_ptr_q;
@@ -187,10 +207,11 @@ module ppr_scan_dist
   logic        [     PLANE_W-1:0] plane_mask;
   logic        [            31:0] cycles_less_one;
 
-  assign room            = wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH);
-  assign stage_move      = stage_valid_q && room;
-  assign scan_desc_ready = active_q && (!stage_valid_q || room) && !ctrl_busy && !chsel_valid;
-  assign accept          = scan_desc_valid && scan_desc_ready;
+  assign room = wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH);
+  assign stage_move = stage_valid_q && room;
+  assign scan_desc_ready = active_q && (!stage_valid_q || room) && !ctrl_busy && !chsel_valid
+      && !chsel_valid_q;
+  assign accept = scan_desc_valid && scan_desc_ready;
 
   // Selection count and round size
   always_comb begin
@@ -254,7 +275,6 @@ module ppr_scan_dist
     if (!core_rst_n) begin
       stage_valid_q  <= 1'b0;
       wr_ptr_q       <= '0;
-      wr_seen_ptr_q  <= '0;
       ext_ptr_q      <= '0;
       job_ptr_q      <= '0;
       job_done_ptr_q <= '0;
@@ -266,7 +286,6 @@ module ppr_scan_dist
         stage_valid_q <= 1'b0;
       end
       wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(stage_move);
-      wr_seen_ptr_q  <= wr_ptr_q;
       ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
       job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
       job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
@@ -275,14 +294,18 @@ module ppr_scan_dist
   end
 
   // Queue heads
-  // Each reader takes the fields it needs from a register, loaded every cycle
-  // from the entry at its next pointer. An entry is read from the cycle after
-  // its write, so the readers count entries up to wr_seen_ptr_q.
+  // Each reader takes the fields it needs from a register. The register
+  // loads the entry at its pointer, or the one after it when the reader is
+  // done with its entry in the same cycle, so the done signal only picks
+  // between two entries read from registered pointers. An entry is read
+  // from the cycle after its write, and whether a reader has an entry is
+  // registered as well.
   typedef struct packed {
     logic                     shift;
     logic [ROUND_COUNT_W-1:0] last_round;
     logic [CHUNK_IDX_W-1:0]   last_chunk;
     logic [CHUNK_BITS_W-1:0]  last_bits;
+    logic [ROOM_W-1:0]        last_room;
     logic [PLANE_W-1:0]       last_planes;
     logic                     all;
     logic [GROUP_CHANS-1:0]   mask;
@@ -297,41 +320,114 @@ module ppr_scan_dist
   } job_head_t;
 
   typedef struct packed {
-    logic [7:0]  id;
-    logic [3:0]  icsu;
-    logic [31:0] cycles;
+    logic [7:0]            id;
+    logic [NUM_GROUPS-1:0] tiles;
+    logic [3:0]            icsu;
+    logic [31:0]           cycles;
   } seq_head_t;
 
-  logic      [CTX_PTR_W-1:0] ext_next;
-  logic      [CTX_PTR_W-1:0] job_next;
-  logic      [CTX_PTR_W-1:0] seq_next;
-  ext_head_t                 ext_head_q;
-  job_head_t                 job_head_q;
-  seq_head_t                 seq_head_q;
+  // Each reader takes part of an entry
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ext_head_t ext_head_of(scan_ctx_t slot);
+    ext_head_t head;
+    head.shift       = slot.desc.icsu[ICSU_S];
+    head.last_round  = slot.last_round;
+    head.last_chunk  = slot.last_chunk;
+    head.last_bits   = slot.last_bits;
+    head.last_room   = ROOM_W'(CHUNK_BITS_W'(WORD_BITS) - slot.last_bits);
+    head.last_planes = slot.last_planes;
+    head.all         = slot.all;
+    head.mask        = slot.mask;
+    head.split       = slot.split;
+    head.joined      = slot.joined;
+    head.offset      = slot.offset;
+    return head;
+  endfunction
 
-  assign ext_next = ext_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(ext_done);
-  assign job_next = job_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(job_load || job_skip);
-  assign seq_next = seq_ptr_q[CTX_PTR_W-1:0] + CTX_PTR_W'(seq_done);
+  function automatic job_head_t job_head_of(scan_ctx_t slot);
+    return '{desc: slot.desc, round_bits: slot.round_bits};
+  endfunction
+
+  // The sequencer also takes the tiles of its SCAN with the entry. The
+  // tables hold still while the queue holds an entry.
+  logic [NUM_GROUPS-1:0] entry_any;
+  logic                  bcast_any;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      entry_any[group] = |entry[group];
+    end
+  end
+
+  assign bcast_any = |bcast;
+
+  function automatic seq_head_t seq_head_of(scan_ctx_t slot);
+    seq_head_t head;
+    head.id     = slot.desc.id;
+    head.icsu   = slot.desc.icsu;
+    head.cycles = slot.desc.cycles;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (slot.desc.id == SCAN_ID_ALL || slot.desc.id == 8'(group + 1)) begin
+        head.tiles[group] = entry_any[group];
+      end else begin
+        head.tiles[group] = slot.desc.id == SCAN_ID_BCAST && regs.group_set[group] && bcast_any;
+      end
+    end
+    return head;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic      [CTX_PTR_W:0] ext_ptr_next;
+  logic      [CTX_PTR_W:0] job_ptr_next;
+  logic      [CTX_PTR_W:0] job_done_ptr_next;
+  logic      [CTX_PTR_W:0] seq_ptr_next;
+  logic                    ext_valid_q;
+  logic                    job_pending_q;
+  logic                    seq_entry_q;
+  logic                    seq_job_done_q;
+  logic                    seq_behind_ext_q;
+  ext_head_t               ext_stay;
+  ext_head_t               ext_move;
+  job_head_t               job_stay;
+  job_head_t               job_move;
+  seq_head_t               seq_stay;
+  seq_head_t               seq_move;
+  ext_head_t               ext_head_q;
+  job_head_t               job_head_q;
+  seq_head_t               seq_head_q;
+
+  assign ext_ptr_next = ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
+  assign job_ptr_next = job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
+  assign job_done_ptr_next = job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
+  assign seq_ptr_next = seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
+
+  assign ext_stay = ext_head_of(ctx_q[ext_ptr_q[CTX_PTR_W-1:0]]);
+  assign ext_move = ext_head_of(ctx_q[CTX_PTR_W'(ext_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+  assign job_stay = job_head_of(ctx_q[job_ptr_q[CTX_PTR_W-1:0]]);
+  assign job_move = job_head_of(ctx_q[CTX_PTR_W'(job_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+  assign seq_stay = seq_head_of(ctx_q[seq_ptr_q[CTX_PTR_W-1:0]]);
+  assign seq_move = seq_head_of(ctx_q[CTX_PTR_W'(seq_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
 
   always_ff @(posedge core_clk) begin
-    ext_head_q <= '{
-        shift: ctx_q[ext_next].desc.icsu[ICSU_S],
-        last_round: ctx_q[ext_next].last_round,
-        last_chunk: ctx_q[ext_next].last_chunk,
-        last_bits: ctx_q[ext_next].last_bits,
-        last_planes: ctx_q[ext_next].last_planes,
-        all: ctx_q[ext_next].all,
-        mask: ctx_q[ext_next].mask,
-        split: ctx_q[ext_next].split,
-        joined: ctx_q[ext_next].joined,
-        offset: ctx_q[ext_next].offset
-    };
-    job_head_q <= '{desc: ctx_q[job_next].desc, round_bits: ctx_q[job_next].round_bits};
-    seq_head_q <= '{
-        id: ctx_q[seq_next].desc.id,
-        icsu: ctx_q[seq_next].desc.icsu,
-        cycles: ctx_q[seq_next].desc.cycles
-    };
+    ext_head_q <= ext_done ? ext_move : ext_stay;
+    job_head_q <= job_load || job_skip ? job_move : job_stay;
+    seq_head_q <= seq_done ? seq_move : seq_stay;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ext_valid_q      <= 1'b0;
+      job_pending_q    <= 1'b0;
+      seq_entry_q      <= 1'b0;
+      seq_job_done_q   <= 1'b0;
+      seq_behind_ext_q <= 1'b0;
+    end else begin
+      ext_valid_q      <= ext_ptr_next != wr_ptr_q;
+      job_pending_q    <= job_ptr_next != wr_ptr_q;
+      seq_entry_q      <= seq_ptr_next != wr_ptr_q;
+      seq_job_done_q   <= seq_ptr_next != job_done_ptr_next;
+      seq_behind_ext_q <= ext_ptr_next != seq_ptr_next;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -350,9 +446,9 @@ module ppr_scan_dist
   // SCAN.
   assign job_gated = CFG.has_capture && job_head_q.desc.icsu[ICSU_C]
       && !(job_ptr_q == seq_ptr_q && capture_ok);
-  assign job_skip  = CFG.has_capture && job_ptr_q != wr_seen_ptr_q && job_ptr_q == seq_ptr_q
+  assign job_skip  = CFG.has_capture && job_pending_q && job_ptr_q == seq_ptr_q
       && capture_abandoned && !job_valid_q;
-  assign job_load = job_ptr_q != wr_seen_ptr_q && (!job_valid_q || job_ready) && !job_gated;
+  assign job_load = job_pending_q && (!job_valid_q || job_ready) && !job_gated;
 
   ppr_scan_select u_job_select (
       .id       (job_head_q.desc.id),
@@ -418,11 +514,12 @@ module ppr_scan_dist
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
       .ilv             (regs.ilv),
-      .scan_valid      (ext_ptr_q != wr_seen_ptr_q),
+      .scan_valid      (ext_valid_q),
       .scan_shift      (ext_head_q.shift),
       .scan_last_round (ext_head_q.last_round),
       .scan_last_chunk (ext_head_q.last_chunk),
       .scan_last_bits  (ext_head_q.last_bits),
+      .scan_last_room  (ext_head_q.last_room),
       .scan_last_planes(ext_head_q.last_planes),
       .scan_all        (ext_head_q.all),
       .scan_mask       (ext_head_q.mask),
@@ -498,10 +595,9 @@ module ppr_scan_dist
   // A SCAN without shifts waits until the extractor has passed it, so the
   // sequencer never frees an entry that the extractor still reads. A SCAN
   // with a capture controller run may start before its job has left.
-  assign seq_job_done = seq_ptr_q != job_done_ptr_q;
-  assign seq_valid = seq_ptr_q != wr_seen_ptr_q
-      && (seq_job_done || (CFG.has_capture && seq_head_q.icsu[ICSU_C]))
-      && (seq_head_q.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
+  assign seq_job_done = seq_job_done_q;
+  assign seq_valid = seq_entry_q && (seq_job_done || (CFG.has_capture && seq_head_q.icsu[ICSU_C]))
+      && (seq_head_q.icsu[ICSU_S] || seq_behind_ext_q);
 
   ppr_scan_shift #(
       .CFG       (CFG),
@@ -525,6 +621,7 @@ module ppr_scan_dist
       .vec_pop          (vec_pop),
       .scan_valid       (seq_valid),
       .scan_id          (seq_head_q.id),
+      .scan_tiles       (seq_head_q.tiles),
       .scan_capture     (seq_head_q.icsu[ICSU_C]),
       .scan_shift       (seq_head_q.icsu[ICSU_S]),
       .scan_update      (seq_head_q.icsu[ICSU_U]),
@@ -557,7 +654,8 @@ module ppr_scan_dist
     if (!core_rst_n) begin
       scan_idle_q <= 1'b0;
     end else begin
-      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !stage_valid_q && !chsel_valid && !ctrl_busy
+      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !stage_valid_q && !chsel_valid
+          && !chsel_valid_q && !ctrl_busy
           && !job_valid_q
           && extract_idle && plane_idle && expand_idle && shift_idle && collect_idle;
     end
@@ -633,7 +731,7 @@ module ppr_scan_dist
 
   a_no_change_in_flight :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      ctx_count != '0 || stage_valid_q |-> !chsel_valid && regs === regs_before_q);
+      ctx_count != '0 || stage_valid_q |-> !chsel_valid && !chsel_valid_q && regs === regs_before_q);
 
   a_job_skip_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -647,6 +745,25 @@ module ppr_scan_dist
   a_done_in_flight :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       capture_done |-> ctx_count != '0 && !scan_idle);
+
+  // The tiles taken with the sequencer's entry are those of its SCAN ID
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ NUM_CHANS-1:0] check_seq_sel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_GROUPS-1:0] check_seq_tiles;
+
+  ppr_scan_select u_check_seq_select (
+      .id       (seq_head_q.id),
+      .entry    (entry),
+      .bcast    (bcast),
+      .group_set(regs.group_set),
+      .sel      (check_seq_sel),
+      .tiles    (check_seq_tiles)
+  );
+
+  a_seq_tiles :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      seq_entry_q |-> seq_head_q.tiles == check_seq_tiles);
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -9,7 +9,8 @@ module ppr_scan_extract
     localparam int unsigned CHUNK_IDX_W   = $clog2(CHUNKS),
     localparam int unsigned CHUNK_BITS_W  = $clog2(WORD_BITS) + 1,
     localparam int unsigned PLANE_W       = 4,
-    localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1)
+    localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1),
+    localparam int unsigned ROOM_W        = $clog2(WORD_BITS)
 ) (
     input logic core_clk,
     input logic core_rst_n,
@@ -22,6 +23,7 @@ module ppr_scan_extract
     input  logic [ROUND_COUNT_W-1:0] scan_last_round,
     input  logic [  CHUNK_IDX_W-1:0] scan_last_chunk,
     input  logic [ CHUNK_BITS_W-1:0] scan_last_bits,
+    input  logic [       ROOM_W-1:0] scan_last_room,
     input  logic [      PLANE_W-1:0] scan_last_planes,
     input  logic                     scan_all,
     input  logic [  GROUP_CHANS-1:0] scan_mask,
@@ -113,6 +115,8 @@ module ppr_scan_extract
   logic                     final_chunk;
   logic [ CHUNK_BITS_W-1:0] need;
   logic [       SPAN_W-1:0] span;
+  logic                     fits_head;
+  logic                     ends_head;
   logic                     bits_ready;
   logic                     room;
   logic                     extract;
@@ -125,13 +129,19 @@ module ppr_scan_extract
   assign final_chunk = last_chunk && last_round && last_sub;
   assign need        = last_chunk ? scan_last_bits : CHUNK_BITS_W'(WORD_BITS);
   assign span        = SPAN_W'(ptr_q) + SPAN_W'(need);
-  assign bits_ready  = head_q.valid && (head_q.last || span <= SPAN_W'(WORD_BITS) || next_q.valid);
+
+  // The chunk ends inside the head word, or reaches its end. The room left
+  // by the last chunk of a round comes with the SCAN, so neither test waits
+  // for the add.
+  assign fits_head   = last_chunk ? ptr_q <= scan_last_room : ptr_q == '0;
+  assign ends_head   = !last_chunk || ptr_q >= scan_last_room;
+  assign bits_ready  = head_q.valid && (head_q.last || fits_head || next_q.valid);
   assign room        = !full_q || round_ready;
   assign extract     = scan_valid && scan_shift && bits_ready && room;
   assign skip        = scan_valid && !scan_shift;
   assign scan_done   = skip || (extract && final_chunk);
   assign pop_two     = extract && final_chunk && !head_q.last;
-  assign pop_one     = extract && (final_chunk ? head_q.last : span >= SPAN_W'(WORD_BITS));
+  assign pop_one     = extract && (final_chunk ? head_q.last : ends_head);
 
   assign chunk       = WORD_BITS'({next_data_q, head_data_q} >> ptr_q);
 
@@ -333,6 +343,11 @@ module ppr_scan_extract
   a_scan_ends_on_last_beat :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       extract && final_chunk |-> head_q.last || (next_q.valid && next_q.last));
+
+  a_room_matches :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      scan_valid && scan_shift |-> fits_head == (span <= SPAN_W'(WORD_BITS))
+          && ends_head == (span >= SPAN_W'(WORD_BITS)));
 
   a_no_early_last :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -32,14 +32,15 @@ module ppr_scan_shift
     output logic                 vec_pop,
 
     // SCAN at the head of the queue, its job accepted
-    input  logic        scan_valid,
-    input  logic [ 7:0] scan_id,
-    input  logic        scan_capture,
-    input  logic        scan_shift,
-    input  logic        scan_update,
-    input  logic [31:0] scan_cycles,
-    input  logic        scan_job_done,
-    output logic        scan_done,
+    input  logic                  scan_valid,
+    input  logic [           7:0] scan_id,
+    input  logic [NUM_GROUPS-1:0] scan_tiles,
+    input  logic                  scan_capture,
+    input  logic                  scan_shift,
+    input  logic                  scan_update,
+    input  logic [          31:0] scan_cycles,
+    input  logic                  scan_job_done,
+    output logic                  scan_done,
 
     // Capture outcome of the SCAN at the head
     output logic                          capture_ok,
@@ -128,6 +129,7 @@ module ppr_scan_shift
       .drain           (drain),
       .scan_valid      (scan_valid),
       .scan_id         (scan_id),
+      .scan_tiles      (scan_tiles),
       .scan_capture    (scan_capture),
       .scan_shift      (scan_shift),
       .scan_update     (scan_update),

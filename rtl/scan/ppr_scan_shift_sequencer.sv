@@ -37,14 +37,15 @@ module ppr_scan_shift_sequencer
     output logic                 drain,
 
     // SCAN at the head of the queue, its job accepted
-    input  logic        scan_valid,
-    input  logic [ 7:0] scan_id,
-    input  logic        scan_capture,
-    input  logic        scan_shift,
-    input  logic        scan_update,
-    input  logic [31:0] scan_cycles,
-    input  logic        scan_job_done,
-    output logic        scan_done,
+    input  logic                  scan_valid,
+    input  logic [           7:0] scan_id,
+    input  logic [NUM_GROUPS-1:0] scan_tiles,
+    input  logic                  scan_capture,
+    input  logic                  scan_shift,
+    input  logic                  scan_update,
+    input  logic [          31:0] scan_cycles,
+    input  logic                  scan_job_done,
+    output logic                  scan_done,
 
     // Capture state for the outcome report
     output logic                  plan_tick,
@@ -123,7 +124,6 @@ module ppr_scan_shift_sequencer
   logic       [NUM_GROUPS-1:0] upd_tiles_d;
   logic                        start;
   logic                        done;
-  logic       [ NUM_CHANS-1:0] cur_sel;
   logic       [NUM_GROUPS-1:0] cur_tiles;
 
   // Capture handshakes
@@ -158,15 +158,8 @@ module ppr_scan_shift_sequencer
   logic       [NUM_GROUPS-1:0] se_low_d;
   logic       [NUM_GROUPS-1:0] upd_d;
 
-  ppr_scan_select u_cur_select (
-      .id       (scan_id),
-      .entry    (entry),
-      .bcast    (bcast),
-      .group_set(group_set),
-      .sel      (cur_sel),
-      .tiles    (cur_tiles)
-  );
-
+  // The tiles of the SCAN come with its queue entry
+  assign cur_tiles   = scan_tiles;
   assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
   assign cap_missing = cur_tiles & ~cap_acked;
 
@@ -560,7 +553,7 @@ module ppr_scan_shift_sequencer
 
   a_scan_selects :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      start && (scan_capture || scan_shift) |-> cur_sel != '0);
+      start && (scan_capture || scan_shift) |-> cur_tiles != '0);
 
   a_capture_build :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
