@@ -251,6 +251,8 @@ module ppr_scan_compress_setup
               end
             end
 
+            logic [GROUP-1:0] group_ctrl;
+
             always_comb begin
               for (int unsigned p = 0; p < GROUP; p++) begin
                 logic wrap;
@@ -263,12 +265,14 @@ module ppr_scan_compress_setup
                 before_end = before_last[p];
                 lower_selected = wrap ? (after_start || before_end) : (after_start && before_end);
                 if (lower_selected) begin
-                  ctrl_d[LEVEL-1][i*HALF+g*GROUP+p] = first[LEVEL-1] ^ !after_start;
+                  group_ctrl[p] = first[LEVEL-1] ^ !after_start;
                 end else begin
-                  ctrl_d[LEVEL-1][i*HALF+g*GROUP+p] = !(last[LEVEL-1] ^ before_end);
+                  group_ctrl[p] = !(last[LEVEL-1] ^ before_end);
                 end
               end
             end
+
+            assign ctrl_d[LEVEL-1][i*HALF+g*GROUP+:GROUP] = group_ctrl;
           end
         end
       end
