@@ -54,8 +54,9 @@ module ppr_scan_expand_ctrl
   // Sequencing
   // ---------------------------------------------------------------------------
   // Steps 0 to CHUNKS-1 fetch the mask one chunk at a time, steps 1 to CHUNKS
-  // count the chunk fetched the step before, step CHUNKS+1 compares the
-  // two counts of every block, and step CHUNKS+2 turns them into controls.
+  // count the chunk fetched the step before, step CHUNKS+1 spreads the two
+  // counts of every block over its control bits, and step CHUNKS+2 turns
+  // them into controls.
   logic [  STEP_W-1:0] step_q;
   logic                busy_q;
   logic [PREFIX_W-1:0] base_q;
@@ -182,11 +183,21 @@ module ppr_scan_expand_ctrl
   // The test is taken apart so that no pair needs an adder. With h = n/2,
   // r = rh*h + rl and P(mid) = mh*h + ml, a[top] is rh ^ (p < rl), and
   // a mod h >= c holds unless p lies in the cyclic range [rl, ml) of the
-  // half, or c = h, which is mh ^ rh ^ (rl > ml). The wrap rl > ml and the
-  // full half of each block are held for one step in the first two control
-  // bits of the block, which the next step rewrites.
+  // half, or c = h, which is mh ^ rh ^ (rl > ml).
+  //
+  // A stage whose blocks hold 8 pairs or more is decoded in two steps. The
+  // first writes a copy of r and P(mid) of every block into its own control
+  // bits, one copy for each group of pairs, and the second decodes each pair
+  // from the copy of its group. No count then reaches more than one group
+  // of pairs in a step.
+  localparam int unsigned SPREAD_HALF = 8;
+
+  function automatic int unsigned group_pairs(int unsigned copy_bits);
+    return (copy_bits <= 8) ? 8 : (copy_bits <= 16) ? 16 : 32;
+  endfunction
+
   logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_q;
-  logic [EXPAND_STAGES-1:0][PAIRS-1:0] block_d;
+  logic [EXPAND_STAGES-1:0][PAIRS-1:0] spread_d;
   logic [EXPAND_STAGES-1:0][PAIRS-1:0] swap_d;
 
   for (genvar stage = 0; stage < EXPAND_STAGES; stage++) begin : g_ctrl
@@ -195,7 +206,10 @@ module ppr_scan_expand_ctrl
     localparam int unsigned MID_LSB = mid_offset(stage);
 
     for (genvar block = 0; block < (1 << stage); block++) begin : g_block
+      // Block 0 of a spread stage has no rotation to copy
+      // verilator lint_off UNUSEDSIGNAL
       logic [WIDTH-1:0] rotate;
+      // verilator lint_on UNUSEDSIGNAL
       logic [WIDTH-1:0] middle;
 
       // P(start) is the midpoint count of an earlier stage, or zero
@@ -216,37 +230,87 @@ module ppr_scan_expand_ctrl
       assign middle = mid_q[MID_LSB+block*WIDTH+:WIDTH];
 
       if (HALF == 1) begin : g_pair
-        assign block_d[stage][block] = 1'b0;
-        assign swap_d[stage][block]  = rotate[0] ^ !(middle[0] ^ rotate[0]);
+        assign spread_d[stage][block] = 1'b0;
+        assign swap_d[stage][block]   = rotate[0] ^ !(middle[0] ^ rotate[0]);
       end else begin : g_pairs
         localparam int unsigned HALF_W = WIDTH - 1;
+        // Block 0 is not rotated, so its copies hold P(mid) alone.
+        localparam int unsigned COPY_BITS = (block == 0) ? WIDTH : 2 * WIDTH;
+        localparam int unsigned GROUP = HALF >= SPREAD_HALF ? group_pairs(COPY_BITS) : HALF;
 
-        logic            wrap;
-        logic [HALF-1:0] below_start;
-        logic [HALF-1:0] below_middle;
+        for (genvar g = 0; g < HALF / GROUP; g++) begin : g_group
+          logic [WIDTH-1:0] first;
+          logic [WIDTH-1:0] last;
 
-        // Block 0 is not rotated, so its compares against zero are constant
-        // verilator lint_off UNSIGNED
-        assign wrap = rotate[HALF_W-1:0] > middle[HALF_W-1:0];
-        assign block_d[stage][block*HALF+:HALF] = HALF'({
-          middle[HALF_W] ^ rotate[HALF_W] ^ wrap, wrap
-        });
-
-        always_comb begin
-          for (int unsigned pair = 0; pair < HALF; pair++) begin
-            below_start[pair]  = HALF_W'(pair) < rotate[HALF_W-1:0];
-            below_middle[pair] = HALF_W'(pair) < middle[HALF_W-1:0];
+          if (HALF >= SPREAD_HALF && block == 0) begin : g_copy_first
+            assign spread_d[stage][block*HALF+g*GROUP+:GROUP] = GROUP'(middle);
+            assign first = '0;
+            assign last = swap_q[stage][block*HALF+g*GROUP+:WIDTH];
+          end else if (HALF >= SPREAD_HALF) begin : g_copy
+            assign spread_d[stage][block*HALF+g*GROUP+:GROUP] = GROUP'({middle, rotate});
+            assign first = swap_q[stage][block*HALF+g*GROUP+:WIDTH];
+            assign last = swap_q[stage][block*HALF+g*GROUP+WIDTH+:WIDTH];
+          end else begin : g_direct
+            assign spread_d[stage][block*HALF+g*GROUP+:GROUP] = '0;
+            assign first = rotate;
+            assign last = middle;
           end
-        end
-        // verilator lint_on UNSIGNED
 
-        for (genvar pair = 0; pair < HALF; pair++) begin : g_pair
-          logic in_range;
+          // Offsets against the two counts, split into a high part and a
+          // four-bit low part so that no compare runs along the group
+          localparam int unsigned LOW_W = (HALF_W > 4) ? 4 : HALF_W;
+          localparam int unsigned HIGH_W = HALF_W - LOW_W;
+          localparam int unsigned LOWS = 1 << LOW_W;
 
-          assign in_range = swap_q[stage][block*HALF] ? !below_start[pair] || below_middle[pair]
-              : !below_start[pair] && below_middle[pair];
-          assign swap_d[stage][block*HALF+pair] = rotate[HALF_W] ^ below_start[pair]
-              ^ (!swap_q[stage][block*HALF+1] && !in_range);
+          logic             wrap;
+          logic             full;
+          logic [ LOWS-1:0] first_low;
+          logic [ LOWS-1:0] last_low;
+          logic [GROUP-1:0] below_start;
+          logic [GROUP-1:0] below_middle;
+
+          // Block 0 compares against a rotation of zero
+          // verilator lint_off UNSIGNED
+          assign wrap      = first[HALF_W-1:0] > last[HALF_W-1:0];
+          assign full      = last[HALF_W] ^ first[HALF_W] ^ wrap;
+          assign first_low = ~({LOWS{1'b1}} << first[LOW_W-1:0]);
+          assign last_low  = ~({LOWS{1'b1}} << last[LOW_W-1:0]);
+
+          if (HIGH_W > 0) begin : g_high
+            always_comb begin
+              for (int unsigned pair = 0; pair < GROUP; pair++) begin
+                logic [HIGH_W-1:0] high;
+
+                high = HIGH_W'((g * GROUP + pair) >> LOW_W);
+                below_start[pair] = high < first[HALF_W-1:LOW_W]
+                    || (high == first[HALF_W-1:LOW_W] && first_low[(g*GROUP+pair)%LOWS]);
+                below_middle[pair] = high < last[HALF_W-1:LOW_W]
+                    || (high == last[HALF_W-1:LOW_W] && last_low[(g*GROUP+pair)%LOWS]);
+              end
+            end
+          end else begin : g_low
+            always_comb begin
+              for (int unsigned pair = 0; pair < GROUP; pair++) begin
+                below_start[pair]  = first_low[(g*GROUP+pair)%LOWS];
+                below_middle[pair] = last_low[(g*GROUP+pair)%LOWS];
+              end
+            end
+          end
+          // verilator lint_on UNSIGNED
+
+          logic [GROUP-1:0] group_swap;
+
+          always_comb begin
+            for (int unsigned pair = 0; pair < GROUP; pair++) begin
+              logic in_range;
+
+              in_range = wrap ? !below_start[pair] || below_middle[pair]
+                  : !below_start[pair] && below_middle[pair];
+              group_swap[pair] = first[HALF_W] ^ below_start[pair] ^ (!full && !in_range);
+            end
+          end
+
+          assign swap_d[stage][block*HALF+g*GROUP+:GROUP] = group_swap;
         end
       end
     end
@@ -255,10 +319,14 @@ module ppr_scan_expand_ctrl
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       swap_q <= '0;
-    end else if (block_step) begin
-      swap_q <= block_d;
-    end else if (ctrl_step) begin
-      swap_q <= swap_d;
+    end else begin
+      for (int unsigned stage = 0; stage < EXPAND_STAGES; stage++) begin
+        if (block_step && (NUM_CHANS >> stage) / 2 >= SPREAD_HALF) begin
+          swap_q[stage] <= spread_d[stage];
+        end else if (ctrl_step) begin
+          swap_q[stage] <= swap_d[stage];
+        end
+      end
     end
   end
 
