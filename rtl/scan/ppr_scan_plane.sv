@@ -103,6 +103,8 @@ module ppr_scan_plane
     end
   end
 
+  // Every issue moves the round down by one bit, so the next plane always
+  // sits at bit j * I of slot j and no select follows the plane count.
   always_ff @(posedge core_clk) begin
     if (load) begin
       round_q    <= round_data;
@@ -112,12 +114,18 @@ module ppr_scan_plane
       split_q    <= round_split;
       mask_sel_q <= round_mask;
       slot_q     <= slot_d;
+    end else if (issue) begin
+      round_q <= round_q >> 1;
     end
     if ((load && round_joined) || (load_sub && round_sub == SUB_EXPECTED)) begin
       expected_q <= round_joined ? joined_expected : round_data[SUB_BITS-1:0];
+    end else if (issue) begin
+      expected_q <= expected_q >> 1;
     end
     if ((load && round_joined) || (load_sub && round_sub == SUB_MASK)) begin
       mask_q <= round_joined ? joined_mask : round_data[SUB_BITS-1:0];
+    end else if (issue) begin
+      mask_q <= mask_q >> 1;
     end
   end
 
@@ -150,7 +158,7 @@ module ppr_scan_plane
   // ---------------------------------------------------------------------------
   // Plane select
   // ---------------------------------------------------------------------------
-  // Bit t of slot j sits at round bit j * I + t, wired for each I.
+  // The plane in turn of slot j sits at round bit j * I, wired for each I.
   logic [  NUM_CHANS-1:0] packed_bits;
   logic [GROUP_CHANS-1:0] low_slots;
   logic [GROUP_CHANS-1:0] group_bits;
@@ -159,9 +167,9 @@ module ppr_scan_plane
     for (int unsigned slot = 0; slot < NUM_CHANS; slot++) begin
       unique case (ilv)
         2'd0: packed_bits[slot] = round_q[slot];
-        2'd1: packed_bits[slot] = round_q[2*slot+int'(plane_q[0])];
-        2'd2: packed_bits[slot] = round_q[4*slot+int'(plane_q[1:0])];
-        default: packed_bits[slot] = round_q[8*slot+int'(plane_q[2:0])];
+        2'd1: packed_bits[slot] = round_q[2*slot];
+        2'd2: packed_bits[slot] = round_q[4*slot];
+        default: packed_bits[slot] = round_q[8*slot];
       endcase
     end
   end
@@ -190,16 +198,16 @@ module ppr_scan_plane
           mask_slots[slot]     = mask_q[slot];
         end
         2'd1: begin
-          expected_slots[slot] = expected_q[2*slot+int'(plane_q[0])];
-          mask_slots[slot]     = mask_q[2*slot+int'(plane_q[0])];
+          expected_slots[slot] = expected_q[2*slot];
+          mask_slots[slot]     = mask_q[2*slot];
         end
         2'd2: begin
-          expected_slots[slot] = expected_q[4*slot+int'(plane_q[1:0])];
-          mask_slots[slot]     = mask_q[4*slot+int'(plane_q[1:0])];
+          expected_slots[slot] = expected_q[4*slot];
+          mask_slots[slot]     = mask_q[4*slot];
         end
         default: begin
-          expected_slots[slot] = expected_q[8*slot+int'(plane_q[2:0])];
-          mask_slots[slot]     = mask_q[8*slot+int'(plane_q[2:0])];
+          expected_slots[slot] = expected_q[8*slot];
+          mask_slots[slot]     = mask_q[8*slot];
         end
       endcase
     end
