@@ -118,6 +118,10 @@ module ppr_scan_shift_sequencer
   logic       [   SHIFT_W-1:0] shifts_q;
   logic       [   SHIFT_W-1:0] shifts_d;
   logic       [   SHIFT_W-1:0] shifts_now;
+  logic       [   SHIFT_W-1:0] shifts_less;
+  logic                        shifts_one;
+  logic       [   SHIFT_W-1:0] cycles_less;
+  logic       [   SHIFT_W-1:0] held_less;
   logic                        upd_owed_q;
   logic                        upd_owed_d;
   logic       [NUM_GROUPS-1:0] upd_tiles_q;
@@ -163,6 +167,10 @@ module ppr_scan_shift_sequencer
   assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
   assign cap_missing = cur_tiles & ~cap_acked;
 
+  // Both counts less one are formed ahead of the start decision
+  assign cycles_less = SHIFT_W'(scan_cycles) - 1'b1;
+  assign held_less   = shifts_q - 1'b1;
+
   always_comb begin
     // An update alone waits out an update already owed, to keep the two apart
     start      = state_q == SEQ_IDLE && scan_valid
@@ -170,9 +178,13 @@ module ppr_scan_shift_sequencer
     state_now = state_q;
     settle_now = settle_q;
     shifts_now = shifts_q;
+    shifts_less = held_less;
+    shifts_one = shifts_q == SHIFT_W'(1);
     if (start) begin
-      settle_now = '0;
-      shifts_now = SHIFT_W'(scan_cycles);
+      settle_now  = '0;
+      shifts_now  = SHIFT_W'(scan_cycles);
+      shifts_less = cycles_less;
+      shifts_one  = scan_cycles == 32'd1;
       if (scan_capture) begin
         state_now = SEQ_LOW;
       end else if (scan_shift) begin
@@ -286,8 +298,8 @@ module ppr_scan_shift_sequencer
         se_low_d = plan_se_low_q & ~cur_tiles;
         if (!upd_owed_q && fifo_count != '0 && scan_job_done) begin
           shift_d  = 1'b1;
-          shifts_d = shifts_now - 1'b1;
-          if (shifts_now == SHIFT_W'(1)) begin
+          shifts_d = shifts_less;
+          if (shifts_one) begin
             last_d  = 1'b1;
             done    = 1'b1;
             state_d = SEQ_IDLE;
