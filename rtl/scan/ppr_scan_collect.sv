@@ -148,12 +148,6 @@ module ppr_scan_collect
   logic [  EXTRA_W-1:0] extra_samples_d;
   logic                 extra_push;
   logic                 extra_pop;
-  logic                 job_fits;
-
-  assign job_fits  = job.desc.cycles <= CYCLES_W'(EXTRA_SAMPLES)
-      && extra_samples_q + EXTRA_W'(job.desc.cycles) <= EXTRA_W'(EXTRA_SAMPLES);
-  assign owed_room = owed_q < OWED_W'(PAYLOAD_SLOTS)
-      || (owed_q < OWED_W'(PAYLOAD_SLOTS + EXTRA_JOBS) && job_fits);
 
   // A job whose selection differs from the job before needs a check and
   // perhaps a new setup. Only one such job waits at a time, so the setup time
@@ -163,8 +157,37 @@ module ppr_scan_collect
   assign job_changed = !last_valid_q || job.sel != last_sel_q || job_bcast != last_bcast_q;
   assign job_full    = job_wr_ptr_q - job_head_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH)
       || job_wr_ptr_q - job_tag_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH);
-  assign job_ready   = core_rst_n && !job_full && owed_room
-      && !(job_shifts && job_changed && changed_wait_q);
+
+  // Where the ready needs to look at the job itself, it does so through
+  // registers loaded in the job's first cycle at the port, where the job then
+  // holds still, so no compare of the job reaches back into the distribution
+  // side. Such a job is taken one cycle after it appears at the earliest.
+  // Nothing that the registers compare against changes before it is taken.
+  logic               job_seen_q;
+  logic               job_small_q;
+  logic [EXTRA_W-1:0] job_extra_q;
+  logic               job_blocked_q;
+  logic               job_fits_seen;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      job_seen_q <= 1'b0;
+    end else begin
+      job_seen_q <= job_valid && !job_take;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    job_small_q   <= job.desc.cycles <= CYCLES_W'(EXTRA_SAMPLES);
+    job_extra_q   <= EXTRA_W'(job.desc.cycles);
+    job_blocked_q <= job_shifts && job_changed;
+  end
+
+  assign job_fits_seen = job_small_q && extra_samples_q + job_extra_q <= EXTRA_W'(EXTRA_SAMPLES);
+  assign owed_room     = owed_q < OWED_W'(PAYLOAD_SLOTS)
+      || (job_seen_q && owed_q < OWED_W'(PAYLOAD_SLOTS + EXTRA_JOBS) && job_fits_seen);
+  assign job_ready     = core_rst_n && !job_full && owed_room
+      && (!changed_wait_q || (job_seen_q && !job_blocked_q));
   assign job_take = job_valid && job_ready;
   assign job_push = job_take && job_shifts;
 
