@@ -53,6 +53,7 @@ module ppr_scan_collect
   localparam int unsigned LEVELS = $clog2(NUM_CHANS);
   localparam int unsigned HALF_CHANS = NUM_CHANS / 2;
   localparam int unsigned CYCLES_W = $bits(job.desc.cycles);
+  localparam int unsigned COUNT_W = $clog2(MAX_PAYLOAD_FRAMES * COL_BITS) + 1;
 
   typedef struct packed {
     logic [1:0]              ilv;
@@ -96,7 +97,8 @@ module ppr_scan_collect
   logic                                          job_bcast;
   logic                                          job_full;
   job_entry_t                                    job_entry_q    [JOB_DEPTH];
-  logic       [    CYCLES_W-1:0]                 job_cycles_q   [JOB_DEPTH];
+  logic       [     COUNT_W-1:0]                 job_rest_q     [JOB_DEPTH];
+  logic       [   JOB_DEPTH-1:0]                 job_single_q;
   logic       [     JOB_PTR_W:0]                 job_wr_ptr_q;
   logic       [     JOB_PTR_W:0]                 job_head_ptr_q;
   logic       [     JOB_PTR_W:0]                 job_tag_ptr_q;
@@ -138,6 +140,7 @@ module ppr_scan_collect
 
   logic [   OWED_W-1:0] owed_q;
   logic                 owed_room;
+  logic                 released_q;
   logic [  EXTRA_W-1:0] extra_cycles_q  [EXTRA_JOBS];
   logic [EXTRA_PTR_W:0] extra_wr_ptr_q;
   logic [EXTRA_PTR_W:0] extra_rd_ptr_q;
@@ -145,12 +148,6 @@ module ppr_scan_collect
   logic [  EXTRA_W-1:0] extra_samples_d;
   logic                 extra_push;
   logic                 extra_pop;
-  logic                 job_fits;
-
-  assign job_fits  = job.desc.cycles <= CYCLES_W'(EXTRA_SAMPLES)
-      && extra_samples_q + EXTRA_W'(job.desc.cycles) <= EXTRA_W'(EXTRA_SAMPLES);
-  assign owed_room = owed_q < OWED_W'(PAYLOAD_SLOTS)
-      || (owed_q < OWED_W'(PAYLOAD_SLOTS + EXTRA_JOBS) && job_fits);
 
   // A job whose selection differs from the job before needs a check and
   // perhaps a new setup. Only one such job waits at a time, so the setup time
@@ -160,25 +157,60 @@ module ppr_scan_collect
   assign job_changed = !last_valid_q || job.sel != last_sel_q || job_bcast != last_bcast_q;
   assign job_full    = job_wr_ptr_q - job_head_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH)
       || job_wr_ptr_q - job_tag_ptr_q == (JOB_PTR_W + 1)'(JOB_DEPTH);
-  assign job_ready   = core_rst_n && !job_full && owed_room
-      && !(job_shifts && job_changed && changed_wait_q);
-  assign job_take = job_valid && job_ready;
-  assign job_push = job_take && job_shifts;
+
+  // Where the ready needs to look at the job itself, it does so through
+  // registers loaded in the job's first cycle at the port, where the job then
+  // holds still, so no compare of the job reaches back into the distribution
+  // side. Such a job is taken one cycle after it appears at the earliest.
+  // Nothing that the registers compare against changes before it is taken.
+  logic               job_seen_q;
+  logic               job_small_q;
+  logic [EXTRA_W-1:0] job_extra_q;
+  logic               job_blocked_q;
+  logic               job_fits_seen;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      owed_q <= '0;
-    end else if (job_push && !released) begin
-      owed_q <= owed_q + 1'b1;
-    end else if (!job_push && released) begin
-      owed_q <= owed_q - 1'b1;
+      job_seen_q <= 1'b0;
+    end else begin
+      job_seen_q <= job_valid && !job_take;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    job_small_q   <= job.desc.cycles <= CYCLES_W'(EXTRA_SAMPLES);
+    job_extra_q   <= EXTRA_W'(job.desc.cycles);
+    job_blocked_q <= job_shifts && job_changed;
+  end
+
+  assign job_fits_seen = job_small_q && extra_samples_q + job_extra_q <= EXTRA_W'(EXTRA_SAMPLES);
+  assign owed_room     = owed_q < OWED_W'(PAYLOAD_SLOTS)
+      || (job_seen_q && owed_q < OWED_W'(PAYLOAD_SLOTS + EXTRA_JOBS) && job_fits_seen);
+  assign job_ready     = core_rst_n && !job_full && owed_room
+      && (!changed_wait_q || (job_seen_q && !job_blocked_q));
+  assign job_take = job_valid && job_ready;
+  assign job_push = job_take && job_shifts;
+
+  // A release is counted a cycle late, which only holds back a job, so the
+  // release path from the TX ends in a register here.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      released_q <= 1'b0;
+      owed_q     <= '0;
+    end else begin
+      released_q <= released;
+      if (job_push && !released_q) begin
+        owed_q <= owed_q + 1'b1;
+      end else if (!job_push && released_q) begin
+        owed_q <= owed_q - 1'b1;
+      end
     end
   end
 
   // Jobs past the buffer, oldest first
-  assign extra_push = job_push && (released ? owed_q > OWED_W'(PAYLOAD_SLOTS)
+  assign extra_push = job_push && (released_q ? owed_q > OWED_W'(PAYLOAD_SLOTS)
                                             : owed_q >= OWED_W'(PAYLOAD_SLOTS));
-  assign extra_pop = released && owed_q > OWED_W'(PAYLOAD_SLOTS);
+  assign extra_pop = released_q && owed_q > OWED_W'(PAYLOAD_SLOTS);
 
   always_comb begin
     extra_samples_d = extra_samples_q;
@@ -216,7 +248,8 @@ module ppr_scan_collect
           ilv: job.ilv,
           round_bits: job.round_bits
       };
-      job_cycles_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= job.desc.cycles;
+      job_rest_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= COUNT_W'(job.desc.cycles - 1'b1);
+      job_single_q[job_wr_ptr_q[JOB_PTR_W-1:0]] <= job.desc.cycles == CYCLES_W'(1);
     end
   end
 
@@ -226,11 +259,27 @@ module ppr_scan_collect
   assign tag_valid  = job_tag_ptr_q != job_wr_ptr_q;
 
   // The selection of the last job is kept only when it changes, so the
-  // register always holds the selection of the pending changed job.
+  // register always holds the selection of the pending changed job. A
+  // broadcast job packs the channels of its lowest tile alone, which the
+  // groups kept beside the selection mark.
+  logic [NUM_GROUPS-1:0] job_groups;
+  logic [NUM_GROUPS-1:0] job_lowest;
+  logic [NUM_GROUPS-1:0] last_groups_q;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      job_groups[group] = |job.sel[group*GROUP_CHANS+:GROUP_CHANS];
+    end
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      job_lowest[group] = job_groups[group] && (job_groups & NUM_GROUPS'((64'd1 << group) - 1)) == '0;
+    end
+  end
+
   always_ff @(posedge core_clk) begin
     if (job_push && job_changed) begin
-      last_sel_q   <= job.sel;
-      last_bcast_q <= job_bcast;
+      last_sel_q    <= job.sel;
+      last_bcast_q  <= job_bcast;
+      last_groups_q <= job_bcast ? job_lowest : '1;
     end
   end
 
@@ -260,22 +309,10 @@ module ppr_scan_collect
   // last network stage. A job on the selection of the job before reuses the
   // bank with no check.
 
-  // Reference tile
-  logic [NUM_GROUPS-1:0] group_any;
-  logic [NUM_GROUPS-1:0] group_lowest;
-
-  always_comb begin
-    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
-      group_any[group] = |last_sel_q[group*GROUP_CHANS+:GROUP_CHANS];
-    end
-  end
-
-  assign group_lowest = group_any & ~(group_any - 1'b1);
-
   always_comb begin
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       sel_eff[group*GROUP_CHANS+:GROUP_CHANS] =
-          last_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{!last_bcast_q || group_lowest[group]}};
+          last_sel_q[group*GROUP_CHANS+:GROUP_CHANS] & {GROUP_CHANS{last_groups_q[group]}};
     end
   end
 
@@ -339,15 +376,18 @@ module ppr_scan_collect
   // Sample intake
   // ---------------------------------------------------------------------------
   // Samples are counted against the Cycle-Count of their job to mark the
-  // first and last vector of every job.
-  logic [CYCLES_W-1:0] remaining_q;
-  logic [CYCLES_W-1:0] start_cycles;
-  logic                sample_first;
-  logic                sample_last;
+  // first and last vector of every job. The queue holds each count less one,
+  // so the first sample of a job loads the countdown without a subtract.
+  logic [COUNT_W-1:0] remaining_q;
+  logic [COUNT_W-1:0] start_rest;
+  logic               start_single;
+  logic               sample_first;
+  logic               sample_last;
 
   assign sample_first = remaining_q == '0;
-  assign start_cycles = job_cycles_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
-  assign sample_last  = sample_first ? start_cycles == CYCLES_W'(1) : remaining_q == CYCLES_W'(1);
+  assign start_rest   = job_rest_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
+  assign start_single = job_single_q[job_tag_ptr_q[JOB_PTR_W-1:0]];
+  assign sample_last  = sample_first ? start_single : remaining_q == COUNT_W'(1);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -355,7 +395,7 @@ module ppr_scan_collect
       job_tag_ptr_q <= '0;
     end else begin
       if (sample) begin
-        remaining_q <= (sample_first ? start_cycles : remaining_q) - 1'b1;
+        remaining_q <= sample_first ? start_rest : remaining_q - 1'b1;
       end
       job_tag_ptr_q <= job_tag_ptr_q + (JOB_PTR_W + 1)'(sample && sample_last);
     end
@@ -391,15 +431,30 @@ module ppr_scan_collect
       .core_rst_n     (core_rst_n),
       .sample         (sample),
       .chan_scan_out  (chan_scan_out),
-      .sample_first   (sample_first),
-      .sample_last    (sample_last),
       .fifo_head_valid(fifo_head_valid),
-      .fifo_head_first(fifo_head_first),
-      .fifo_head_last (fifo_head_last),
       .fifo_head_data (fifo_head_data),
       .pop            (pop),
       .fifo_count     (fifo_count)
   );
+
+  // The pop side counts the samples of the head job as the sample side does,
+  // so the FIFO keeps no flags. The first sample of a job reaches the head
+  // only after the first samples of all jobs before it, so the head job of
+  // the queue is its job.
+  logic [COUNT_W-1:0] pop_remaining_q;
+
+  assign fifo_head_first = pop_remaining_q == '0;
+  assign fifo_head_last  = fifo_head_first ? job_single_q[job_head_ptr_q[JOB_PTR_W-1:0]]
+      : pop_remaining_q == COUNT_W'(1);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pop_remaining_q <= '0;
+    end else if (pop) begin
+      pop_remaining_q <= fifo_head_first ? job_rest_q[job_head_ptr_q[JOB_PTR_W-1:0]]
+          : pop_remaining_q - 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Compress network
@@ -549,8 +604,12 @@ module ppr_scan_collect
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    job_take && !job.desc.icsu[ICSU_S] |-> job.desc.cycles == '0 && job.desc.frames == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   job_push |-> job.desc.cycles <= CYCLES_W'(MAX_PAYLOAD_FRAMES * COL_BITS));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    job_take |-> CFG.has_compare || job.desc.id != SCAN_ID_BCAST);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) setup_start |-> sel_eff != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   setup_busy |-> !pop_first && bank_users_q == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pop_first |-> job_layout.used_bits <= job_layout.round_bits
                                  && job_layout.round_bits <= ROUND_BITS_W'(MAX_ROUND_BITS));
@@ -570,7 +629,9 @@ module ppr_scan_collect
                    head_valid && !head.changed |-> bank_valid_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    pop_first && head.changed |-> changed_wait_q);
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) released |-> owed_q != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) released_q |-> owed_q != '0);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fifo_count == '0 && remaining_q == '0 |-> pop_remaining_q == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    extra_samples_q <= EXTRA_W'(EXTRA_SAMPLES) && OWED_W'(extra_count) == owed_extra);
 

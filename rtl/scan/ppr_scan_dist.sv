@@ -74,12 +74,13 @@ module ppr_scan_dist
   localparam int unsigned GROUP_IDX_W = $clog2(NUM_GROUPS);
   localparam int unsigned ROUND_LAST_W = $clog2(MAX_ROUND_BITS);
   localparam int unsigned JOIN_OFFSET_W = $clog2(WORD_BITS / 3 + 1);
+  localparam int unsigned ROOM_W = $clog2(WORD_BITS);
 
   // SCAN as held between acceptance and its last scan cycle
   typedef struct packed {
     desc_t                    desc;
     logic [ROUND_BITS_W-1:0]  round_bits;
-    logic [ROUND_COUNT_W-1:0] rounds;
+    logic [ROUND_COUNT_W-1:0] last_round;
     logic [CHUNK_IDX_W-1:0]   last_chunk;
     logic [CHUNK_BITS_W-1:0]  last_bits;
     logic [PLANE_W-1:0]       last_planes;
@@ -107,15 +108,35 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Tables and expand controls
   // ---------------------------------------------------------------------------
-  logic [   NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry;
-  logic [  GROUP_CHANS-1:0]                  bcast;
-  logic [EXPAND_STAGES-1:0][      PAIRS-1:0] swap;
-  logic                                      ctrl_busy;
+  logic      [   NUM_GROUPS-1:0][GROUP_CHANS-1:0] entry;
+  logic      [  GROUP_CHANS-1:0]                  bcast;
+  logic      [EXPAND_STAGES-1:0][      PAIRS-1:0] swap;
+  logic                                           ctrl_busy;
 
   // The bridge entry is kept for group 0, which has no channel here
   // verilator lint_off UNUSEDSIGNAL
-  logic                                      bridge;
+  logic                                           bridge;
   // verilator lint_on UNUSEDSIGNAL
+
+  // A table write is taken into a register first, so the decode of the
+  // write reaches no further back than the executor's output. The engine
+  // counts as busy from the write on.
+  logic                                           chsel_valid_q;
+  table_wr_t                                      chsel_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      chsel_valid_q <= 1'b0;
+    end else begin
+      chsel_valid_q <= chsel_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (chsel_valid) begin
+      chsel_q <= chsel;
+    end
+  end
 
   ppr_scan_tables #(
       .table_wr_t(table_wr_t),
@@ -123,8 +144,8 @@ module ppr_scan_dist
   ) u_tables (
       .core_clk   (core_clk),
       .core_rst_n (core_rst_n),
-      .chsel_valid(chsel_valid),
-      .chsel      (chsel),
+      .chsel_valid(chsel_valid_q),
+      .chsel      (chsel_q),
       .entry      (entry),
       .bcast      (bcast),
       .bridge     (bridge),
@@ -134,7 +155,7 @@ module ppr_scan_dist
   ppr_scan_expand_ctrl u_expand_ctrl (
       .core_clk  (core_clk),
       .core_rst_n(core_rst_n),
-      .start     (chsel_valid),
+      .start     (chsel_valid_q),
       .mask      (entry),
       .swap      (swap),
       .busy      (ctrl_busy)
@@ -145,7 +166,10 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // One entry per SCAN, read in order by the extractor, the job output and
   // the sequencer, and freed when the sequencer has planned its last cycle.
-  scan_ctx_t                    ctx_q           [CTX_DEPTH];
+  // A SCAN is accepted into a staging register, which takes its selection
+  // count and round size, and enters the queue from there with the rest of
+  // its layout in the next cycle.
+  scan_ctx_t                    ctx_q          [CTX_DEPTH];
   scan_ctx_t                    ctx_new;
   logic      [     CTX_PTR_W:0] wr_ptr_q;
   logic      [     CTX_PTR_W:0] ext_ptr_q;
@@ -153,6 +177,8 @@ module ppr_scan_dist
   logic      [     CTX_PTR_W:0] job_done_ptr_q;
   logic      [     CTX_PTR_W:0] seq_ptr_q;
   logic                         accept;
+  logic                         room;
+  logic                         stage_move;
   logic                         ext_done;
   logic                         seq_done;
   logic                         job_load;
@@ -162,18 +188,32 @@ module ppr_scan_dist
   logic      [ GROUP_IDX_W-1:0] new_group;
   logic      [CHAN_COUNT_W-1:0] new_count;
   logic      [ROUND_BITS_W-1:0] new_round_bits;
-  logic      [ROUND_LAST_W-1:0] new_round_last;
-  logic      [ROUND_BITS_W+1:0] new_joined_bits;
   logic                         new_split;
-  logic                         new_joined;
-  logic      [     PLANE_W-1:0] plane_mask;
-  logic      [            32:0] padded_cycles;
 
-  assign scan_desc_ready = active_q && wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH) && !ctrl_busy
-      && !chsel_valid;
+  // Staging register
+  typedef struct packed {
+    desc_t                   desc;
+    logic [ROUND_BITS_W-1:0] round_bits;
+    logic                    all;
+    logic [GROUP_CHANS-1:0]  mask;
+    logic                    split;
+  } scan_stage_t;
+
+  logic                           stage_valid_q;
+  scan_stage_t                    stage_q;
+  logic        [ROUND_LAST_W-1:0] stage_round_last;
+  logic        [ROUND_BITS_W+1:0] stage_joined_bits;
+  logic                           stage_joined;
+  logic        [     PLANE_W-1:0] plane_mask;
+  logic        [            31:0] cycles_less_one;
+
+  assign room = wr_ptr_q - seq_ptr_q < (CTX_PTR_W + 1)'(CTX_DEPTH);
+  assign stage_move = stage_valid_q && room;
+  assign scan_desc_ready = active_q && (!stage_valid_q || room) && !ctrl_busy && !chsel_valid
+      && !chsel_valid_q;
   assign accept = scan_desc_valid && scan_desc_ready;
 
-  // Layout of the new SCAN
+  // Selection count and round size
   always_comb begin
     new_group = GROUP_IDX_W'(scan_desc.id - 8'd1);
     if (scan_desc.id == SCAN_ID_ALL) begin
@@ -184,46 +224,68 @@ module ppr_scan_dist
       new_count = CHAN_COUNT_W'(sel_count.group[new_group]);
     end
     new_round_bits = regs.round_bits != '0 ? regs.round_bits : ROUND_BITS_W'(new_count) << regs.ilv;
-
-    // Three expected-and-mask sub-rounds that fit one chunk are extracted
-    // together, so that such a round still takes a single cycle.
     new_split = CFG.has_compare && scan_desc.id == SCAN_ID_BCAST
         && regs.compare_mode == CMP_EXPECTED;
-    new_joined_bits = (ROUND_BITS_W + 2)'({new_round_bits, 1'b0}) + (ROUND_BITS_W + 2)'(new_round_bits);
-    new_joined = new_split && new_joined_bits <= (ROUND_BITS_W + 2)'(WORD_BITS);
-    new_round_last = new_joined ? ROUND_LAST_W'(new_joined_bits - 1'b1)
-        : ROUND_LAST_W'(new_round_bits - 1'b1);
-    plane_mask = PLANE_W'((1 << regs.ilv) - 1);
-    padded_cycles = 33'(scan_desc.cycles) + 33'(plane_mask);
-
-    ctx_new.desc = scan_desc;
-    ctx_new.round_bits = new_round_bits;
-    ctx_new.rounds = ROUND_COUNT_W'(padded_cycles >> regs.ilv);
-    ctx_new.last_chunk = new_round_last[$clog2(WORD_BITS)+:CHUNK_IDX_W];
-    ctx_new.last_bits = CHUNK_BITS_W'(new_round_last[$clog2(WORD_BITS)-1:0]) + 1'b1;
-    ctx_new.last_planes = (PLANE_W'(scan_desc.cycles - 1'b1) & plane_mask) + 1'b1;
-    ctx_new.all = scan_desc.id == SCAN_ID_ALL;
-    ctx_new.mask = scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group];
-    ctx_new.split = new_split && !new_joined;
-    ctx_new.joined = new_joined;
-    ctx_new.offset = JOIN_OFFSET_W'(new_round_bits);
   end
 
   always_ff @(posedge core_clk) begin
     if (accept) begin
+      stage_q <= '{
+          desc: scan_desc,
+          round_bits: new_round_bits,
+          all: scan_desc.id == SCAN_ID_ALL,
+          mask: scan_desc.id == SCAN_ID_BCAST ? bcast : entry[new_group],
+          split: new_split
+      };
+    end
+  end
+
+  // Layout of the staged SCAN
+  // Three expected-and-mask sub-rounds that fit one chunk are extracted
+  // together, so that such a round still takes a single cycle.
+  always_comb begin
+    stage_joined_bits = (ROUND_BITS_W + 2)'({stage_q.round_bits, 1'b0})
+        + (ROUND_BITS_W + 2)'(stage_q.round_bits);
+    stage_joined = stage_q.split && stage_joined_bits <= (ROUND_BITS_W + 2)'(WORD_BITS);
+    stage_round_last = stage_joined ? ROUND_LAST_W'(stage_joined_bits - 1'b1)
+        : ROUND_LAST_W'(stage_q.round_bits - 1'b1);
+    plane_mask = PLANE_W'((1 << regs.ilv) - 1);
+    cycles_less_one = stage_q.desc.cycles - 1'b1;
+
+    ctx_new.desc = stage_q.desc;
+    ctx_new.round_bits = stage_q.round_bits;
+    ctx_new.last_round = ROUND_COUNT_W'(cycles_less_one >> regs.ilv);
+    ctx_new.last_chunk = stage_round_last[$clog2(WORD_BITS)+:CHUNK_IDX_W];
+    ctx_new.last_bits = CHUNK_BITS_W'(stage_round_last[$clog2(WORD_BITS)-1:0]) + 1'b1;
+    ctx_new.last_planes = (PLANE_W'(cycles_less_one) & plane_mask) + 1'b1;
+    ctx_new.all = stage_q.all;
+    ctx_new.mask = stage_q.mask;
+    ctx_new.split = stage_q.split && !stage_joined;
+    ctx_new.joined = stage_joined;
+    ctx_new.offset = JOIN_OFFSET_W'(stage_q.round_bits);
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_move) begin
       ctx_q[wr_ptr_q[CTX_PTR_W-1:0]] <= ctx_new;
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      stage_valid_q  <= 1'b0;
       wr_ptr_q       <= '0;
       ext_ptr_q      <= '0;
       job_ptr_q      <= '0;
       job_done_ptr_q <= '0;
       seq_ptr_q      <= '0;
     end else begin
-      wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(accept);
+      if (accept) begin
+        stage_valid_q <= 1'b1;
+      end else if (stage_move) begin
+        stage_valid_q <= 1'b0;
+      end
+      wr_ptr_q       <= wr_ptr_q + (CTX_PTR_W + 1)'(stage_move);
       ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
       job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
       job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
@@ -231,10 +293,146 @@ module ppr_scan_dist
     end
   end
 
+  // Queue heads
+  // Each reader takes the fields it needs from a register. The register
+  // loads the entry at its pointer, or the one after it when the reader is
+  // done with its entry in the same cycle, so the done signal only picks
+  // between two entries read from registered pointers. An entry is read
+  // from the cycle after its write, and whether a reader has an entry is
+  // registered as well.
+  typedef struct packed {
+    logic                     shift;
+    logic [ROUND_COUNT_W-1:0] last_round;
+    logic [CHUNK_IDX_W-1:0]   last_chunk;
+    logic [CHUNK_BITS_W-1:0]  last_bits;
+    logic [ROOM_W-1:0]        last_room;
+    logic [PLANE_W-1:0]       last_planes;
+    logic                     all;
+    logic [GROUP_CHANS-1:0]   mask;
+    logic                     split;
+    logic                     joined;
+    logic [JOIN_OFFSET_W-1:0] offset;
+  } ext_head_t;
+
+  typedef struct packed {
+    desc_t                   desc;
+    logic [ROUND_BITS_W-1:0] round_bits;
+  } job_head_t;
+
+  typedef struct packed {
+    logic [7:0]            id;
+    logic [NUM_GROUPS-1:0] tiles;
+    logic [3:0]            icsu;
+    logic [31:0]           cycles;
+  } seq_head_t;
+
+  // Each reader takes part of an entry
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ext_head_t ext_head_of(scan_ctx_t slot);
+    ext_head_t head;
+    head.shift       = slot.desc.icsu[ICSU_S];
+    head.last_round  = slot.last_round;
+    head.last_chunk  = slot.last_chunk;
+    head.last_bits   = slot.last_bits;
+    head.last_room   = ROOM_W'(CHUNK_BITS_W'(WORD_BITS) - slot.last_bits);
+    head.last_planes = slot.last_planes;
+    head.all         = slot.all;
+    head.mask        = slot.mask;
+    head.split       = slot.split;
+    head.joined      = slot.joined;
+    head.offset      = slot.offset;
+    return head;
+  endfunction
+
+  function automatic job_head_t job_head_of(scan_ctx_t slot);
+    return '{desc: slot.desc, round_bits: slot.round_bits};
+  endfunction
+
+  // The sequencer also takes the tiles of its SCAN with the entry. The
+  // tables hold still while the queue holds an entry.
+  logic [NUM_GROUPS-1:0] entry_any;
+  logic                  bcast_any;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      entry_any[group] = |entry[group];
+    end
+  end
+
+  assign bcast_any = |bcast;
+
+  function automatic seq_head_t seq_head_of(scan_ctx_t slot);
+    seq_head_t head;
+    head.id     = slot.desc.id;
+    head.icsu   = slot.desc.icsu;
+    head.cycles = slot.desc.cycles;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      if (slot.desc.id == SCAN_ID_ALL || slot.desc.id == 8'(group + 1)) begin
+        head.tiles[group] = entry_any[group];
+      end else begin
+        head.tiles[group] = slot.desc.id == SCAN_ID_BCAST && regs.group_set[group] && bcast_any;
+      end
+    end
+    return head;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic      [CTX_PTR_W:0] ext_ptr_next;
+  logic      [CTX_PTR_W:0] job_ptr_next;
+  logic      [CTX_PTR_W:0] job_done_ptr_next;
+  logic      [CTX_PTR_W:0] seq_ptr_next;
+  logic                    ext_valid_q;
+  logic                    job_pending_q;
+  logic                    seq_entry_q;
+  logic                    seq_job_done_q;
+  logic                    seq_behind_ext_q;
+  ext_head_t               ext_stay;
+  ext_head_t               ext_move;
+  job_head_t               job_stay;
+  job_head_t               job_move;
+  seq_head_t               seq_stay;
+  seq_head_t               seq_move;
+  ext_head_t               ext_head_q;
+  job_head_t               job_head_q;
+  seq_head_t               seq_head_q;
+
+  assign ext_ptr_next = ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
+  assign job_ptr_next = job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
+  assign job_done_ptr_next = job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
+  assign seq_ptr_next = seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
+
+  assign ext_stay = ext_head_of(ctx_q[ext_ptr_q[CTX_PTR_W-1:0]]);
+  assign ext_move = ext_head_of(ctx_q[CTX_PTR_W'(ext_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+  assign job_stay = job_head_of(ctx_q[job_ptr_q[CTX_PTR_W-1:0]]);
+  assign job_move = job_head_of(ctx_q[CTX_PTR_W'(job_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+  assign seq_stay = seq_head_of(ctx_q[seq_ptr_q[CTX_PTR_W-1:0]]);
+  assign seq_move = seq_head_of(ctx_q[CTX_PTR_W'(seq_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+
+  always_ff @(posedge core_clk) begin
+    ext_head_q <= ext_done ? ext_move : ext_stay;
+    job_head_q <= job_load || job_skip ? job_move : job_stay;
+    seq_head_q <= seq_done ? seq_move : seq_stay;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ext_valid_q      <= 1'b0;
+      job_pending_q    <= 1'b0;
+      seq_entry_q      <= 1'b0;
+      seq_job_done_q   <= 1'b0;
+      seq_behind_ext_q <= 1'b0;
+    end else begin
+      ext_valid_q      <= ext_ptr_next != wr_ptr_q;
+      job_pending_q    <= job_ptr_next != wr_ptr_q;
+      seq_entry_q      <= seq_ptr_next != wr_ptr_q;
+      seq_job_done_q   <= seq_ptr_next != job_done_ptr_next;
+      seq_behind_ext_q <= ext_ptr_next != seq_ptr_next;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------
-  logic [ CTX_PTR_W-1:0] job_idx;
   logic [ NUM_CHANS-1:0] job_sel;
   logic [NUM_GROUPS-1:0] job_tiles;
   job_t                  job_q;
@@ -246,15 +444,14 @@ module ppr_scan_dist
   // collector only once its capture is acknowledged, and never when the
   // capture times out, so the collector writes no payload for an abandoned
   // SCAN.
-  assign job_idx = job_ptr_q[CTX_PTR_W-1:0];
-  assign job_gated = CFG.has_capture && ctx_q[job_idx].desc.icsu[ICSU_C]
+  assign job_gated = CFG.has_capture && job_head_q.desc.icsu[ICSU_C]
       && !(job_ptr_q == seq_ptr_q && capture_ok);
-  assign job_skip  = CFG.has_capture && job_ptr_q != wr_ptr_q && job_ptr_q == seq_ptr_q
+  assign job_skip  = CFG.has_capture && job_pending_q && job_ptr_q == seq_ptr_q
       && capture_abandoned && !job_valid_q;
-  assign job_load = job_ptr_q != wr_ptr_q && (!job_valid_q || job_ready) && !job_gated;
+  assign job_load = job_pending_q && (!job_valid_q || job_ready) && !job_gated;
 
   ppr_scan_select u_job_select (
-      .id       (ctx_q[job_idx].desc.id),
+      .id       (job_head_q.desc.id),
       .entry    (entry),
       .bcast    (bcast),
       .group_set(regs.group_set),
@@ -274,10 +471,10 @@ module ppr_scan_dist
 
   always_ff @(posedge core_clk) begin
     if (job_load) begin
-      job_q.desc       <= ctx_q[job_idx].desc;
+      job_q.desc       <= job_head_q.desc;
       job_q.sel        <= job_sel;
       job_q.ilv        <= regs.ilv;
-      job_q.round_bits <= ctx_q[job_idx].round_bits;
+      job_q.round_bits <= job_head_q.round_bits;
     end
   end
 
@@ -287,7 +484,6 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
-  logic [     CTX_PTR_W-1:0] ext_idx;
   logic                      round_valid;
   logic                      round_ready;
   logic [MAX_ROUND_BITS-1:0] round_data;
@@ -312,24 +508,24 @@ module ppr_scan_dist
   logic                      expand_idle;
   logic                      extract_ready;
 
-  assign ext_idx       = ext_ptr_q[CTX_PTR_W-1:0];
   assign payload_ready = extract_ready && active_q;
 
   ppr_scan_extract u_extract (
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
       .ilv             (regs.ilv),
-      .scan_valid      (ext_ptr_q != wr_ptr_q),
-      .scan_shift      (ctx_q[ext_idx].desc.icsu[ICSU_S]),
-      .scan_rounds     (ctx_q[ext_idx].rounds),
-      .scan_last_chunk (ctx_q[ext_idx].last_chunk),
-      .scan_last_bits  (ctx_q[ext_idx].last_bits),
-      .scan_last_planes(ctx_q[ext_idx].last_planes),
-      .scan_all        (ctx_q[ext_idx].all),
-      .scan_mask       (ctx_q[ext_idx].mask),
-      .scan_split      (ctx_q[ext_idx].split),
-      .scan_joined     (ctx_q[ext_idx].joined),
-      .scan_offset     (ctx_q[ext_idx].offset),
+      .scan_valid      (ext_valid_q),
+      .scan_shift      (ext_head_q.shift),
+      .scan_last_round (ext_head_q.last_round),
+      .scan_last_chunk (ext_head_q.last_chunk),
+      .scan_last_bits  (ext_head_q.last_bits),
+      .scan_last_room  (ext_head_q.last_room),
+      .scan_last_planes(ext_head_q.last_planes),
+      .scan_all        (ext_head_q.all),
+      .scan_mask       (ext_head_q.mask),
+      .scan_split      (ext_head_q.split),
+      .scan_joined     (ext_head_q.joined),
+      .scan_offset     (ext_head_q.offset),
       .scan_done       (ext_done),
       .payload_valid   (payload_valid && active_q),
       .payload         (payload),
@@ -392,19 +588,16 @@ module ppr_scan_dist
   // ---------------------------------------------------------------------------
   // Shift sequencer
   // ---------------------------------------------------------------------------
-  logic [CTX_PTR_W-1:0] seq_idx;
-  logic                 seq_valid;
-  logic                 seq_job_done;
-  logic                 shift_idle;
+  logic seq_valid;
+  logic seq_job_done;
+  logic shift_idle;
 
   // A SCAN without shifts waits until the extractor has passed it, so the
   // sequencer never frees an entry that the extractor still reads. A SCAN
   // with a capture controller run may start before its job has left.
-  assign seq_idx = seq_ptr_q[CTX_PTR_W-1:0];
-  assign seq_job_done = seq_ptr_q != job_done_ptr_q;
-  assign seq_valid = seq_ptr_q != wr_ptr_q
-      && (seq_job_done || (CFG.has_capture && ctx_q[seq_idx].desc.icsu[ICSU_C]))
-      && (ctx_q[seq_idx].desc.icsu[ICSU_S] || ext_ptr_q != seq_ptr_q);
+  assign seq_job_done = seq_job_done_q;
+  assign seq_valid = seq_entry_q && (seq_job_done || (CFG.has_capture && seq_head_q.icsu[ICSU_C]))
+      && (seq_head_q.icsu[ICSU_S] || seq_behind_ext_q);
 
   ppr_scan_shift #(
       .CFG       (CFG),
@@ -427,11 +620,12 @@ module ppr_scan_dist
       .vec_last         (net_last),
       .vec_pop          (vec_pop),
       .scan_valid       (seq_valid),
-      .scan_id          (ctx_q[seq_idx].desc.id),
-      .scan_capture     (ctx_q[seq_idx].desc.icsu[ICSU_C]),
-      .scan_shift       (ctx_q[seq_idx].desc.icsu[ICSU_S]),
-      .scan_update      (ctx_q[seq_idx].desc.icsu[ICSU_U]),
-      .scan_cycles      (ctx_q[seq_idx].desc.cycles),
+      .scan_id          (seq_head_q.id),
+      .scan_tiles       (seq_head_q.tiles),
+      .scan_capture     (seq_head_q.icsu[ICSU_C]),
+      .scan_shift       (seq_head_q.icsu[ICSU_S]),
+      .scan_update      (seq_head_q.icsu[ICSU_U]),
+      .scan_cycles      (seq_head_q.cycles),
       .scan_job_done    (seq_job_done),
       .scan_done        (seq_done),
       .capture_ok       (capture_ok),
@@ -460,7 +654,9 @@ module ppr_scan_dist
     if (!core_rst_n) begin
       scan_idle_q <= 1'b0;
     end else begin
-      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !chsel_valid && !ctrl_busy && !job_valid_q
+      scan_idle_q <= wr_ptr_q == seq_ptr_q && !accept && !stage_valid_q && !chsel_valid
+          && !chsel_valid_q && !ctrl_busy
+          && !job_valid_q
           && extract_idle && plane_idle && expand_idle && shift_idle && collect_idle;
     end
   end
@@ -535,11 +731,11 @@ module ppr_scan_dist
 
   a_no_change_in_flight :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      ctx_count != '0 |-> !chsel_valid && regs === regs_before_q);
+      ctx_count != '0 || stage_valid_q |-> !chsel_valid && !chsel_valid_q && regs === regs_before_q);
 
   a_job_skip_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && ctx_q[job_idx].desc.icsu[ICSU_C]);
+      job_skip |-> !job_load && job_ptr_q == job_done_ptr_q && job_head_q.desc.icsu[ICSU_C]);
 
   // The executor takes the abandon before the engine can report idle
   a_abandon_before_idle :
@@ -550,9 +746,28 @@ module ppr_scan_dist
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       capture_done |-> ctx_count != '0 && !scan_idle);
 
+  // The tiles taken with the sequencer's entry are those of its SCAN ID
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ NUM_CHANS-1:0] check_seq_sel;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_GROUPS-1:0] check_seq_tiles;
+
+  ppr_scan_select u_check_seq_select (
+      .id       (seq_head_q.id),
+      .entry    (entry),
+      .bcast    (bcast),
+      .group_set(regs.group_set),
+      .sel      (check_seq_sel),
+      .tiles    (check_seq_tiles)
+  );
+
+  a_seq_tiles :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      seq_entry_q |-> seq_head_q.tiles == check_seq_tiles);
+
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      job_load && ctx_q[job_idx].desc.icsu[ICSU_S] |-> job_tiles != '0);
+      job_load && job_head_q.desc.icsu[ICSU_S] |-> job_tiles != '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -99,13 +99,12 @@ module ppr_scan_plane
   // Slot of each channel of a group in the packed vector
   always_comb begin
     for (int unsigned chan = 0; chan < GROUP_CHANS; chan++) begin
-      slot_d[chan] = '0;
-      for (int unsigned lower = 0; lower < chan; lower++) begin
-        slot_d[chan] += SLOT_W'(round_mask[lower]);
-      end
+      slot_d[chan] = SLOT_W'($countones(round_mask & GROUP_CHANS'((1 << chan) - 1)));
     end
   end
 
+  // Every issue moves the round down by one bit, so the next plane always
+  // sits at bit j * I of slot j and no select follows the plane count.
   always_ff @(posedge core_clk) begin
     if (load) begin
       round_q    <= round_data;
@@ -115,12 +114,18 @@ module ppr_scan_plane
       split_q    <= round_split;
       mask_sel_q <= round_mask;
       slot_q     <= slot_d;
+    end else if (issue) begin
+      round_q <= round_q >> 1;
     end
     if ((load && round_joined) || (load_sub && round_sub == SUB_EXPECTED)) begin
       expected_q <= round_joined ? joined_expected : round_data[SUB_BITS-1:0];
+    end else if (issue) begin
+      expected_q <= expected_q >> 1;
     end
     if ((load && round_joined) || (load_sub && round_sub == SUB_MASK)) begin
       mask_q <= round_joined ? joined_mask : round_data[SUB_BITS-1:0];
+    end else if (issue) begin
+      mask_q <= mask_q >> 1;
     end
   end
 
@@ -153,7 +158,7 @@ module ppr_scan_plane
   // ---------------------------------------------------------------------------
   // Plane select
   // ---------------------------------------------------------------------------
-  // Bit t of slot j sits at round bit j * I + t, wired for each I.
+  // The plane in turn of slot j sits at round bit j * I, wired for each I.
   logic [  NUM_CHANS-1:0] packed_bits;
   logic [GROUP_CHANS-1:0] low_slots;
   logic [GROUP_CHANS-1:0] group_bits;
@@ -162,9 +167,9 @@ module ppr_scan_plane
     for (int unsigned slot = 0; slot < NUM_CHANS; slot++) begin
       unique case (ilv)
         2'd0: packed_bits[slot] = round_q[slot];
-        2'd1: packed_bits[slot] = round_q[2*slot+int'(plane_q[0])];
-        2'd2: packed_bits[slot] = round_q[4*slot+int'(plane_q[1:0])];
-        default: packed_bits[slot] = round_q[8*slot+int'(plane_q[2:0])];
+        2'd1: packed_bits[slot] = round_q[2*slot];
+        2'd2: packed_bits[slot] = round_q[4*slot];
+        default: packed_bits[slot] = round_q[8*slot];
       endcase
     end
   end
@@ -193,16 +198,16 @@ module ppr_scan_plane
           mask_slots[slot]     = mask_q[slot];
         end
         2'd1: begin
-          expected_slots[slot] = expected_q[2*slot+int'(plane_q[0])];
-          mask_slots[slot]     = mask_q[2*slot+int'(plane_q[0])];
+          expected_slots[slot] = expected_q[2*slot];
+          mask_slots[slot]     = mask_q[2*slot];
         end
         2'd2: begin
-          expected_slots[slot] = expected_q[4*slot+int'(plane_q[1:0])];
-          mask_slots[slot]     = mask_q[4*slot+int'(plane_q[1:0])];
+          expected_slots[slot] = expected_q[4*slot];
+          mask_slots[slot]     = mask_q[4*slot];
         end
         default: begin
-          expected_slots[slot] = expected_q[8*slot+int'(plane_q[2:0])];
-          mask_slots[slot]     = mask_q[8*slot+int'(plane_q[2:0])];
+          expected_slots[slot] = expected_q[8*slot];
+          mask_slots[slot]     = mask_q[8*slot];
         end
       endcase
     end
@@ -213,30 +218,13 @@ module ppr_scan_plane
   end
 
   // ---------------------------------------------------------------------------
-  // Output register
+  // Output
   // ---------------------------------------------------------------------------
-  logic                 vec_valid_q;
-  logic [NUM_CHANS-1:0] vec_data_q;
-  logic                 vec_bypass_q;
-  logic                 vec_last_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      vec_valid_q  <= 1'b0;
-      vec_bypass_q <= 1'b0;
-      vec_last_q   <= 1'b0;
-    end else begin
-      vec_valid_q  <= issue;
-      vec_bypass_q <= issue && !all_q;
-      vec_last_q   <= issue && last_q && final_plane;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (issue) begin
-      vec_data_q <= all_q ? packed_bits : {NUM_GROUPS{group_bits}};
-    end
-  end
+  // The plane select feeds the first register stage of the expand network.
+  assign vec_valid  = issue;
+  assign vec_data   = all_q ? packed_bits : {NUM_GROUPS{group_bits}};
+  assign vec_bypass = issue && !all_q;
+  assign vec_last   = issue && last_q && final_plane;
 
   // ---------------------------------------------------------------------------
   // Compare FIFO
@@ -268,12 +256,7 @@ module ppr_scan_plane
   assign pop_expected = cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
   assign pop_mask = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
 
-  assign vec_valid = vec_valid_q;
-  assign vec_data = vec_data_q;
-  assign vec_bypass = vec_bypass_q;
-  assign vec_last = vec_last_q;
-
-  assign idle = !full_q && !vec_valid_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
+  assign idle = !full_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -37,14 +37,15 @@ module ppr_scan_shift_sequencer
     output logic                 drain,
 
     // SCAN at the head of the queue, its job accepted
-    input  logic        scan_valid,
-    input  logic [ 7:0] scan_id,
-    input  logic        scan_capture,
-    input  logic        scan_shift,
-    input  logic        scan_update,
-    input  logic [31:0] scan_cycles,
-    input  logic        scan_job_done,
-    output logic        scan_done,
+    input  logic                  scan_valid,
+    input  logic [           7:0] scan_id,
+    input  logic [NUM_GROUPS-1:0] scan_tiles,
+    input  logic                  scan_capture,
+    input  logic                  scan_shift,
+    input  logic                  scan_update,
+    input  logic [          31:0] scan_cycles,
+    input  logic                  scan_job_done,
+    output logic                  scan_done,
 
     // Capture state for the outcome report
     output logic                  plan_tick,
@@ -117,13 +118,16 @@ module ppr_scan_shift_sequencer
   logic       [   SHIFT_W-1:0] shifts_q;
   logic       [   SHIFT_W-1:0] shifts_d;
   logic       [   SHIFT_W-1:0] shifts_now;
+  logic       [   SHIFT_W-1:0] shifts_less;
+  logic                        shifts_one;
+  logic       [   SHIFT_W-1:0] cycles_less;
+  logic       [   SHIFT_W-1:0] held_less;
   logic                        upd_owed_q;
   logic                        upd_owed_d;
   logic       [NUM_GROUPS-1:0] upd_tiles_q;
   logic       [NUM_GROUPS-1:0] upd_tiles_d;
   logic                        start;
   logic                        done;
-  logic       [ NUM_CHANS-1:0] cur_sel;
   logic       [NUM_GROUPS-1:0] cur_tiles;
 
   // Capture handshakes
@@ -158,17 +162,14 @@ module ppr_scan_shift_sequencer
   logic       [NUM_GROUPS-1:0] se_low_d;
   logic       [NUM_GROUPS-1:0] upd_d;
 
-  ppr_scan_select u_cur_select (
-      .id       (scan_id),
-      .entry    (entry),
-      .bcast    (bcast),
-      .group_set(group_set),
-      .sel      (cur_sel),
-      .tiles    (cur_tiles)
-  );
-
+  // The tiles of the SCAN come with its queue entry
+  assign cur_tiles   = scan_tiles;
   assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
   assign cap_missing = cur_tiles & ~cap_acked;
+
+  // Both counts less one are formed ahead of the start decision
+  assign cycles_less = SHIFT_W'(scan_cycles) - 1'b1;
+  assign held_less   = shifts_q - 1'b1;
 
   always_comb begin
     // An update alone waits out an update already owed, to keep the two apart
@@ -177,9 +178,13 @@ module ppr_scan_shift_sequencer
     state_now = state_q;
     settle_now = settle_q;
     shifts_now = shifts_q;
+    shifts_less = held_less;
+    shifts_one = shifts_q == SHIFT_W'(1);
     if (start) begin
-      settle_now = '0;
-      shifts_now = SHIFT_W'(scan_cycles);
+      settle_now  = '0;
+      shifts_now  = SHIFT_W'(scan_cycles);
+      shifts_less = cycles_less;
+      shifts_one  = scan_cycles == 32'd1;
       if (scan_capture) begin
         state_now = SEQ_LOW;
       end else if (scan_shift) begin
@@ -293,8 +298,8 @@ module ppr_scan_shift_sequencer
         se_low_d = plan_se_low_q & ~cur_tiles;
         if (!upd_owed_q && fifo_count != '0 && scan_job_done) begin
           shift_d  = 1'b1;
-          shifts_d = shifts_now - 1'b1;
-          if (shifts_now == SHIFT_W'(1)) begin
+          shifts_d = shifts_less;
+          if (shifts_one) begin
             last_d  = 1'b1;
             done    = 1'b1;
             state_d = SEQ_IDLE;
@@ -560,7 +565,7 @@ module ppr_scan_shift_sequencer
 
   a_scan_selects :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      start && (scan_capture || scan_shift) |-> cur_sel != '0);
+      start && (scan_capture || scan_shift) |-> cur_tiles != '0);
 
   a_capture_build :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -3,7 +3,7 @@
 // =============================================================================
 module tb;
 
-  localparam int unsigned BENCHES = 10;
+  localparam int unsigned BENCHES = 11;
   localparam int unsigned CYCLES = 12000;
   localparam int unsigned MIN_CHECKS = 3000;
   localparam int unsigned WATCHDOG_CYCLES = CYCLES + 1000;
@@ -116,6 +116,17 @@ module tb;
       .checks(checks[8]),
       .errors(errors[8])
   );
+  tb_ram_1r1w_bench #(
+      .DEPTH (128),
+      .WIDTH (512),
+      .CYCLES(CYCLES),
+      .BYPASS(1'b0)
+  ) u_1r1w_128x512_direct (
+      .clk   (clk),
+      .done  (done[9]),
+      .checks(checks[9]),
+      .errors(errors[9])
+  );
 
   // A deskew lane FIFO bank, under the flop limit but placed on macros
   tb_ram_1r1w_bench #(
@@ -125,9 +136,9 @@ module tb;
       .CYCLES(CYCLES)
   ) u_1r1w_48x77_macros (
       .clk   (clk),
-      .done  (done[9]),
-      .checks(checks[9]),
-      .errors(errors[9])
+      .done  (done[10]),
+      .checks(checks[10]),
+      .errors(errors[10])
   );
 
   initial begin
@@ -141,6 +152,7 @@ module tb;
         "1r1w 96x74",
         "1r1w 64x74",
         "1r1w 32x40",
+        "1r1w 128x512 without bypass",
         "1r1w 48x77 on macros"
     };
   end
@@ -155,7 +167,7 @@ module tb;
   // the macro path
   always @(posedge clk) begin
     cycle++;
-    if (u_1r1w_48x77_macros.u_dut.g_macros.bypass && u_1r1w_48x77_macros.rd_en) begin
+    if (u_1r1w_48x77_macros.u_dut.g_macros.g_bypass.bypass && u_1r1w_48x77_macros.rd_en) begin
       macro_bypasses++;
     end
     if (cycle > WATCHDOG_CYCLES) begin
