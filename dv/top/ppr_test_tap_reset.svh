@@ -157,7 +157,9 @@ class ppr_test_trst_bonded extends ppr_test_tap_base;
   task shift_until_reset(output realtime t_seen);
     ppr_tb_jtag jtag = env.jtag[0];
     bit         seen;
-    t_seen = -1.0ns;
+    // A write to an output argument after a delay is refused by Verilator, so
+    // the watch writes a local
+    realtime    t_fall = -1.0ns;
     jtag.select(IR_GROUP);
     jtag.clock_tms(1'b1);
     jtag.clock_tms(1'b0);
@@ -172,7 +174,7 @@ class ppr_test_trst_bonded extends ppr_test_tap_base;
         fork
           begin
             wait (vif.tdo_en[0] !== 1'b1);
-            t_seen = $realtime;
+            t_fall = $realtime;
           end
         join_none
       vif.tms[0] = 1'b0;
@@ -183,6 +185,7 @@ class ppr_test_trst_bonded extends ppr_test_tap_base;
       vif.tck[0] = 1'b0;
     end
     disable fork;
+    t_seen = t_fall;
     if (seen && t_seen < 0.0) t_seen = $realtime;
     jtag.state = JTAG_RESET;
     jtag.ir    = IR_IDCODE;
