@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi formal openocd synth tools-check all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi coverage formal openocd synth tools-check all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -112,6 +112,18 @@ synth:
 # -----------------------------------------------------------------------------
 formal:
 	@formal/run_formal $(BUILD)/formal
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage under Verilator (outside CI)
+# -----------------------------------------------------------------------------
+# Top-level runs as NAME/SEED of a line of the test list, or all
+COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
+COV_TOP     ?= one_lane_e2e/1 forward_latency/2 one_lane_e2e/4 crc_last_frame/2 \
+               capture_trains/1 bcast_compare/1 raw_count/1 tap_idcode/1 random_traffic/1
+COV_TOP_LEAN ?= one_lane_e2e/1
+coverage:
+	@DPI_SRC="$(DPI_SRC)" dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
+	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)"
 
 # -----------------------------------------------------------------------------
 # Protocol models (outside CI)
