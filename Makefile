@@ -121,8 +121,8 @@ COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
 COV_TOP     ?= one_lane_e2e/1 forward_latency/2 one_lane_e2e/4 crc_last_frame/2 \
                capture_trains/1 bcast_compare/1 raw_count/1 tap_idcode/1 random_traffic/1
 COV_TOP_LEAN ?= one_lane_e2e/1
-coverage:
-	@DPI_SRC="$(DPI_SRC)" dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
+coverage: $(DPI_LIB).so
+	@dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
 	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)"
 
 # -----------------------------------------------------------------------------
