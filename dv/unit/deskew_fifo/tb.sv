@@ -145,9 +145,9 @@ module tb;
       end
       held_writes += 32'(dut.hold);
       double_reads += 32'(dut.reads == 2'd2);
-      late_reads += 32'(dut.g_bank[0].rd_en && dut.g_bank[0].u_ram.g_macros.bypass);
+      late_reads += 32'(dut.g_bank[0].rd_en && dut.g_bank[0].u_ram.g_macros.g_bypass.bypass);
       if (32'(dut.ram_count_q) > ram_peak) ram_peak = 32'(dut.ram_count_q);
-      late_reads += 32'(dut.g_bank[1].rd_en && dut.g_bank[1].u_ram.g_macros.bypass);
+      late_reads += 32'(dut.g_bank[1].rd_en && dut.g_bank[1].u_ram.g_macros.g_bypass.bypass);
 
       // Next cycle
       pop = 2'd0;
