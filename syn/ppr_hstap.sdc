@@ -95,6 +95,10 @@ set_false_path -from [get_ports {core_rst_n rx_rst_n* func_rst_n*}]
 # The register file's core side takes trst_n through a reset synchronizer
 set_false_path -from [get_ports trst_n] -to [get_clocks $core_clocks]
 
+# trst_n turns tdo_en off asynchronously, as it resets the TAP, and its
+# release reaches the pad enable only through the falling-edge flop
+set_false_path -from [get_ports trst_n] -to [get_ports tdo_en]
+
 # Reset nets have no buffer tree before placement, so only data pins are timed until then
 set_false_path -to [all_registers -async_pins]
 
