@@ -28,11 +28,13 @@ The features below are built and exercised by the tests that `make test` runs.
 * Lane receive on four lanes: block lock with bit slip, the x^58 + x^39 + 1
   descrambler, block decode with code errors, and an elastic buffer into the core
   clock that deletes and inserts IDLE blocks only and marks each deletion and
-  insertion.
+  insertion. The buffer carries one form of each block, the descrambled block
+  with its class, and the columns are picked after it.
 * Deskew in x1, x2 and x4: alignment on BOND sets with up to 64 blocks of skew
   and a lane map from their LANE fields, IDLE removed as whole sets by the
   elastic buffers' marks, XOFF, XON and CLEAR taken as all-lane sets, loss of
-  alignment with an ERROR word on TX, BOND sets passed on as BOND tokens.
+  alignment with an ERROR word on TX, BOND sets passed on as BOND tokens. The
+  lane FIFOs sit on the PDK's register file macros behind the RAM wrapper.
 * Framer with two parallel CRC-32 engines (a word can close two packets) and
   every framing error of the specification.
 * Command control: CONFIG enumeration, TARGET selection honoured for a packet
@@ -41,7 +43,8 @@ The features below are built and exercised by the tests that `make test` runs.
   checked against the layout in force at execution, error hold with FAIL and
   CLEAR markers, one ERROR word per entry into error hold (RX buffer overflow
   included), RESET of type TMS and TRST, RAW, and the register apply grant at
-  record boundaries with the scan engine empty. A deselected device holds XOFF
+  record boundaries with the scan engine empty. A RESET of type TRST resets the
+  test registers before the record behind it starts. A deselected device holds XOFF
   only for records that still owe a response, so the TARGET that deselects it
   sends no XOFF of its own.
 * RX buffer of 32 KiB with records packed at column granularity, reclaim of
@@ -50,7 +53,8 @@ The features below are built and exercised by the tests that `make test` runs.
 * Scan distribution for the bridge, groups 1 to 32, all groups (0xFF) and
   broadcast (0xFE): round extraction, interleave 1, 2, 4 and 8, round size
   padding, a butterfly expand network, shift FIFOs, exact Cycle-Count shifts
-  with gated channel clocks, capture and update.
+  with gated channel clocks, capture and update. The clock gates are the PDK's
+  integrated clock gate cell behind the clock gate wrapper.
 * Capture controllers (default build), one per tile in its functional clock:
   a glitch-free switch of the tile's channel clocks to the functional clock,
   trains of one to four pulses at the programmed spacing, a four-phase handshake
@@ -100,19 +104,23 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
-| Largest gap between IDLE blocks on a device's output, ring | at most 4,096 blocks | 2,040 blocks | `make test` (top: forward_latency) |
-| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | at most 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
-| The same with every device 200 ppm slower than the one before it | at most 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
+| Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 2,040 blocks | `make test` (top: forward_latency) |
+| The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 2,056, 2,056 and 3,403 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
+| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
+| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the synthesis layout estimate misses the 1.667 ns clocks by 31 ps and names no clock, 447,265 cells, 124,479 registers | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | missed by 217 ps with ideal clocks (+21 ps with clock trees), scan_clk by 26 ps, 402,074 cells, 113,864 registers | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | core_clk met by the layout estimate, which misses the scan clock by 57 ps and TCK by 111 ps, 317,749 cells, 82,976 registers, 73,463 um2 | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -1,171 ps, scan_clk +392 ps, rx_clk -162 ps (lane 2, the others +365 to +478 ps), func_clk +232 ps, tck +8,519 ps | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -866 ps, scan_clk +391 ps, rx_clk +104 ps, tck +8,718 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -481 ps, scan_clk +389 ps, rx_clk -125 ps (lane 0, the others -72 to +223 ps), tck +9,103 ps | `make synth` |
 | Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 32 killed, 2 proved equivalent, 1 waived (see Known issues), m033 and m034 from runs of their rows alone | `make mutants` |
 
-The synthesis figures are of the RTL before the pipelining of the failing
-paths, with only data pins timed, as before placement. The largest consumers of
+The lean synthesis figures are of the RTL after the pipelining of the command,
+framer, RX buffer, forwarder, transmitter, deskew and scan paths and the move of
+the deskew lane FIFOs to macros, with only data pins timed, as before placement.
+The default build rows and the consumers below are of the RTL before that work,
+because the synthesis of the default build after it had not finished. The largest consumers of
 the default build are the four deskew FIFOs (94,671 cells, 32,148 registers),
 whose eight flop RAM banks behind the RAM wrapper take 82,645 cells and 30,184
 registers, the SCANR packer (33,281 cells, 9,051 registers), the compress
@@ -126,8 +134,18 @@ ports and is inferred by the testbench.
 
 The features and checks below are not built or not run.
 
-* Line and branch coverage, formal proofs and place and route (`make pnr`), and
-  an equivalence proof of a netlist.
+* Place and route (`make pnr`), an equivalence proof of a netlist and a
+  gate-level test.
+* Formal proofs of the shift sequencer, of the rule that a packet whose CRC
+  fails fires no Update or Capture, of the forwarder and of the deskew lane
+  FIFO. The async FIFO, the clock mux and the TAP controller are proved
+  (`make formal`).
+* Functional coverage bins, and mutant rows for every unit (the table holds 36
+  rows in ten units).
+* Coverage figures. `make coverage` builds and runs the testbenches under
+  Verilator, but no full run of it has finished, so no line or branch figure is
+  given.
+* A result of the random sweep of `make regress` on the final RTL.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
@@ -136,20 +154,14 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* Timing at the ASAP7 slow corner is not met (see the table above). Before
-  repair, the worst paths run from the scan collector's sample FIFO read
-  pointer into the RAM wrapper's read row, bypass compare and the collector's
-  head flag (-1,171 ps, of which 1.8 ns lie on two gates that repair has not
-  sized yet), from the RX buffer's read side into its write space (-547 ps),
-  through the transmit loop countdown (-331 ps), from the framer into the
-  ingress field checks (-328 ps), through the compress network setup (-229 ps)
-  and the command layout multiply (-188 ps). The layout estimate still times
-  the enable of each tile's clock mux into the tile clock gate as data against
-  the functional clock, although the constraints declare both clocks of the mux
-  output, because the clock gate is a black box without a timing model.
-* The deskew FIFOs are built from flops (eight banks of 48 x 77 bits), about a
-  quarter of the registers of the block, and the elastic buffers carry the
-  descrambled block for RAW mode. Both need a register file macro before layout.
+* Timing at the ASAP7 slow corner is not met (see the table above). The
+  pipelining of this round brought the lean build's core clock from -866 ps to
+  -481 ps before repair, and the layout estimate then meets it but misses the
+  scan clock by 57 ps and TCK by 111 ps. The default build was not synthesized
+  again after that work. The paths left at the last path report run from the
+  scan collector's sample FIFO read side into the RAM wrapper, through the
+  ingress field check and the RX buffer write and read windows, through the
+  response CRC of the transmitter and through the lane alignment offset.
 * One mutant is waived (m040). Its reset-started proof ends without an
   answer.
 * With every hop of an x4 ring deleting 200 ppm (idle_rate seed 2), the third
@@ -185,15 +197,16 @@ counted apart (see `dv/known_failures`).
 | `make lint`         | Verilator -Wall and slang on the default and lean builds |
 | `make test`         | every unit testbench, the top-level tests on both builds and the OpenOCD walk, on fixed seeds |
 | `make top-NAME`     | one top-level test (`SEED=n`, `LEAN=1`, `ARGS="+RING=1 ..."`) |
-| `make regress`      | the long seeds kept out of `make test` (outside CI) |
 | `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
-| `make regress`      | the random_traffic runs of `dv/top/regress_seeds`, longer and over more seeds and settings than CI (outside CI, `JOBS=n`) |
+| `make regress`      | the long seeds kept out of `make test` and the random_traffic runs of `dv/top/regress_seeds`, over more seeds and settings (outside CI, `JOBS=n`) |
+| `make formal`       | the SymbiYosys proofs of `formal/` (in CI, under a minute) |
+| `make coverage`     | line and branch coverage of the RTL under Verilator, per unit and build (outside CI) |
 
-CI runs `bash .ci/run`, which installs its packages, calls `make lint` and `make
-elab`, and then runs `make mutants` and the test command `make test` side by
+CI runs `bash .ci/run`, which installs its packages, calls `make lint`, `make
+elab` and `make formal`, and then runs `make mutants` and the test command `make test` side by
 side in one pool of simulator slots, one slot a core. A waiting test takes a free
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
@@ -207,7 +220,11 @@ The machine was shared during these runs, with a load average of 14 to 83 on its
 eight cores, so the two cores gave the run about 60% of their time. The table of
 the earlier run on eight cores gave the same jobs 1.5 to 7 times these
 processor seconds. The simulator starts one thread per core that it may use.
-Each ring and four-lane run holds about 2.2 GB.
+Each ring and four-lane run holds about 2.2 GB. These two-core figures were
+measured before the top-level tests of RAW in x2 and the x4 ring, the TAP
+resets, counter saturation, IDLE rate, deselect and the broadened
+random_traffic lines joined `make test`, and were not measured again after
+them.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
@@ -225,6 +242,7 @@ The commands of the simulator and the synthesis tool are kept in
 | `dv/`       | unit testbenches, the top-level testbench, test inputs in `dv/tests/cases`, the mutant table |
 | `doc/`      | specification, verification plan, design review record, model report |
 | `syn/`      | timing constraints of the block |
+| `formal/`   | SymbiYosys proofs, each a harness and a job file |
 | `model/`    | Murphi models of the link protocol |
 | `sw/`       | register header |
 | `tools/`    | tool commands and versions |
