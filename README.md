@@ -110,17 +110,17 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the synthesis layout estimate misses the 1.667 ns clocks by 31 ps and names no clock, 447,265 cells, 124,479 registers | `make synth` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the layout estimate misses the 1.667 ns clocks by 102 ps and names no clock, 348,986 cells, 89,681 registers, 80,490 um2 | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns | core_clk met by the layout estimate, which misses the scan clock by 57 ps and TCK by 111 ps, 317,749 cells, 82,976 registers, 73,463 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -1,171 ps, scan_clk +392 ps, rx_clk -162 ps (lane 2, the others +365 to +478 ps), func_clk +232 ps, tck +8,519 ps | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -346 ps, scan_clk +392 ps, rx_clk +412 to +514 ps, tck +8,961 ps | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -481 ps, scan_clk +389 ps, rx_clk -125 ps (lane 0, the others -72 to +223 ps), tck +9,103 ps | `make synth` |
-| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 32 killed, 2 proved equivalent, 1 waived (see Known issues), m033 and m034 from runs of their rows alone | `make mutants` |
+| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 32 killed, 2 proved equivalent, 1 waived (see Known issues), from the local CI run of the final RTL, except m036, whose proof was run alone after its file list took in the clock gate cell | `make mutants` |
 
 The lean synthesis figures are of the RTL after the pipelining of the command,
 framer, RX buffer, forwarder, transmitter, deskew and scan paths and the move of
 the deskew lane FIFOs to macros, with only data pins timed, as before placement.
-The default build rows and the consumers below are of the RTL before that work,
-because the synthesis of the default build after it had not finished. The largest consumers of
+The default build rows come from the same RTL without the last scan commits.
+The consumers below are of the RTL before that work. The largest consumers of
 the default build are the four deskew FIFOs (94,671 cells, 32,148 registers),
 whose eight flop RAM banks behind the RAM wrapper take 82,645 cells and 30,184
 registers, the SCANR packer (33,281 cells, 9,051 registers), the compress
@@ -157,8 +157,9 @@ counted apart (see `dv/known_failures`).
 * Timing at the ASAP7 slow corner is not met (see the table above). The
   pipelining of this round brought the lean build's core clock from -866 ps to
   -481 ps before repair, and the layout estimate then meets it but misses the
-  scan clock by 57 ps and TCK by 111 ps. The default build was not synthesized
-  again after that work. The paths left at the last path report run from the
+  scan clock by 57 ps and TCK by 111 ps. The default build's core clock went
+  from -1,171 ps to -346 ps before repair, and its estimate still misses the
+  1.667 ns clocks by 102 ps. The paths left at the last path report run from the
   scan collector's sample FIFO read side into the RAM wrapper, through the
   ingress field check and the RX buffer write and read windows, through the
   response CRC of the transmitter and through the lane alignment offset.
