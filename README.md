@@ -119,8 +119,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 The lean synthesis figures are of the RTL after the pipelining of the command,
 framer, RX buffer, forwarder, transmitter, deskew and scan paths and the move of
 the deskew lane FIFOs to macros, with only data pins timed, as before placement.
-The default build rows come from the same RTL without the last scan commits.
-The consumers below are of the RTL before that work. The largest consumers of
+The default build rows come from the same run. The consumers below are of the
+RTL before that work. The largest consumers of
 the default build are the four deskew FIFOs (94,671 cells, 32,148 registers),
 whose eight flop RAM banks behind the RAM wrapper take 82,645 cells and 30,184
 registers, the SCANR packer (33,281 cells, 9,051 registers), the compress
