@@ -411,6 +411,10 @@ any other code              acted on (format error)         forwarded
 Acting on a TARGET means applying its selection change, and, when it names the
 device's own ID, writing a record so that TARGETR is returned in command order.
 A forwarded packet passes unchanged, with a bad CRC or an E column if it has one.
+The length limit of section 8.1 applies only to a packet that the device acts
+on. A forwarded packet passes whole up to its T whatever its length, so the next
+device and the ATE receive every column that was sent, and the device counts the
+framing error once in FORMAT_ERRORS.
 A forwarded packet that an accepted S ends without a T is closed on TX with an E
 column and a T column before that S. The transmitter has no spare capacity for
 the two columns, so the close can replace any of the packet's columns after its
@@ -748,8 +752,9 @@ Framing errors are found by the framer, and each counts once.
   everything up to its T, and that T is no further error.
 * A T column outside a packet is counted and ignored.
 * An E or P column inside a packet fails it.
-* A packet longer than 1,032 columns ends as failed at its 1,033rd column, and
-  the rest up to its T is dropped.
+* A packet longer than 1,032 columns that the device acts on ends as failed at
+  its 1,033rd column, and the rest up to its T is dropped. A forwarded packet
+  over the limit passes whole (section 5.2).
 * A CLEAR set, a loss of alignment and a lost block lock on lane 0 in x1 end an
   open packet as failed, without a T, ahead of the next word.
 
