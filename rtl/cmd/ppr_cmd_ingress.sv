@@ -26,7 +26,6 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   // Constants and types
   // ---------------------------------------------------------------------------
-  localparam int unsigned MAX_PACKET_COLS = 1032;
   localparam int unsigned COUNT_W = $clog2(WORD_COLS + 1);
   localparam int unsigned LEN_W = RECORD_COLS_W;
   localparam int unsigned GROUP_NUM_W = $clog2(NUM_GROUPS + 1);
@@ -115,7 +114,6 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   logic                     open_q;
   len_t                     body_q;
-  logic  [            10:0] span_q;
   logic  [    COL_BITS-1:8] s_col_q;
   logic  [    COL_BITS-1:0] col1_q;
   logic  [    COL_BITS-1:0] col2_q;
@@ -127,7 +125,8 @@ module ppr_cmd_ingress
   mask_t                    before_start;
   mask_t                    old_body;
   mask_t                    new_body;
-  mask_t                    old_span;
+  logic                     over;
+  mask_t                    before_over;
   logic                     end_old;
   logic                     end_new;
   logic                     good_new;
@@ -153,7 +152,12 @@ module ppr_cmd_ingress
   assign before_start = start ? mask_t'((1 << start_col) - 1) : '1;
   assign old_body     = (frm.valid && open_q) ? frm.body & before_start : '0;
   assign new_body     = start ? frm.body & ~before_start : '0;
-  assign old_span     = (frm.valid && open_q) ? frm.pkt & before_start : '0;
+
+  // The framer marks the 1,033rd column of the open packet and leaves the
+  // packet open, so a forwarded packet passes whole. The record of an acted-on
+  // packet ends there as failed.
+  assign over         = open_q && frm.valid && frm.over;
+  assign before_over  = over ? mask_t'((1 << frm.over_col) - 1) : '1;
 
   // The first end closes the open packet when it lies before the new S
   assign end_old      = open_q && frm.valid && frm.eop[0] && (!start || frm.eop_col[0] < start_col);
@@ -161,18 +165,9 @@ module ppr_cmd_ingress
   assign good_new     = end_old ? frm.eop_good[1] : frm.eop_good[0];
 
   // An abort without a CLEAR is a dropped packet after a loss of alignment,
-  // unless an S inside the packet or the length limit cut it, which fails it.
-  // The limit is compared for every column count of the word, and the count
-  // only picks the result.
-  logic [WORD_COLS:0] span_full;
-
-  always_comb begin
-    for (int k = 0; k <= WORD_COLS; k++) begin
-      span_full[k] = 32'(span_q) + 32'(k) >= MAX_PACKET_COLS;
-    end
-  end
-  assign drop_old  = open_q && frm.abort;
-  assign drop_fail = !restart && (start || span_full[ones(old_span)]);
+  // unless an S inside the packet cut it, which fails it.
+  assign drop_old     = open_q && frm.abort;
+  assign drop_fail    = !restart && start;
 
   // A CRC column in column 7 is marked as body until its T is seen, so an end
   // in column 0 takes one column off the length. Every length the word can give
@@ -206,7 +201,6 @@ module ppr_cmd_ingress
     if (!core_rst_n) begin
       open_q  <= 1'b0;
       body_q  <= '0;
-      span_q  <= '0;
       s_col_q <= '0;
       col1_q  <= '0;
       col2_q  <= '0;
@@ -216,7 +210,6 @@ module ppr_cmd_ingress
       end else if (start) begin
         open_q  <= 1'b1;
         body_q  <= new_len;
-        span_q  <= 11'(ones(frm.pkt & ~before_start));
         s_col_q <= new_s_col;
         col1_q  <= new_col1;
         col2_q  <= new_col2;
@@ -224,7 +217,6 @@ module ppr_cmd_ingress
         open_q <= 1'b0;
       end else if (open_q && frm.valid) begin
         body_q <= body_q + len_t'(ones(old_body));
-        span_q <= span_q + 11'(ones(old_span));
         col1_q <= old_col1;
         col2_q <= old_col2;
       end
@@ -239,6 +231,8 @@ module ppr_cmd_ingress
   mask_t                    s1_before_start;
   mask_t                    s1_old_body;
   mask_t                    s1_new_body;
+  logic                     s1_over;
+  mask_t                    s1_before_over;
   logic                     s1_end_old;
   logic                     s1_end_old_first;
   logic                     s1_ok_old;
@@ -259,6 +253,8 @@ module ppr_cmd_ingress
       s1_before_start  <= '0;
       s1_old_body      <= '0;
       s1_new_body      <= '0;
+      s1_over          <= 1'b0;
+      s1_before_over   <= '0;
       s1_end_old       <= 1'b0;
       s1_end_old_first <= 1'b0;
       s1_ok_old        <= 1'b0;
@@ -277,6 +273,8 @@ module ppr_cmd_ingress
       s1_before_start <= before_start;
       s1_old_body <= old_body;
       s1_new_body <= new_body;
+      s1_over <= over;
+      s1_before_over <= before_over;
       s1_end_old <= end_old;
       s1_end_old_first <= end_old && frm.eop_col[0] == '0;
       s1_ok_old <= fields_ok(s_col_q, old_col1, old_col2, old_len);
@@ -410,9 +408,11 @@ module ppr_cmd_ingress
   always_comb begin
     // A record cut by a CLEAR while its S column still waits in the carry never
     // reached the RX buffer, so it gets no verdict
-    old_verdict = cur_record_q && (s1_end_old || s1_drop_old) &&
+    old_verdict = cur_record_q && (s1_end_old || s1_drop_old || s1_over) &&
         !(s1_restart && carry_valid_q && carry_first_q);
-    if (s1_end_old) begin
+    if (s1_over) begin
+      old_kind = VERDICT_FAIL;
+    end else if (s1_end_old) begin
       old_kind = (s1_good_old && s1_ok_old) ? VERDICT_GOOD : VERDICT_FAIL;
     end else begin
       old_kind = s1_drop_fail ? VERDICT_FAIL : VERDICT_DROP;
@@ -455,8 +455,9 @@ module ppr_cmd_ingress
   rec_wr_t rec_wr_next;
 
   always_comb begin
-    record_mask = (cur_record_q ? s1_old_body : '0) | (new_record ? s1_new_body : '0);
-    first_mask  = new_record ? mask_t'(1 << s1_start_col) : '0;
+    record_mask = (cur_record_q ? s1_old_body & s1_before_over : '0) |
+        (new_record ? s1_new_body : '0);
+    first_mask = new_record ? mask_t'(1 << s1_start_col) : '0;
     for (int c = 0; c < WORD_COLS; c++) begin
       record_cols[c] = s1_frm.word[c].data;
     end
@@ -513,6 +514,8 @@ module ppr_cmd_ingress
         cur_forward_q  <= new_forward;
         cur_code_q     <= new_code;
         cur_id_q       <= new_id;
+      end else if (s1_over) begin
+        cur_record_q <= 1'b0;
       end
       hold_q      <= hold_mid || any_fail || hold_set;
       error_words <= 2'(overflow_word) + 2'((any_fail || hold_set) && !hold_mid);
@@ -560,6 +563,7 @@ module ppr_cmd_ingress
   assert property (frm.eop[1] |-> end_old && end_new);
   assert property (frm.valid && frm.sop && open_q |-> end_old || frm.abort);
   assert property (frm.abort |-> open_q);
+  assert property (frm.over |-> open_q && frm.valid && (!frm.sop || frm.over_col < frm.sop_col));
   assert property (s1_end_new |-> s1_start);
   // Every record write carries a column or a CLEAR mark
   assert property (rec_wr_valid |-> rec_wr.col_valid != '0 || rec_wr.clear_mark);

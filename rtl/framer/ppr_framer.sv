@@ -55,6 +55,8 @@ module ppr_framer
     col_mask_t                body;
     logic                     sop;
     col_idx_t                 sop_col;
+    logic                     over;
+    col_idx_t                 over_col;
     logic [NUM_ENDS-1:0]      eop;
     col_idx_t [NUM_ENDS-1:0]  eop_col;
     logic [NUM_ENDS-1:0]      eop_engine;
@@ -70,6 +72,7 @@ module ppr_framer
     link_e     evt;
     logic      aborted;
     logic      frame_abort;
+    logic      over_hit;
     logic      line_out;
     logic      accept;
     col_idx_t  accept_col;
@@ -162,8 +165,10 @@ module ppr_framer
   // Framing state
   // ---------------------------------------------------------------------------
   // Starts are allowed in the columns of start_ok_q, and the open packet
-  // reaches its 1,033rd column at over_mark_q.
+  // reaches its 1,033rd column at over_mark_q. A packet past that column stays
+  // open up to its T and is marked in over_q.
   line_e                       line_q;
+  logic                        over_q;
   logic                        fail_frame_q;
   logic                        fail_data_q;
   logic                        engine_q;
@@ -195,10 +200,9 @@ module ppr_framer
   col_mask_t                   new_live;
   col_mask_t                   old_end_mark;
   col_mask_t                   new_end_mark;
-  col_mask_t                   oversize_mark;
   col_mask_t                   special;
   logic                        old_stopped;
-  logic                        old_oversize;
+  logic                        over_hit;
   logic                        start_inside;
   logic                        end_new;
   logic                        last_end;
@@ -231,7 +235,7 @@ module ppr_framer
     // Packet columns, each packet without its closing column
     // The new region only grows towards column 7, so the stops of the old
     // packet are found ahead of it and then cut by it.
-    stop_mark = (is_end | over_mark) & {WORD_COLS{old_open && in_valid_q}};
+    stop_mark = is_end & {WORD_COLS{old_open && in_valid_q}};
     new_stop  = new_region & ~accept_mark & is_end;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       stop_before[c] = |(stop_mark & col_mask_t'((1 << c) - 1));
@@ -242,25 +246,26 @@ module ppr_framer
     end
 
     // Closing columns
-    // The 1,033rd column wins over a T in the same column.
-    oversize_mark  = old_end_mark & over_mark;
-    old_oversize   = |oversize_mark;
+    // The length limit does not close the packet, because only the command
+    // ingress knows whether the device acts on it. A T in the 1,033rd column
+    // still makes the packet too long.
+    over_hit       = |(over_mark & (old_live | old_end_mark));
     old_stopped    = |old_end_mark;
     end_new        = |new_end_mark;
     start_inside   = old_open && accept && !old_stopped;
-    aborted        = (in_restart_q && line_q == LINE_IN) || old_oversize || start_inside;
-    pkt            = old_live | new_live | (old_end_mark & ~over_mark) | new_end_mark;
+    aborted        = (in_restart_q && line_q == LINE_IN) || start_inside;
+    pkt            = old_live | new_live | old_end_mark | new_end_mark;
 
     // Packet failures
-    fail_frame_old = (fail_frame_q && old_open) || |(is_start & old_live);
+    fail_frame_old = (fail_frame_q && old_open) || |(is_start & old_live) || over_hit;
     fail_data_old  = (fail_data_q && old_open) || |(~is_data & ~is_start & ~is_end & old_live);
     fail_frame_new = |(is_start & new_live & ~accept_mark);
     fail_data_new  = |(~is_data & ~is_start & ~is_end & new_live);
 
     // Line at the end of the word
-    // Unless a packet stays open, the last S, T or oversize column of the word
-    // lies outside both packets, so its kind sets the line.
-    special        = (is_end | is_start | oversize_mark) & {WORD_COLS{in_valid_q}};
+    // Unless a packet stays open, the last S or T column of the word lies
+    // outside both packets, so its kind sets the line.
+    special        = (is_end | is_start) & {WORD_COLS{in_valid_q}};
     last_end       = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       if (special[c]) begin
@@ -282,6 +287,7 @@ module ppr_framer
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       line_q       <= LINE_OUT;
+      over_q       <= 1'b0;
       fail_frame_q <= 1'b0;
       fail_data_q  <= 1'b0;
       engine_q     <= 1'b0;
@@ -293,6 +299,7 @@ module ppr_framer
       fail_frame_q <= accept ? fail_frame_new : fail_frame_old;
       fail_data_q  <= accept ? fail_data_new : fail_data_old;
       if (accept) begin
+        over_q      <= 1'b0;
         engine_q    <= !engine_q;
         start_ok_q  <= ~(accept_mark - 1'b1);
         over_mark_q <= '0;
@@ -300,8 +307,12 @@ module ppr_framer
       end else if (in_valid_q) begin
         start_ok_q <= '1;
         if (old_open) begin
-          remain_q    <= remain_q - REMAIN_BITS'(WORD_COLS);
+          over_q      <= over_q || over_hit;
           over_mark_q <= '0;
+          // The count stops below one word, so a long packet marks only once
+          if (remain_q[REMAIN_BITS-1:COL_IDX_BITS] != '0) begin
+            remain_q <= remain_q - REMAIN_BITS'(WORD_COLS);
+          end
           if (remain_q[REMAIN_BITS-1:COL_IDX_BITS] == (REMAIN_BITS - COL_IDX_BITS)'(1)) begin
             over_mark_q[remain_q[COL_IDX_BITS-1:0]] <= 1'b1;
           end
@@ -327,7 +338,9 @@ module ppr_framer
     raw.valid          = in_valid_q;
     raw.evt            = in_evt_q;
     raw.aborted        = aborted;
-    raw.frame_abort    = old_oversize || start_inside;
+    // A packet over the limit counts once, also when an S later ends it
+    raw.frame_abort    = over_hit || (start_inside && !over_q);
+    raw.over_hit       = over_hit;
     raw.line_out       = line == LINE_OUT;
     raw.accept         = accept;
     raw.accept_col     = accept_col;
@@ -383,7 +396,7 @@ module ppr_framer
   logic                        s1_end_new;
   col_idx_t                    old_close_col;
   col_idx_t                    new_close_col;
-  col_mask_t                   s1_oversize_mark;
+  col_idx_t                    over_col;
   col_mask_t                   marker;
   col_mask_t                   end_outside;
   col_mask_t                   body;
@@ -392,11 +405,11 @@ module ppr_framer
   result_t                     result;
 
   always_comb begin
-    end_old          = |(s1_q.old_end_mark & ~s1_q.over_mark);
-    s1_end_new       = |s1_q.new_end_mark;
-    s1_oversize_mark = s1_q.old_end_mark & s1_q.over_mark;
-    old_close_col    = '0;
-    new_close_col    = '0;
+    end_old       = |s1_q.old_end_mark;
+    s1_end_new    = |s1_q.new_end_mark;
+    old_close_col = '0;
+    new_close_col = '0;
+    over_col      = '0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       if (s1_q.old_end_mark[c]) begin
         old_close_col = col_idx_t'(c);
@@ -404,11 +417,14 @@ module ppr_framer
       if (s1_q.new_end_mark[c]) begin
         new_close_col = col_idx_t'(c);
       end
+      if (s1_q.over_mark[c]) begin
+        over_col = col_idx_t'(c);
+      end
     end
 
     // Columns outside both packets
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      marker[c] = !s1_q.live[c] && (s1_q.is_end[c] || s1_q.is_start[c] || s1_oversize_mark[c]);
+      marker[c] = !s1_q.live[c] && (s1_q.is_end[c] || s1_q.is_start[c]);
     end
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       prior_out = s1_q.line_out;
@@ -417,7 +433,7 @@ module ppr_framer
           prior_out = s1_q.is_end[j];
         end
       end
-      end_outside[c] = marker[c] && s1_q.is_end[c] && !s1_q.pkt[c] && !s1_oversize_mark[c] && prior_out;
+      end_outside[c] = marker[c] && s1_q.is_end[c] && !s1_q.pkt[c] && prior_out;
     end
 
     // Body and CRC coverage
@@ -442,6 +458,8 @@ module ppr_framer
     result.body = body;
     result.sop = s1_q.accept;
     result.sop_col = s1_q.accept_col;
+    result.over = s1_q.over_hit;
+    result.over_col = over_col;
     result.eop[0] = end_old || s1_end_new;
     result.eop[1] = end_old && s1_end_new;
     result.eop_col[0] = end_old ? old_close_col : new_close_col;
@@ -529,6 +547,8 @@ module ppr_framer
       frm.body     <= s2_q.body;
       frm.sop      <= s2_q.sop;
       frm.sop_col  <= s2_q.sop_col;
+      frm.over     <= s2_q.over;
+      frm.over_col <= s2_q.over_col;
       frm.eop      <= s2_q.eop;
       frm.eop_col  <= s2_q.eop_col;
       frm.eop_good <= eop_good;
@@ -604,8 +624,7 @@ module ppr_framer
   always_comb begin
     line_ref = line;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      marker_ref[c] = in_valid_q && !old_live[c] && !new_live[c]
-                      && (is_end[c] || is_start[c] || oversize_mark[c]);
+      marker_ref[c] = in_valid_q && !old_live[c] && !new_live[c] && (is_end[c] || is_start[c]);
       if (marker_ref[c]) begin
         line_ref = is_end[c] ? LINE_OUT : LINE_DROP;
       end
@@ -617,6 +636,12 @@ module ppr_framer
 
   a_line_by_markers :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) line_end == line_ref);
+
+  a_over_in_packet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) frm.over |-> frm.pkt[frm.over_col]);
+
+  a_over_once :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) over_hit |-> !over_q);
 
   a_remain_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -147,6 +147,8 @@ package ppr_pkg;
     logic [WORD_COLS-1:0]         body;
     logic                         sop;
     logic [COL_IDX_BITS-1:0]      sop_col;
+    logic                         over;
+    logic [COL_IDX_BITS-1:0]      over_col;
     logic [1:0]                   eop;
     logic [1:0][COL_IDX_BITS-1:0] eop_col;
     logic [1:0]                   eop_good;

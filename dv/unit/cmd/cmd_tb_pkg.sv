@@ -11,6 +11,7 @@ package cmd_tb_pkg;
   );
 
   localparam int unsigned START_SPACING = 8;
+  localparam int unsigned MAX_PACKET_COLS = 1032;
 
   function automatic logic [31:0] be32(logic [31:0] value);
     return {value[7:0], value[15:8], value[23:16], value[31:24]};
@@ -521,6 +522,52 @@ package cmd_tb_pkg;
           target_id = p.field();
           match     = 0;
         end
+      end
+    endfunction
+
+    // A packet over the length limit as the framer passes it on, with its
+    // 1,033rd column marked and a failed end at its T. A forwarded packet
+    // passes whole, and the record of an acted-on one fails at the mark.
+    // With tag set, the word of the 1,033rd column is tagged with it and the
+    // word of the T with tag + 1.
+    function void add_long_packet(cmd_pkt p, int unsigned gap = 0, int tag = -1);
+      bit          act;
+      bit          fwd;
+      bit          respond;
+      int unsigned len = p.cols.size() + 2;
+      space_start(gap);
+      last_start = pos;
+      decide(p, act, fwd, respond);
+      if (fwd) forwarded++;
+
+      cur.frm.sop     = 1'b1;
+      cur.frm.sop_col = COL_IDX_BITS'(cur_cols);
+      for (int unsigned i = 0; i < len; i++) begin
+        if (i == MAX_PACKET_COLS) begin
+          cur.frm.over     = 1'b1;
+          cur.frm.over_col = COL_IDX_BITS'(cur_cols);
+          if (tag >= 0) mark_next(tag);
+        end
+        if (i + 1 == len && tag >= 0) mark_next(tag + 1);
+        if (i + 2 < len) begin
+          put_col(i == 0 ? COL_S : COL_D, p.cols[i], 1, 1, fwd);
+        end else if (i + 1 < len) begin
+          put_col(COL_D, p.crc(), 1, cur_cols == WORD_COLS - 1, fwd);
+        end else begin
+          if (cur.frm.eop[0]) begin
+            cur.frm.eop[1]     = 1'b1;
+            cur.frm.eop_col[1] = COL_IDX_BITS'(cur_cols);
+          end else begin
+            cur.frm.eop[0]     = 1'b1;
+            cur.frm.eop_col[0] = COL_IDX_BITS'(cur_cols);
+          end
+          put_col(COL_T, COL_DATA_T, 1, 0, fwd);
+        end
+      end
+
+      if (act) begin
+        records++;
+        if (selected()) record_fail();
       end
     endfunction
 

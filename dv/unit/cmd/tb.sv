@@ -230,6 +230,7 @@ module tb;
 
   // Timing probes
   longint                          mark_cycle         [int];
+  longint                          error_word_cycles  [         $];
   longint                          payload_gap_count;
   bit                              count_payload_gaps;
   bit                              clear_while_busy;
@@ -593,6 +594,7 @@ module tb;
       monitor_apply();
       if (format_error) format_seen++;
       if (error_word) error_words_seen++;
+      if (error_word) error_word_cycles.push_back(cycle);
       if (overflow) overflow_seen++;
       if (desel_watch && desel_pending) desel_cycles++;
 
@@ -1061,6 +1063,51 @@ module tb;
     end
     run_phase("deselected_fail");
     check(!model.hold, "model in error hold after the deselected failures");
+
+    // Packets over the length limit. A selected device fails the record at
+    // the 1,033rd column and holds, and a deselected one forwards the packet
+    // whole, a TARGET of its own ID included, and stays out of error hold.
+    words_before       = error_words_seen;
+    model_words_before = model.error_words;
+    error_word_cycles.delete();
+    for (int i = 0; i < 4; i++) begin
+      automatic int unsigned extra = (i == 0) ? 0 : $urandom_range(64, 3 * MAX_PACKET_COLS);
+      automatic int unsigned gap = $urandom_range(0, 7);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      model.add_long_packet(pkt_raw_code(CMD_SCAN, MAX_PACKET_COLS - 2 + extra), gap, 100 + 2 * i);
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+      model.add_clear(null, 1'b0);
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+      model.add_long_packet(pkt_raw_code(CMD_SCAN, MAX_PACKET_COLS - 2 + extra), gap);
+      model.add_long_packet(pkt_raw_code(RSP_SCANR, MAX_PACKET_COLS - 1 + extra), gap);
+      p = pkt_short(CMD_TARGET, OWN_ID);
+      repeat (MAX_PACKET_COLS - 2 + extra) p.cols.push_back($urandom);
+      model.add_long_packet(p, gap);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+    end
+    run_phase("overlength");
+    check(!model.hold && !error_hold, "error hold after the over-length packets");
+
+    // The acted-on packet fails at its 1,033rd column, so its ERROR word
+    // leaves before its T has arrived
+    for (int i = 1; i < 4; i++) begin
+      automatic bit early = 0;
+      check(mark_cycle.exists(100 + 2 * i) && mark_cycle.exists(101 + 2 * i),
+            "over-length packet words not driven");
+      foreach (error_word_cycles[k]) begin
+        if (error_word_cycles[k] > mark_cycle[100+2*i] &&
+            error_word_cycles[k] < mark_cycle[101+2*i]) begin
+          early = 1;
+        end
+      end
+      check(early, $sformatf(
+            "over-length packet %0d: no ERROR word between its 1,033rd column and its T", i));
+    end
+    check(error_words_seen - words_before == 4 && model.error_words - model_words_before == 4,
+          $sformatf(
+          "%0d ERROR words for four acted-on over-length packets", error_words_seen - words_before
+          ));
 
     // Bridge SCANs between engine SCANs, RESETs and responses, with the
     // bridge entry cleared in between

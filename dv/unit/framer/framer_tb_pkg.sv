@@ -33,6 +33,8 @@ package framer_tb_pkg;
     logic [WORD_COLS-1:0]         body;
     logic                         sop;
     logic [COL_IDX_BITS-1:0]      sop_col;
+    logic                         over;
+    logic [COL_IDX_BITS-1:0]      over_col;
     logic [1:0]                   eop;
     logic [1:0][COL_IDX_BITS-1:0] eop_col;
     logic [1:0]                   eop_good;
@@ -141,6 +143,8 @@ package framer_tb_pkg;
         cols[first+$urandom_range(START_SPACING-1, 1)] = make_col(COL_S, $urandom());
       end else if (pick < 25) begin
         add_packet($urandom_range(MAX_PACKET_COLS + 8, MAX_PACKET_COLS + 1));
+      end else if (pick < 26) begin
+        add_packet($urandom_range(2 * MAX_PACKET_COLS, MAX_PACKET_COLS + 9), $urandom_range(1));
       end else if (pick < 29) begin
         // Second start less than eight columns after the first
         add_packet($urandom_range(5, 3));
@@ -204,9 +208,17 @@ package framer_tb_pkg;
       repeat (4) cols.push_back(fill_col());
       add_packet(5);
       last_start -= 7;
-      // Oversize
+      // Oversize, with the T in the 1,033rd column and far beyond it
       space_for_start(0);
       add_packet(MAX_PACKET_COLS + 1);
+      space_for_start(0);
+      add_packet(3 * MAX_PACKET_COLS + 5);
+      // Oversize packet ended by an S, which counts no second error
+      space_for_start(0);
+      add_packet(MAX_PACKET_COLS + 40, 0, 0);
+      last_start = longint'(cols.size()) - START_SPACING;
+      space_for_start(0);
+      add_packet(12);
       // Two ends in one word
       space_for_start(0);
       pad_to_word();
@@ -293,37 +305,41 @@ package framer_tb_pkg;
   // Walks the stream one column at a time by the framing rules of the
   // specification. Each output beat carries the results of its own word.
   class framer_model;
-    out_beat_t   beats             [$];
-    int unsigned beat_of           [$];
-    packet_t     packets           [$];
-    int unsigned frame_errors           = 0;
-    int unsigned crc_errors             = 0;
+    out_beat_t   beats                [$];
+    int unsigned beat_of              [$];
+    packet_t     packets              [$];
+    int unsigned frame_errors              = 0;
+    int unsigned crc_errors                = 0;
 
     // Coverage
-    int unsigned good_packets           = 0;
-    int unsigned crc_failed             = 0;
-    int unsigned data_failed            = 0;
-    int unsigned start_inside           = 0;
-    int unsigned rejected_inside        = 0;
-    int unsigned rejected_outside       = 0;
-    int unsigned rejected_same_word     = 0;
-    int unsigned rejected_at_seven      = 0;
-    int unsigned end_outside            = 0;
-    int unsigned oversize               = 0;
-    int unsigned clear_aborts           = 0;
-    int unsigned break_aborts           = 0;
-    int unsigned two_ends               = 0;
-    int unsigned longest_good           = 0;
-    int unsigned end_at_first_col       = 0;
-    int unsigned resets                 = 0;
+    int unsigned good_packets              = 0;
+    int unsigned crc_failed                = 0;
+    int unsigned data_failed               = 0;
+    int unsigned start_inside              = 0;
+    int unsigned rejected_inside           = 0;
+    int unsigned rejected_outside          = 0;
+    int unsigned rejected_same_word        = 0;
+    int unsigned rejected_at_seven         = 0;
+    int unsigned end_outside               = 0;
+    int unsigned oversize                  = 0;
+    int unsigned oversize_good_crc         = 0;
+    int unsigned oversize_start_inside     = 0;
+    int unsigned longest_oversize          = 0;
+    int unsigned clear_aborts              = 0;
+    int unsigned break_aborts              = 0;
+    int unsigned two_ends                  = 0;
+    int unsigned longest_good              = 0;
+    int unsigned end_at_first_col          = 0;
+    int unsigned resets                    = 0;
 
-    bit          in_packet              = 0;
-    bit          dropping               = 0;
-    bit          fail_frame             = 0;
-    bit          fail_data              = 0;
-    longint      last_accept            = -1000;
-    longint      words                  = 0;
-    col_t        packet_cols       [$];
+    bit          in_packet                 = 0;
+    bit          dropping                  = 0;
+    bit          fail_frame                = 0;
+    bit          over                      = 0;
+    bit          fail_data                 = 0;
+    longint      last_accept               = -1000;
+    longint      words                     = 0;
+    col_t        packet_cols          [$];
     packet_t     current;
 
     function void close(longint stop, bit by_end, bit good);
@@ -353,6 +369,7 @@ package framer_tb_pkg;
       in_packet     = 1;
       dropping      = 0;
       fail_frame    = 0;
+      over          = 0;
       fail_data     = 0;
       last_accept   = pos;
     endfunction
@@ -363,12 +380,15 @@ package framer_tb_pkg;
       bit     accept = col.kind == COL_S && pos - last_accept >= START_SPACING;
 
       if (col.kind == COL_S) starts++;
+
+      // The 1,033rd column fails the packet, which runs on to its T
       if (in_packet && packet_cols.size() == MAX_PACKET_COLS && !accept) begin
-        beat.abort = 1'b1;
+        beat.over     = 1'b1;
+        beat.over_col = COL_IDX_BITS'(c);
         frame_errors++;
         oversize++;
-        close(pos, 0, 0);
-        dropping = 1;
+        fail_frame = 1;
+        over       = 1;
       end
 
       case (col.kind)
@@ -376,7 +396,8 @@ package framer_tb_pkg;
           if (accept) begin
             if (in_packet) begin
               beat.abort = 1'b1;
-              frame_errors++;
+              if (over) oversize_start_inside++;
+              else frame_errors++;
               start_inside++;
               close(pos, 0, 0);
             end
@@ -409,6 +430,11 @@ package framer_tb_pkg;
             crc_ok = packet_cols.size() >= 2 && packet_crc(packet_cols, packet_cols.size() - 1) ==
                 packet_cols[packet_cols.size()-1].data;
             good = crc_ok && !fail_frame && !fail_data;
+            if (over) begin
+              if (crc_ok) oversize_good_crc++;
+              if (packet_cols.size() + 1 > longest_oversize)
+                longest_oversize = packet_cols.size() + 1;
+            end
             beat.pkt[c] = 1'b1;
             // The CRC column is not body, except in column 7 of the word before
             if (c > 0) beat.body[c-1] = 1'b0;

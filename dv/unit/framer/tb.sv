@@ -92,6 +92,14 @@ module tb;
           got.sop == exp.sop && (!exp.sop || got.sop_col == exp.sop_col), $sformatf(
           "%s: sop %b at %0d, expected %b at %0d", where, got.sop, got.sop_col, exp.sop, exp.sop_col
           ));
+      check(got.over == exp.over && (!exp.over || got.over_col == exp.over_col), $sformatf(
+            "%s: over %b at %0d, expected %b at %0d",
+            where,
+            got.over,
+            got.over_col,
+            exp.over,
+            exp.over_col
+            ));
       check(got.eop == exp.eop, $sformatf("%s: eop %b, expected %b", where, got.eop, exp.eop));
       for (int unsigned e = 0; e < 2; e++) begin
         if (exp.eop[e]) begin
@@ -206,6 +214,9 @@ module tb;
     check_cover(model.rejected_at_seven, 2, "starts seven columns apart");
     check_cover(model.end_outside, 10, "ends outside a packet");
     check_cover(model.oversize, 5, "oversize packets");
+    check_cover(model.oversize_good_crc, 2, "oversize packets with a good CRC");
+    check_cover(model.oversize_start_inside, 1, "oversize packets ended by an S");
+    check_cover(model.longest_oversize, 3 * MAX_PACKET_COLS, "longest oversize packet");
     check_cover(model.clear_aborts, 3, "packets cut by CLEAR");
     check_cover(model.break_aborts, 3, "packets cut by a break");
     check_cover(model.two_ends, 20, "words with two ends");
@@ -238,6 +249,8 @@ module tb;
         got.body     = frm.body;
         got.sop      = frm.sop;
         got.sop_col  = frm.sop_col;
+        got.over     = frm.over;
+        got.over_col = frm.over_col;
         got.eop      = frm.eop;
         got.eop_col  = frm.eop_col;
         got.eop_good = frm.eop_good;
