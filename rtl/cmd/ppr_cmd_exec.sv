@@ -62,6 +62,7 @@ module ppr_cmd_exec
   localparam int unsigned APPLY_WAIT = 2;
   localparam int unsigned APPLY_W = $clog2(APPLY_WAIT + 1);
   localparam int unsigned ENTRY_W = $clog2(NUM_GROUPS + 1);
+  localparam int unsigned ENTRY_INDEX_W = $clog2(NUM_GROUPS);
   localparam logic [WORD_COLS-1:0] PAYLOAD_FIRST_COLS = 8'b1111_1000;
 
   typedef enum logic [2:0] {
@@ -513,13 +514,22 @@ module ppr_cmd_exec
   // Table writes, one entry per cycle
   assign chsel_valid = state_q == ST_CHS_WRITE;
 
-  // Entry k is bytes 6 + 2k and 7 + 2k of the record, high byte first
-  logic [CHS_COLS*4-1:0][7:0] chs_bytes;
+  // Entry k is bytes 6 + 2k and 7 + 2k of the record, high byte first. A
+  // record holds at most one entry per group, so the table of entries has a
+  // power-of-two size and every index reads inside it.
+  logic [        CHS_COLS*4-1:0][ 7:0] chs_bytes;
+  logic [(1<<ENTRY_INDEX_W)-1:0][15:0] chs_entries;
 
   assign chs_bytes = chs_q;
 
   always_comb begin
-    chsel.entry = {chs_bytes[6+2*32'(entry_q)], chs_bytes[7+2*32'(entry_q)]};
+    for (int unsigned k = 0; k < (1 << ENTRY_INDEX_W); k++) begin
+      chs_entries[k] = {chs_bytes[6+2*k], chs_bytes[7+2*k]};
+    end
+  end
+
+  always_comb begin
+    chsel.entry = chs_entries[entry_q[ENTRY_INDEX_W-1:0]];
     if (head_field == 16'(GROUP_BCAST) || head_field == 16'(SCAN_ID_BRIDGE)) begin
       chsel.group = head_field[7:0];
     end else begin
@@ -718,6 +728,7 @@ module ppr_cmd_exec
   assert property ($onehot0({check_head, check_next}));
   // Table writes, RESET, bridge jobs and grants only with the engine empty
   assert property (chs_start || tap_reset || raw_taken |-> idle_ok);
+  assert property (chsel_valid |-> 32'(entry_q) < NUM_GROUPS);
   assert property (raw_taken |-> !raw_wait_q && !raw_active);
   if (!CFG.has_raw) begin : g_no_raw_check
     assert property (!raw_taken);
