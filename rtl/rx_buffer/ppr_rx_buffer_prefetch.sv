@@ -28,6 +28,10 @@ module ppr_rx_buffer_prefetch
   localparam int unsigned PTR_W = $clog2(DEPTH) + 1;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_IW = $clog2(OUT_DEPTH);
+  // The output slots are rounded up to a power of two, so that every head
+  // value reads a slot. The slots past OUT_DEPTH are never written.
+  localparam int unsigned OUT_SLOTS = 1 << OUT_IW;
   localparam int unsigned COUNT_W = $clog2(WORD_COLS + 1);
   localparam int unsigned SIDE_BITS = 2 + 2 + COUNT_W;
 
@@ -168,9 +172,9 @@ module ppr_rx_buffer_prefetch
   // ---------------------------------------------------------------------------
   side_t                     rd_side;
   rec_beat_t                 rd_beat;
-  rec_beat_t [OUT_DEPTH-1:0] out_q;
-  logic      [   OUT_CW-1:0] out_head_q;
-  logic      [   OUT_CW-1:0] out_tail_q;
+  rec_beat_t [OUT_SLOTS-1:0] out_q;
+  logic      [   OUT_IW-1:0] out_head_q;
+  logic      [   OUT_IW-1:0] out_tail_q;
   logic                      out_pop;
 
   assign rd_side = side_t'(bank_side[rd_bank_q]);
@@ -188,7 +192,7 @@ module ppr_rx_buffer_prefetch
   assign out_beat  = out_q[out_head_q];
   assign out_pop   = out_valid && out_ready;
 
-  function automatic logic [OUT_CW-1:0] out_next(logic [OUT_CW-1:0] index);
+  function automatic logic [OUT_IW-1:0] out_next(logic [OUT_IW-1:0] index);
     return (32'(index) == OUT_DEPTH - 1) ? '0 : index + 1'b1;
   endfunction
 
@@ -222,6 +226,7 @@ module ppr_rx_buffer_prefetch
 
   assert property (32'(used) + 32'(stage_valid_q) <= DEPTH);
   assert property (32'(out_count_q) <= OUT_DEPTH);
+  assert property (32'(out_head_q) < OUT_DEPTH && 32'(out_tail_q) < OUT_DEPTH);
   // One access per bank and cycle
   assert property (!(wr_fire && rd_fire && rd_ptr_q[0] == wr_ptr_q[0]));
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_beat));
