@@ -49,6 +49,11 @@ module ppr_regs
   typedef logic [SEQ_BITS-1:0] seq_t;
   typedef seq_t [NUM_WREGS-1:0] seqs_t;
 
+  // A select past the writable registers stands for BYPASS and writes nothing
+  function automatic logic writable(reg_sel_e sel);
+    return 32'(sel) < NUM_WREGS;
+  endfunction
+
   // seq counts the pin writes of each register, so the mirror can tell a
   // copy that predates its own pin write. Three bits do not wrap over the
   // four writes that can wait in the queue.
@@ -234,7 +239,7 @@ module ppr_regs
 
   always_comb begin
     pin_wanted = pin_dirty_q;
-    if (pin_wr_valid) begin
+    if (pin_wr_valid && writable(pin_wr.sel)) begin
       pin_wanted[pin_wr.sel] = 1'b1;
     end
     pin_pick_sel = REG_LINK;
@@ -250,10 +255,14 @@ module ppr_regs
 
   always_comb begin
     pin_send.sel   = pin_pick_sel;
-    pin_send.seq   = pin_seq_q[pin_pick_sel] + 1'b1;
-    pin_send.value = pin_words[pin_pick_sel];
-    if (pin_wr_valid && pin_wr.sel == pin_pick_sel) begin
-      pin_send.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
+    pin_send.seq   = '0;
+    pin_send.value = '0;
+    if (writable(pin_pick_sel)) begin
+      pin_send.seq   = pin_seq_q[pin_pick_sel] + 1'b1;
+      pin_send.value = pin_words[pin_pick_sel];
+      if (pin_wr_valid && pin_wr.sel == pin_pick_sel) begin
+        pin_send.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
+      end
     end
   end
 
@@ -274,7 +283,7 @@ module ppr_regs
   always_ff @(posedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
       pin_seq_q <= '0;
-    end else if (pin_pick) begin
+    end else if (pin_pick && writable(pin_pick_sel)) begin
       pin_seq_q[pin_pick_sel] <= pin_send.seq;
     end
   end
@@ -369,13 +378,17 @@ module ppr_regs
       end
     end
     if (pin_apply) begin
-      words_next[pin_in.sel]       = pin_in.value & REG_WRITE_MASK[pin_in.sel];
-      applied_seq_next[pin_in.sel] = pin_in.seq;
-      written[pin_in.sel]          = 1'b1;
+      if (writable(pin_in.sel)) begin
+        words_next[pin_in.sel]       = pin_in.value & REG_WRITE_MASK[pin_in.sel];
+        applied_seq_next[pin_in.sel] = pin_in.seq;
+        written[pin_in.sel]          = 1'b1;
+      end
     end
     if (bridge_wr_valid) begin
-      words_next[bridge_wr.sel] = bridge_wr.value & REG_WRITE_MASK[bridge_wr.sel];
-      written[bridge_wr.sel]    = 1'b1;
+      if (writable(bridge_wr.sel)) begin
+        words_next[bridge_wr.sel] = bridge_wr.value & REG_WRITE_MASK[bridge_wr.sel];
+        written[bridge_wr.sel]    = 1'b1;
+      end
     end
   end
 
