@@ -361,16 +361,17 @@ module ppr_scan_dist
 
   assign bcast_any = |bcast;
 
-  function automatic seq_head_t seq_head_of(scan_ctx_t slot);
+  function automatic seq_head_t seq_head_of(scan_ctx_t slot, logic [NUM_GROUPS-1:0] group_used,
+                                            logic [NUM_GROUPS-1:0] tile_set, logic bcast_used);
     seq_head_t head;
     head.id     = slot.desc.id;
     head.icsu   = slot.desc.icsu;
     head.cycles = slot.desc.cycles;
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       if (slot.desc.id == SCAN_ID_ALL || slot.desc.id == 8'(group + 1)) begin
-        head.tiles[group] = entry_any[group];
+        head.tiles[group] = group_used[group];
       end else begin
-        head.tiles[group] = slot.desc.id == SCAN_ID_BCAST && regs.group_set[group] && bcast_any;
+        head.tiles[group] = slot.desc.id == SCAN_ID_BCAST && tile_set[group] && bcast_used;
       end
     end
     return head;
@@ -405,8 +406,12 @@ module ppr_scan_dist
   assign ext_move = ext_head_of(ctx_q[CTX_PTR_W'(ext_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
   assign job_stay = job_head_of(ctx_q[job_ptr_q[CTX_PTR_W-1:0]]);
   assign job_move = job_head_of(ctx_q[CTX_PTR_W'(job_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
-  assign seq_stay = seq_head_of(ctx_q[seq_ptr_q[CTX_PTR_W-1:0]]);
-  assign seq_move = seq_head_of(ctx_q[CTX_PTR_W'(seq_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
+  assign seq_stay = seq_head_of(
+      ctx_q[seq_ptr_q[CTX_PTR_W-1:0]], entry_any, regs.group_set, bcast_any
+  );
+  assign seq_move = seq_head_of(
+      ctx_q[CTX_PTR_W'(seq_ptr_q[CTX_PTR_W-1:0]+1'b1)], entry_any, regs.group_set, bcast_any
+  );
 
   always_ff @(posedge core_clk) begin
     ext_head_q <= ext_done ? ext_move : ext_stay;
