@@ -10,8 +10,9 @@ SIM_TOP_OPT  = --top
 SIM_LIB_OPT  = -sv_lib
 SIM_DEF_OPT  = +define+
 
-# Elaboration check by the synthesis tool
-ELAB_CMD     = gatesyn lint --rules chip --no-latches --blackbox ICGx1_ASAP7_75t_R
+# Elaboration check by the synthesis tool, which also refuses reads past an
+# array end and subroutines that read module signals
+ELAB_CMD     = tools/elab.sh gatesyn lint --rules chip --no-latches --blackbox ICGx1_ASAP7_75t_R
 
 # Equivalence of a surviving mutant from a common reset
 EQUIV_RESET_CMD = tools/equiv_reset.sh
