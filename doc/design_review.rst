@@ -258,6 +258,52 @@ built block.
      - top-level one_lane_e2e seed 3 from random start state 3, by the
        assertion at the end of ``ppr_hstap`` that ``tdo_en`` is low in TAP
        reset.
+   * - DR-25
+     - Three reads whose index can pass the end of the array: the CH-SELECT
+       entry of the executor (byte 6 + 2k of a 96-byte record with a 6-bit
+       k), the head of the three-entry prefetch output FIFO (a 2-bit index)
+       and the register select of the register file (five registers and a
+       3-bit select). Simulation gives X there and the netlist any value, so
+       the two can disagree, although no reachable state takes such an index.
+     - low
+     - The entries sit in a table of 32, one per group, the output FIFO has
+       four slots of which three are used, and a register write or pin send
+       happens only under the specification's check that the select names a
+       writable register (any other select is BYPASS). The elaboration check
+       refuses such reads from now on.
+     - ``make elab``, which failed on the earlier RTL of both builds with ten
+       such messages and passes now, and the cmd, cmd_lean, rx_buffer, tap,
+       tap_bridge and tap_header unit tests.
+   * - DR-26
+     - The function that forms the sequencer head in the scan distribution
+       read the group entries, the GROUP register and the broadcast entry from
+       the module. The netlist follows a change of these at once, while a
+       simulator evaluates the function only when its argument changes, so
+       simulation could show stale tiles.
+     - medium
+     - Every value that the function reads is passed as an argument. The
+       elaboration check refuses such reads from now on.
+     - ``make elab`` as for DR-25, and the scan_dist and scan unit tests.
+   * - DR-27
+     - A deselected device cut a forwarded packet longer than 1,032 columns
+       at its 1,033rd column and closed it with E and T, so the next device
+       and the ATE lost the rest of it (sections 5.2 and 8.1).
+     - high
+     - The framer marks the 1,033rd column, fails the packet and counts one
+       framing error, but leaves the packet open to its T. The command ingress
+       ends the record of an acted-on packet at that mark with a failed
+       verdict, so the cut stays for an acted-on packet while a forwarded
+       one, and the forwarded copy of a TARGET, pass whole. The lean build
+       discards such a packet whole and counts it once.
+     - length_limit unit test (framer, ingress and forwarder of both builds,
+       packets of 1,033 columns to four times the limit: forwarded whole and
+       compared column by column, discarded whole and counted once in the
+       lean build, one framing error, the acted-on record failed with one
+       ERROR word), framer unit test (one framing error per packet, also when
+       an S ends it), cmd and cmd_lean unit tests (forward marks up to the T,
+       the ERROR word of an acted-on packet before its T), top-level
+       forward_overlength. The unit tests failed on the earlier framer and
+       ingress.
 
 3 Changes from the second reading
 =================================
