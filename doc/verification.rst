@@ -67,7 +67,8 @@ at the next word boundary. It resumes at XON, after a second programmable
 reaction time. It sends CLEAR, XOFF and XON on
 request, inside a packet too, and can place a packet at a given column of a word.
 Errors are injected as a flipped CRC bit, a flipped payload bit after the CRC is
-computed, an E column, bad fields and bit errors on the lane.
+computed, an E column, bad fields, packets longer than 1,032 columns and bit
+errors on the lane.
 
 The ATE receiver, which also serves as the monitor of every link, locks each
 lane on 64 good sync headers, descrambles and decodes the block table. In x2 and
@@ -81,9 +82,12 @@ device must. IDLE blocks are removed on their own, and a link word or BOND
 packet inside a word drops the part of the word before it, so a damaged IDLE
 block shifts the framing until the next link word. It then applies the framing
 rules of the specification, so that it sees each packet with the verdict that
-the device behind it must reach. It reports packets, CLEAR, XOFF, XON and BOND
-sets, counts code errors and ERROR words, and measures the largest gap between
-IDLE blocks.
+the device behind it must reach. A packet longer than 1,032 columns is kept
+whole up to its T and marked as a framing error, because the device behind
+passes it whole when it forwards it and fails it at its 1,033rd column when it
+acts on it, which only the reference model knows. It reports packets, CLEAR,
+XOFF, XON and BOND sets, counts code errors and ERROR words, and measures the
+largest gap between IDLE blocks.
 
 1.3 Lanes
 ---------
@@ -156,9 +160,10 @@ One model instance follows each device. It takes the packets, CLEAR sets and
 BOND sets seen on the device's input link in stream order and keeps the device's
 TARGET_ID, match flag, error hold, channel-select tables and its own copy of the
 chains. For every packet it decides, by section 5 of the specification, whether
-the device acts on it, forwards it, or both. It predicts the forwarded stream,
-the responses (CONFIGR, TARGETR, RESETR, CH-SELECTR and SCANR bit for bit), the
-ERROR words, and the shift, capture and update events of every channel. A pin
+the device acts on it, forwards it, or both. It predicts the forwarded stream (a
+packet over the length limit whole, as received), the responses (CONFIGR,
+TARGETR, RESETR, CH-SELECTR and SCANR bit for bit), the ERROR words, and the
+shift, capture and update events of every channel. A pin
 write applies in the model at once, because the tests write through the pin only
 on a quiet link, and a bridge write applies in record order. The scan layout
 (interleave, round size, divider), the broadcast set, the compare mode and the
@@ -251,6 +256,8 @@ alignment                               for the loss
 damaged IDLE block inside a packet      the packet may be lost, and its response with it
 BOND set with a repeated LANE number    not passed on; the device may keep or lose its
                                         alignment until the next good BOND set
+packet over the length limit discarded  counted in DISCARDS, and in FORMAT_ERRORS or not
+by the lean build
 ======================================= ==================================================
 
 The ATE sends a BOND set once every link has locked after power-up. Across a
@@ -361,6 +368,17 @@ idle_rate                       x4 ring forwarding at full load: IDLE sets and  
 deselect_flow                   no XOFF from a device that a TARGET deselects     DR-21
                                 with nothing pending, an XOFF with a SCANR
                                 pending
+forward_overlength              a SCAN of 1,100 columns, a CH-SELECT of 1,064,    errors
+                                a SCANR of 1,040 and a SCAN of 1,033 pass every
+                                deselected device of the ring whole, each column
+                                checked on every link, and each counts once in
+                                FORMAT_ERRORS of every device. A SCAN of 1,032
+                                columns counts nothing. A SCAN of 1,100 columns
+                                to the target fails with one ERROR word and error
+                                hold, while a long SCANR passes it, and after
+                                CLEAR SCANs and SCANRs cross the ring. In the lean
+                                build each forwarded packet is discarded and
+                                counted once in DISCARDS
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
                                 capture is one scan-clock pulse with four
                                 programmed
@@ -376,7 +394,9 @@ random_traffic                  random commands and episodes mixed in one run:  
                                 reads, broadcast episodes in both compare modes
                                 with scan-out faults, and RAW episodes ended by
                                 COUNT, CLEAR or ``trst_n``, with CRC, E column,
-                                format, FRAMES and lane bit errors, and capture
+                                format, FRAMES and lane bit errors, packets of
+                                1,033 to 1,100 columns that the target acts on
+                                or that the devices forward, and capture
                                 trains of one to four pulses on free-running tile
                                 clocks
 raw_count                       RAW with COUNT 1 and 1,000, in x1 and in x4 with  RAW
@@ -709,8 +729,6 @@ forwarding soak of a million words  forward_latency sends about 3,000 words a ph
 RAW episodes of random_traffic in   the monitor of the target's input drops its alignment with the
 a ring on x2 or x4 links            device, and so can no longer check the forwarded words of the
                                     device before it until the next BOND set
-forwarded packet over 1,032 columns sections 5.2 and 8.1 do not settle how a device forwards it, so
-                                    random_traffic keeps every packet within the limit
 =================================== ==================================================================
 
 forward_latency, target_rule_broken and the ring variants are left out of the

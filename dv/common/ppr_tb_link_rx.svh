@@ -19,6 +19,7 @@ class ppr_rx_item;
   bit              crc_ok;
   bit              has_e;
   bit              framing_fail;
+  bit              over_length;
   bit              cut;
   string           reason;
   link_e           flow;
@@ -701,9 +702,18 @@ class ppr_link_rx;
     end
     cur.good = cur.crc_ok && !cur.has_e && !cur.framing_fail;
     if (!cur.good && cur.reason == "") cur.reason = cur.has_e ? "E column" : "CRC";
-    if (record_cols > 0) record_cols--;
+    if (record_cols > 0 && n <= MAX_PACKET_COLS) record_cols--;
     in_pkt = 1'b0;
     emit(cur);
+  endfunction
+
+  // A packet past the limit is kept whole, because only the model knows
+  // whether the device forwards it whole or fails it at the 1,033rd column
+  function void check_length();
+    if (cur.over_length || cur.cols.size() + 1 <= MAX_PACKET_COLS) return;
+    cur.over_length = 1'b1;
+    if (!cur.framing_fail) cur.reason = "too long";
+    cur.framing_fail = 1'b1;
   endfunction
 
   function void col_in(col_t col, rx_block_t entry);
@@ -758,28 +768,23 @@ class ppr_link_rx;
         end
       end
       COL_T: begin
-        if (in_pkt && cur.cols.size() + 1 > MAX_PACKET_COLS) begin
-          cur.framing_fail = 1'b1;
-          cut_packet("too long");
-        end else if (in_pkt) begin
+        if (in_pkt) begin
+          check_length();
           add_stamp(entry);
           finish_packet();
         end else if (dropping) dropping = 1'b0;
         else stray_cols++;
       end
       default: begin
-        if (in_pkt && cur.cols.size() + 1 > MAX_PACKET_COLS) begin
-          cur.framing_fail = 1'b1;
-          cut_packet("too long");
-          dropping = 1'b1;
-        end else if (in_pkt) begin
+        if (in_pkt) begin
+          check_length();
           cur.cols.push_back(col);
           add_stamp(entry);
           if (col.kind == COL_E) cur.has_e = 1'b1;
           else if (col.kind == COL_P) begin
             cur.framing_fail = 1'b1;
             cur.reason       = "P inside packet";
-          end else begin
+          end else if (!cur.over_length) begin
             record_cols++;
           end
         end else if (!dropping && col.kind == COL_D) begin

@@ -98,6 +98,7 @@ class ppr_ref_device;
   int unsigned                       holds;
   int unsigned                       error_word_allowance;
   int unsigned                       discards;
+  int unsigned                       long_forwards;
   int unsigned                       dropped_inputs;
   int unsigned                       responses_seen;
   int unsigned                       forwards_seen;
@@ -490,14 +491,17 @@ class ppr_ref_device;
         fwd_q.push_back(exp);
       end
 
-      // A packet ended by framing (an S in it, or too long) failed, so acting
-      // on it holds the device
+      // A packet ended by framing (an S in it, or past the limit before the
+      // cut) failed, so acting on it holds the device
       if (act && item.framing_fail) act_on(item, was_selected);
       return;
     end
 
+    // A forwarded packet past the limit passes whole and counts one framing
+    // error. Acting on it fails it at its 1,033rd column.
     if (fwd) begin
       if (cfg.has_forward) begin
+        if (item.over_length) long_forwards++;
         fwd_q.push_back(item);
         if (resp_q.size() > 0) busy_at_input[item] = 1'b1;
       end else discards++;

@@ -24,7 +24,8 @@ typedef enum {
   FAULT_E_COLUMN,
   FAULT_FORMAT,
   FAULT_FRAMES,
-  FAULT_BIT
+  FAULT_BIT,
+  FAULT_LONG
 } fault_e;
 
 // -----------------------------------------------------------------------------
@@ -75,14 +76,18 @@ class ppr_random_cmd;
   }
   constraint c_fault {
     fault dist {
-      FAULT_NONE     := 82,
+      FAULT_NONE     := 80,
       FAULT_CRC      := 4,
       FAULT_E_COLUMN := 3,
       FAULT_FORMAT   := 4,
       FAULT_FRAMES   := 3,
-      FAULT_BIT      := 4
+      FAULT_BIT      := 4,
+      FAULT_LONG     := 2
     };
     kind inside {CMD_KIND_CLEAR, CMD_KIND_PIN, CMD_KIND_BCAST, CMD_KIND_RAW} -> fault == FAULT_NONE;
+    fault == FAULT_LONG ->
+    kind inside {CMD_KIND_SCAN, CMD_KIND_BIG_SCAN, CMD_KIND_CHSEL,
+                                        CMD_KIND_RESET, CMD_KIND_UNKNOWN};
   }
   constraint c_fields {
     icsu[3] == 1'b0;
@@ -153,6 +158,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   int unsigned        compare_reads;
   int unsigned        raw_episodes;
   int unsigned        faults_armed;
+  int unsigned        long_packets;
 
   function new(string name);
     super.new(name);
@@ -306,6 +312,11 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       FAULT_E_COLUMN: begin
         if (pkt.cols.size() >= 2) item.e_col = $urandom_range(pkt.cols.size(), 2);
         else item.crc_xor = 32'h8000_0000;
+      end
+      FAULT_LONG: begin
+        int unsigned length = $urandom_range(1100, MAX_PACKET_COLS + 1);
+        while (pkt.cols.size() + 2 < length) pkt.cols.push_back($urandom());
+        long_packets++;
       end
       default:   ;
     endcase
@@ -767,6 +778,13 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       end
       CMD_KIND_CONFIG: pkt = config_pkt(16'h0100 + $urandom_range(255));
       CMD_KIND_UNKNOWN: begin
+        // Now and then a response code, which every device forwards
+        if (fault == FAULT_LONG && $urandom_range(1)) begin
+          pkt = new(RSP_CONFIGR + $urandom_range(RSP_BONDR - RSP_CONFIGR));
+          pkt.pack();
+          send_faulty(pkt, fault);
+          return;
+        end
         pkt = new(8'h08 + $urandom_range(8'h70));
         pkt.pack();
         repeat ($urandom_range(3)) pkt.cols.push_back($urandom());
@@ -908,7 +926,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       mismatches += env.models[d].cmp_mismatches;
     end
     ppr_log::note($sformatf(
-                  "random features: %0d bridge writes, %0d bridge reads, %0d pin accesses, %0d broadcast episodes, %0d COMPARE reads, %0d faults, %0d RAW episodes, %0d broadcast and %0d bridge SCANs executed, %0d compare mismatches",
+                  "random features: %0d bridge writes, %0d bridge reads, %0d pin accesses, %0d broadcast episodes, %0d COMPARE reads, %0d faults, %0d RAW episodes, %0d broadcast and %0d bridge SCANs executed, %0d compare mismatches, %0d packets over the length limit",
                   bridge_writes,
                   bridge_reads,
                   pin_accesses,
@@ -918,7 +936,8 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
                   raw_episodes,
                   bcast_scans,
                   bridge_scans,
-                  mismatches
+                  mismatches,
+                  long_packets
                   ));
   endfunction
 endclass

@@ -17,6 +17,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_status_sat.svh"
   `include "ppr_test_flow_rules.svh"
   `include "ppr_test_link_words.svh"
+  `include "ppr_test_overlength.svh"
   `include "ppr_test_random.svh"
 
   // ---------------------------------------------------------------------------
@@ -76,6 +77,7 @@ package ppr_top_tests_pkg;
       ppr_test_idle_gap_ring         idle_gap_ring;
       ppr_test_idle_rate             idle_rate;
       ppr_test_deselect_flow         deselect_flow;
+      ppr_test_forward_overlength    forward_overlength;
 
       case (name)
         "one_lane_e2e": begin
@@ -285,6 +287,10 @@ package ppr_top_tests_pkg;
         "deselect_flow": begin
           deselect_flow = new(name);
           return deselect_flow;
+        end
+        "forward_overlength": begin
+          forward_overlength = new(name);
+          return forward_overlength;
         end
         default: return null;
       endcase
