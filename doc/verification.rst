@@ -486,8 +486,11 @@ come from the model alone, so a packet built on a wrong expectation (after a bit
 error, for example) is still checked, as the layout or format error it becomes.
 
 The kinds and their weights are given below. A fault (CRC, E column, format,
-FRAMES or a lane bit error) is drawn for every packet command, and none for the
-episodes.
+FRAMES, a lane bit error or a length over the limit) is drawn for every packet
+command, and none for the episodes. A packet over the limit is a SCAN,
+CH-SELECT, RESET or unknown code padded with random columns to 1,033 to 1,100
+columns with a good CRC, and half of the unknown codes are then response codes,
+which every device forwards.
 
 ============== ====== ==================================================================
 Kind           Weight Stimulus
@@ -530,7 +533,10 @@ with the bit errors of the ATE lanes paused, and ends with a CLEAR set and a
 BOND set. In the ring the target is D1 or D2, on x1 links only.
 
 Every run holds a broadcast episode and a RAW episode among its first 20
-commands, where the build and the setup allow them. The ATE holds at most 24
+commands, where the build and the setup allow them. It also sends, among its
+first 20 commands, a response over the length limit, which every device forwards
+whole, and a SCAN over the limit to the target, which the devices ahead of it
+forward whole and the target fails. The ATE holds at most 24
 packets in its queue, so that ``+TIME_LIMIT_US`` bounds the simulated time of a
 run. At the end the SCAN, GROUP and CAPTURE registers of every device are read
 through the pin and compared with the model.

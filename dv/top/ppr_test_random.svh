@@ -134,6 +134,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   bit                 free_clocks                    = 1'b1;
   int                 bcast_at;
   int                 raw_at;
+  int                 long_at;
   bit                 expect_hold;
   bit                 expect_selected;
   int                 dev;
@@ -728,6 +729,23 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Packets over the length limit: a response, which every device forwards
+  // whole, and a SCAN that the target acts on and fails
+  // ---------------------------------------------------------------------------
+  task long_episode();
+    ppr_random_cmd cmd = new();
+    ppr_pkt response = new(RSP_CONFIGR + $urandom_range(RSP_BONDR - RSP_CONFIGR));
+    response.pack();
+    send_faulty(response, FAULT_LONG);
+    if (!cmd.randomize() with {
+          kind == CMD_KIND_SCAN;
+          fault == FAULT_LONG;
+        })
+      ppr_log::error("command randomization failed");
+    random_scan(cmd);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One command
   // ---------------------------------------------------------------------------
   task one_command(ppr_random_cmd cmd);
@@ -871,12 +889,14 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     cmd.allow_raw   = CFG_BUILD.has_raw && !standin && (env.ndev == 1 || link_lanes == 1);
     bcast_at        = cmd.allow_bcast ? $urandom_range(commands < 20 ? commands - 1 : 19) : -1;
     raw_at          = cmd.allow_raw ? $urandom_range(commands < 20 ? commands - 1 : 19) : -1;
+    long_at         = $urandom_range(commands < 20 ? commands - 1 : 19);
 
     for (int i = 0; i < commands; i++) begin
       // The ATE queue is kept short, so that the run follows the time limit
       while (env.ate.queue.size() > QUEUE_MAX) @(posedge vif.ate_clk);
       if (time_limit_us > 0 && $realtime > time_limit_us * 1us) begin
         ppr_log::note($sformatf("time limit reached after %0d commands", i));
+        if (i <= long_at) long_episode();
         if (i <= bcast_at) bcast_episode();
         if (i <= raw_at) raw_episode();
         break;
@@ -904,6 +924,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       ppr_log::debug(1, $sformatf(
                      "command %0d: %s %s to D%0d", i, cmd.kind.name(), cmd.fault.name(), dev));
       one_command(cmd);
+      if (i == long_at) long_episode();
       if ($urandom_range(9) == 0) env.wait_cycles($urandom_range(400));
     end
     env.ate.send_link(LINK_CLEAR);
