@@ -96,8 +96,8 @@ class ppr_test_forward_overlength extends ppr_test;
     end
   endtask
 
-  // Every column sent reaches each link behind the first forwarding device,
-  // independently of the model, in order and with nothing else in between
+  // Links first to last carry exactly the packets sent, column for column.
+  // The check does not use the model.
   function void check_passed(int unsigned first, int unsigned last, ppr_pkt sent[$], string what);
     for (int l = first; l <= last; l++) begin
       ppr_log::check(tee.packets[l].size() == sent.size(), $sformatf(
