@@ -24,7 +24,8 @@ typedef enum {
   FAULT_E_COLUMN,
   FAULT_FORMAT,
   FAULT_FRAMES,
-  FAULT_BIT
+  FAULT_BIT,
+  FAULT_LONG
 } fault_e;
 
 // -----------------------------------------------------------------------------
@@ -75,14 +76,18 @@ class ppr_random_cmd;
   }
   constraint c_fault {
     fault dist {
-      FAULT_NONE     := 82,
+      FAULT_NONE     := 80,
       FAULT_CRC      := 4,
       FAULT_E_COLUMN := 3,
       FAULT_FORMAT   := 4,
       FAULT_FRAMES   := 3,
-      FAULT_BIT      := 4
+      FAULT_BIT      := 4,
+      FAULT_LONG     := 2
     };
     kind inside {CMD_KIND_CLEAR, CMD_KIND_PIN, CMD_KIND_BCAST, CMD_KIND_RAW} -> fault == FAULT_NONE;
+    fault == FAULT_LONG ->
+    kind inside {CMD_KIND_SCAN, CMD_KIND_BIG_SCAN, CMD_KIND_CHSEL,
+                                        CMD_KIND_RESET, CMD_KIND_UNKNOWN};
   }
   constraint c_fields {
     icsu[3] == 1'b0;
@@ -129,6 +134,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   bit                 free_clocks                    = 1'b1;
   int                 bcast_at;
   int                 raw_at;
+  int                 long_at;
   bit                 expect_hold;
   bit                 expect_selected;
   int                 dev;
@@ -153,6 +159,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   int unsigned        compare_reads;
   int unsigned        raw_episodes;
   int unsigned        faults_armed;
+  int unsigned        long_packets;
 
   function new(string name);
     super.new(name);
@@ -306,6 +313,11 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       FAULT_E_COLUMN: begin
         if (pkt.cols.size() >= 2) item.e_col = $urandom_range(pkt.cols.size(), 2);
         else item.crc_xor = 32'h8000_0000;
+      end
+      FAULT_LONG: begin
+        int unsigned length = $urandom_range(1100, MAX_PACKET_COLS + 1);
+        while (pkt.cols.size() + 2 < length) pkt.cols.push_back($urandom());
+        long_packets++;
       end
       default:   ;
     endcase
@@ -717,6 +729,23 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Packets over the length limit: a response, which every device forwards
+  // whole, and a SCAN that the target acts on and fails
+  // ---------------------------------------------------------------------------
+  task long_episode();
+    ppr_random_cmd cmd = new();
+    ppr_pkt response = new(RSP_CONFIGR + $urandom_range(RSP_BONDR - RSP_CONFIGR));
+    response.pack();
+    send_faulty(response, FAULT_LONG);
+    if (!cmd.randomize() with {
+          kind == CMD_KIND_SCAN;
+          fault == FAULT_LONG;
+        })
+      ppr_log::error("command randomization failed");
+    random_scan(cmd);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // One command
   // ---------------------------------------------------------------------------
   task one_command(ppr_random_cmd cmd);
@@ -767,6 +796,13 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       end
       CMD_KIND_CONFIG: pkt = config_pkt(16'h0100 + $urandom_range(255));
       CMD_KIND_UNKNOWN: begin
+        // Now and then a response code, which every device forwards
+        if (fault == FAULT_LONG && $urandom_range(1)) begin
+          pkt = new(RSP_CONFIGR + $urandom_range(RSP_BONDR - RSP_CONFIGR));
+          pkt.pack();
+          send_faulty(pkt, fault);
+          return;
+        end
         pkt = new(8'h08 + $urandom_range(8'h70));
         pkt.pack();
         repeat ($urandom_range(3)) pkt.cols.push_back($urandom());
@@ -853,12 +889,14 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     cmd.allow_raw   = CFG_BUILD.has_raw && !standin && (env.ndev == 1 || link_lanes == 1);
     bcast_at        = cmd.allow_bcast ? $urandom_range(commands < 20 ? commands - 1 : 19) : -1;
     raw_at          = cmd.allow_raw ? $urandom_range(commands < 20 ? commands - 1 : 19) : -1;
+    long_at         = $urandom_range(commands < 20 ? commands - 1 : 19);
 
     for (int i = 0; i < commands; i++) begin
       // The ATE queue is kept short, so that the run follows the time limit
       while (env.ate.queue.size() > QUEUE_MAX) @(posedge vif.ate_clk);
       if (time_limit_us > 0 && $realtime > time_limit_us * 1us) begin
         ppr_log::note($sformatf("time limit reached after %0d commands", i));
+        if (i <= long_at) long_episode();
         if (i <= bcast_at) bcast_episode();
         if (i <= raw_at) raw_episode();
         break;
@@ -886,6 +924,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       ppr_log::debug(1, $sformatf(
                      "command %0d: %s %s to D%0d", i, cmd.kind.name(), cmd.fault.name(), dev));
       one_command(cmd);
+      if (i == long_at) long_episode();
       if ($urandom_range(9) == 0) env.wait_cycles($urandom_range(400));
     end
     env.ate.send_link(LINK_CLEAR);
@@ -908,7 +947,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
       mismatches += env.models[d].cmp_mismatches;
     end
     ppr_log::note($sformatf(
-                  "random features: %0d bridge writes, %0d bridge reads, %0d pin accesses, %0d broadcast episodes, %0d COMPARE reads, %0d faults, %0d RAW episodes, %0d broadcast and %0d bridge SCANs executed, %0d compare mismatches",
+                  "random features: %0d bridge writes, %0d bridge reads, %0d pin accesses, %0d broadcast episodes, %0d COMPARE reads, %0d faults, %0d RAW episodes, %0d broadcast and %0d bridge SCANs executed, %0d compare mismatches, %0d packets over the length limit",
                   bridge_writes,
                   bridge_reads,
                   pin_accesses,
@@ -918,7 +957,8 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
                   raw_episodes,
                   bcast_scans,
                   bridge_scans,
-                  mismatches
+                  mismatches,
+                  long_packets
                   ));
   endfunction
 endclass
