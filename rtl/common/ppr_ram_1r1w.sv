@@ -152,6 +152,7 @@ module ppr_ram_1r1w
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   // Control is X only before the owner leaves reset, and never again after.
   assert property (@(posedge clk) !$isunknown(wr_en) |=> !$isunknown(wr_en));
   assert property (@(posedge clk) !$isunknown(rd_en) |=> !$isunknown(rd_en));
@@ -162,5 +163,6 @@ module ppr_ram_1r1w
   if (!BYPASS) begin : g_held_read_check
     assert property (@(posedge clk) rd_en && $past(wr_en) |-> $past(wr_addr) != rd_addr);
   end
+`endif
 
 endmodule
