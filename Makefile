@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi coverage formal openocd synth tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi coverage formal formal-long openocd synth tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -113,10 +113,16 @@ synth:
 	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
 
 # -----------------------------------------------------------------------------
-# Formal proofs (outside CI)
+# Formal proofs
 # -----------------------------------------------------------------------------
+# The short jobs run in CI, the long ones in formal-long outside it
+FORMAL_SHORT = async_fifo clock_mux tap_fsm
+FORMAL_LONG  = deskew_fifo deskew_fifo_order
 formal:
-	@formal/run_formal $(BUILD)/formal
+	@formal/run_formal $(BUILD)/formal $(FORMAL_SHORT)
+
+formal-long:
+	@formal/run_formal $(BUILD)/formal_long $(FORMAL_LONG)
 
 # -----------------------------------------------------------------------------
 # Line and branch coverage under Verilator (outside CI)

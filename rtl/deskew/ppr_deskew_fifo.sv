@@ -299,6 +299,63 @@ module ppr_deskew_fifo #(
   a_ram_count_pointers :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    32'(ram_count_q) % SLOTS == (32'(wr_ptr_q) + SLOTS - 32'(rd_ptr_q)) % SLOTS);
+
+  // Kept entries
+  // A write is dropped only when the RAM is full, and every entry held moves
+  // by kept writes and pops alone.
+  logic       kept;
+  logic [7:0] entries;
+  logic [7:0] entries_before_q;
+  logic [7:0] step_before_q;
+  logic       counted_before_q;
+
+  assign kept    = bypass || hold || ram_write;
+  assign entries = 8'(queue_count_q) + 8'(inflight_q) + 8'(held_q) + 8'(ram_count_q);
+
+  always_ff @(posedge core_clk) begin
+    entries_before_q <= entries;
+    step_before_q    <= 8'(kept) - 8'(pop);
+    counted_before_q <= core_rst_n && !flush;
+  end
+
+  a_drop_when_full :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   wr_valid && !flush && !kept |-> ram_full);
+
+  a_entries_conserved :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   counted_before_q |-> entries == entries_before_q + step_before_q);
+
+  // Tracked entry
+  // One kept write at a time is followed with the count of entries ahead of
+  // it, and it must leave as the head or the next entry once that count is
+  // popped.
+  logic       track_q;
+  T           track_data_q;
+  logic [7:0] track_ahead_q;
+  logic       track_leaves;
+
+  assign track_leaves = track_q && 8'(pop) > track_ahead_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      track_q       <= 1'b0;
+      track_ahead_q <= '0;
+    end else if (flush) begin
+      track_q <= 1'b0;
+    end else if (track_q) begin
+      track_q       <= !track_leaves;
+      track_ahead_q <= track_ahead_q - 8'(pop);
+    end else if (kept) begin
+      track_q       <= 1'b1;
+      track_data_q  <= wr_data;
+      track_ahead_q <= entries - 8'(pop);
+    end
+  end
+
+  a_tracked_in_order :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   track_leaves |-> (track_ahead_q == '0 ? head : next) == track_data_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
