@@ -389,6 +389,44 @@ module ppr_forward
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    bypass |-> ram_count_q == '0 && !write);
 
+  // Tracked item
+  // One queued item at a time is followed with the count of items ahead of
+  // it. Once they have left it is the next item out, its close word goes
+  // ahead of it and it leaves once.
+  logic           track_q;
+  item_t          track_item_q;
+  logic  [AW+1:0] track_ahead_q;
+  logic  [AW+1:0] held_items;
+  logic           track_at_head;
+
+  assign held_items = (AW + 2)'(buf_count_q) + (AW + 2)'(read_pending_q) + (AW + 2)'(ram_count_q);
+  assign track_at_head = track_q && track_ahead_q == '0;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      track_q       <= 1'b0;
+      track_ahead_q <= '0;
+    end else if (track_q) begin
+      track_q       <= !(track_at_head && pop);
+      track_ahead_q <= track_ahead_q - (AW + 2)'(pop && !track_at_head);
+    end else if (push && !drop) begin
+      track_q       <= 1'b1;
+      track_item_q  <= in_item;
+      track_ahead_q <= held_items - (AW + 2)'(pop);
+    end
+  end
+
+  a_tracked_item_at_head :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   track_at_head && out_valid |-> head.valid == track_item_q.valid
+                   && head.word == track_item_q.word && head.evt == track_item_q.evt
+                   && head.open == track_item_q.open);
+
+  a_tracked_close :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   track_at_head && out_valid && head.close != CLOSE_NONE
+                   |-> head.close == track_item_q.close);
+
   if (!CFG.has_forward) begin : g_lean_checks
     a_lean_no_words :
     assert property (@(posedge core_clk) disable iff (!core_rst_n) !(out_valid && out.valid));
