@@ -577,6 +577,28 @@ module ppr_scan_shift_sequencer
   a_select_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       plan_shift_q || plan_capture_q |-> sel_known && plan_tiles != '0);
+
+  // Each vector taken gives one shift edge in the next scan cycle, on the
+  // selected channels only and with its own bits, and no shift edge comes
+  // without a vector.
+  logic [NUM_CHANS-1:0] vector_sel_q;
+  logic [NUM_CHANS-1:0] vector_data_q;
+  logic                 popped_q;
+
+  always_ff @(posedge core_clk) begin
+    vector_sel_q  <= plan_sel;
+    vector_data_q <= head_data & plan_sel;
+    popped_q      <= pop;
+  end
+
+  a_vector_edge :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      popped_q |-> scan_pulse_en && shift_active_q && chan_en_q == vector_sel_q
+          && chan_scan_in == vector_data_q);
+
+  a_edge_has_vector :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      scan_pulse_en && shift_active_q |-> popped_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
