@@ -665,36 +665,153 @@ Verilator otherwise stops at the first ``$error``.
 5 Formal proofs
 ===============
 
-``make formal`` runs every SymbiYosys job under ``formal/`` and passes only when
-each task ends in PASS of mode prove. A harness module instantiates the unit,
-starts it in reset and states the property as immediate assertions, read with
-``FORMAL`` defined. The engine is ``abc pdr``, whose PASS is an unbounded
-proof, and jobs with several clocks run with ``multiclock on``. The X checks of
-the RTL sit behind ``ifndef SYNTHESIS`` because the prover has no X. Each
-harness was run once against a copy of its unit with a planted fault, and each
-such run failed.
+Each SymbiYosys job under ``formal/`` has a harness module that instantiates
+the unit, starts it in reset and states the property as immediate assertions.
+A job of mode prove runs ``abc pdr``, whose PASS is an unbounded proof. A job
+of mode bmc runs ``abc bmc3`` and checks every trace from reset up to its stated
+depth, so its PASS is a bounded result and is reported with the depth, never as
+a proof. ``formal/run_formal`` fails on any other status, on a run past
+``FORMAL_TIMEOUT`` (900 s by default) and on a job of neither mode. Jobs with
+several clocks run with ``multiclock on``. ``make formal`` runs the short jobs
+in CI, and ``make formal-long`` runs the long ones outside it.
 
-The proofs are listed below.
+The async FIFO, clock mux and TAP jobs read the RTL with ``FORMAL`` defined.
+The other jobs also define ``SYNTHESIS``, which leaves out the assertion
+sections of the RTL, because the prover reads neither their X checks nor their
+multi-cycle sequences. Their properties are written a second time as
+concurrent assertions at the end of each unit, and the unit testbenches
+(deskew_fifo, forward and scan_dist) run them in simulation.
 
-=========== ================== ================================================ ==================================
-Proof       Unit               Property                                         Simulation counterpart
-=========== ================== ================================================ ==================================
-async_fifo  ``ppr_async_fifo`` with and without the read-side hold, depth 4:    occupancy and empty-read
-                               never over DEPTH words, no read when empty, and  assertions of the unit, order by
-                               every word read in push order (each word carries  the unit testbench's scoreboard
-                               its push number)
-clock_mux   ``ppr_clock_mux``  with either reset state: the two clock enables   ``!(enable0 && enable1)`` on
-                               are never high together, with both clocks free   either clock
-tap_fsm     ``ppr_tap_fsm``    the state follows an independent copy of the     five TMS-high steps reach
-                               IEEE 1149.1 state table, and five TMS-high       Test-Logic-Reset
-                               steps reach Test-Logic-Reset from any state
-=========== ================== ================================================ ==================================
+5.1 Results
+-----------
 
-The proofs below are not written yet, and simulation alone covers them: the
-shift sequencer's exact Cycle-Count shifts in LSB-first order with pauses on
-whole cycles only, that a packet whose CRC fails never releases a record that
-fires Update or Capture, that the forwarder neither loses nor duplicates a
-block, and the order and occupancy of the deskew lane FIFO.
+The jobs, their sizes and their results are listed below. Times are wall
+seconds on a shared machine, with the engine given one core.
+
+=============================== ============================ ============================= ======== ======= ===== ========
+Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
+=============================== ============================ ============================= ======== ======= ===== ========
+async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  36, 32
+clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  2, 1
+tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  2
+deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  497
+deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc bmc3 bounded 12    75
+forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  15
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 7     130
+shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  23, 14
+                                                             Cycle-Count 1 to 7, channel
+                                                             0 or 511
+shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    120, 252
+=============================== ============================ ============================= ======== ======= ===== ========
+
+The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
+and shift_sequencer, which took 201 s of wall time and 81 s of processor time
+together in one run on the shared machine, the two async_fifo tasks most of
+it. The others run in ``make
+formal-long``.
+
+The three order jobs are bounded because ``abc pdr`` gave no answer on them:
+deskew_fifo_order ran 900 s, and forward_order and shift_sequencer_order 480 s
+each, before they were stopped. Each bounded depth is the largest that
+finished within a few minutes, and each counts clock cycles from the first
+cycle of reset. A depth of 7 lets at most six items into the forwarder, so
+the four RAM words are reached only in a few traces. A depth of 18 covers
+about eight scan cycles at the smallest divider, so only SCANs of a few
+shifts, and fewer scan cycles at larger dividers.
+
+5.2 Properties
+--------------
+
+The properties of each job and their simulation counterparts are given below.
+
+====================== ======================================================= ==================================
+Job                    Property                                                Simulation counterpart
+====================== ======================================================= ==================================
+async_fifo             with and without the read-side hold: never over DEPTH   occupancy and empty-read
+                       words, no read when empty, and every word read in push  assertions of the unit, order by
+                       order (each word carries its push number)               the unit testbench's scoreboard
+clock_mux              with either reset state: the two clock enables are      ``!(enable0 && enable1)`` on
+                       never high together, with both clocks free              either clock
+tap_fsm                the state follows an independent copy of the IEEE       five TMS-high steps reach
+                       1149.1 state table, and five TMS-high steps reach       Test-Logic-Reset
+                       Test-Logic-Reset from any state
+deskew_fifo            no overflow and no underflow: at most DEPTH + 5 entries ``a_drop_when_full``,
+                       held, head and next shown only over held entries,       ``a_entries_conserved``
+                       ``overflow`` raised only for a write made with DEPTH
+                       entries held, and a held entry at the head within four
+                       cycles
+deskew_fifo_order      each write not flagged by ``overflow`` carries its      ``a_tracked_in_order``
+                       number among such writes, and head and next always
+                       equal the count of entries popped and its successor, so
+                       no entry is lost, repeated or reordered
+forward                the link sends nothing while ``fifo_free`` is 0: no     ``a_no_drop`` (existing)
+                       queued item is dropped, the items held equal those
+                       pushed less those sent, at most 6 are held, and a held
+                       item is on the output within three cycles
+forward_order          the item numbered by a free constant is the next item   ``a_tracked_item_at_head``,
+                       out once those ahead have left, its close word (if any) ``a_tracked_close``
+                       goes out once ahead of it, and its own word goes out
+                       once with its content
+shift_sequencer        a vector is taken only from a non-empty FIFO, and the   ``a_enable_at_boundary``,
+                       channel enable, scan pulse enable, scan data and tile   ``a_data_at_boundary``,
+                       scan enable change only at the edge that opens a scan   ``a_tiles_at_boundary`` (existing)
+                       cycle, so the scan clock pauses on whole cycles only
+shift_sequencer_order  every vector taken gives exactly one shift edge, in     ``a_vector_edge``,
+                       the next scan cycle, with its own bit and on a          ``a_edge_has_vector``,
+                       selected channel only; no shift edge comes without a    ``a_exact_shift_count`` and
+                       vector; the vector the sequencer tags as the last of a  ``a_last_vector_matches``
+                       SCAN is the Cycle-Count-th of that SCAN                 (existing)
+====================== ======================================================= ==================================
+
+The harnesses leave parts of the block out, as listed below.
+
+* deskew_fifo: the register file macro is replaced by a model of its first
+  four rows (``formal/deskew_fifo``) that returns a free value for a read of the
+  row written at the same edge and for a row past the four. The RAM wrapper is
+  the real one.
+* forward: column data is cut to one free bit a column, which the queue moves
+  as it moves the other 31, and the link stops once ``fifo_free`` is 0, which
+  XOFF ensures at full size. The items are taken where they enter the queue, so
+  the column walk that chooses which columns pass is not covered, and simulation
+  alone checks it.
+* shift_sequencer: the lean build, without capture controllers, with the
+  settings held for the whole run and the channel tracked fixed per task (0 and
+  511). The clock gate cell is left out, and a channel clock edge is taken as
+  the scan pulse enable and the channel enable high together. A SCAN's vectors
+  are pushed after it reaches the head of the queue. The LSB-first placement of
+  payload bits into vectors is made upstream of the sequencer, by extraction
+  and expansion, and the scan_dist and scan testbenches check it. The proof
+  shows that the sequencer hands the vectors to each selected channel in FIFO
+  order, one per shift edge.
+
+Each harness of the first three jobs was run once against a copy of its unit
+with a planted fault, and each such run failed. The same was done for the
+newer jobs with copies kept under ``build/``, with the outcomes below.
+
+====================== ================================================= ===================================
+Job                    Planted fault                                     Outcome
+====================== ================================================= ===================================
+deskew_fifo            the RAM taken as full at DEPTH + 1 entries        FAIL at step 11, over DEPTH + 5 held
+deskew_fifo_order      the two RAM banks swapped in the landing order    FAIL of the engine at frame 9, job
+                                                                         ERROR (see below)
+forward                ``fifo_free`` one word above the true count       FAIL at step 8, queued item dropped
+forward_order          an item passing the RAM while one item is still   FAIL at step 6, tracked word
+                       in it
+shift_sequencer        a vector taken in every cycle of a planned shift  FAIL at step 6, scan data moved
+                                                                         inside a scan cycle
+shift_sequencer_order  the last shift of a SCAN planned one vector early FAIL at step 6, last-vector tag
+====================== ================================================= ===================================
+
+In the deskew_fifo_order run the trace of the failure could not be converted by
+the witness tool of SymbiYosys, which stopped with an error, so the job ended in
+ERROR rather than FAIL. ``run_formal`` counts both as a failure.
+
+The rule that a packet whose CRC fails never releases a record that fires
+Update or Capture has no proof. Its verdict passes from the framer through the
+command ingress, the write side of the RX buffer with its reclaim of failed
+records and its FAIL markers, the read side and the prefetch FIFO to the
+executor, and no harness of those units is written yet. Simulation alone covers
+it (check 2 of section 1.6).
 
 6 Not run
 =========
