@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 14
+depth 7
 
 [engines]
 abc bmc3
