@@ -414,14 +414,16 @@ A forwarded packet passes unchanged, with a bad CRC or an E column if it has one
 The length limit of section 8.1 applies only to a packet that the device acts
 on. A forwarded packet passes whole up to its T whatever its length, so the next
 device and the ATE receive every column that was sent, and the device counts the
-framing error once in FORMAT_ERRORS.
+framing error once in FORMAT_ERRORS. An over-length TARGET is forwarded whole,
+and its act fails at the 1,033rd column, so it changes no selection state.
 A forwarded packet that an accepted S ends without a T is closed on TX with an E
 column and a T column before that S. The transmitter has no spare capacity for
 the two columns, so the close can replace any of the packet's columns after its
 S, and the columns before the close pass unchanged.
 
 A build without forwarding discards every packet that the table forwards and
-counts it in the STATUS register.
+counts it in the STATUS register. It discards a forwarded packet over the length
+limit whole, and counts it once in DISCARDS and once in FORMAT_ERRORS.
 
 5.3 The TARGET rule
 -------------------

@@ -256,8 +256,6 @@ alignment                               for the loss
 damaged IDLE block inside a packet      the packet may be lost, and its response with it
 BOND set with a repeated LANE number    not passed on; the device may keep or lose its
                                         alignment until the next good BOND set
-packet over the length limit discarded  counted in DISCARDS, and in FORMAT_ERRORS or not
-by the lean build
 ======================================= ==================================================
 
 The ATE sends a BOND set once every link has locked after power-up. Across a

@@ -61,9 +61,7 @@ class ppr_test_forward_overlength extends ppr_test;
     end
   endtask
 
-  // FORMAT_ERRORS and DISCARDS of every device against the last reading. A
-  // packet that a build without forwarding discards may count as a framing
-  // error or not, so FORMAT_ERRORS is checked within a range.
+  // FORMAT_ERRORS and DISCARDS of every device against the last reading
   task check_counts(string what, int unsigned format_low[$], int unsigned format_high[$],
                     int unsigned discards_added[$]);
     bit [63:0] now;
@@ -159,7 +157,7 @@ class ppr_test_forward_overlength extends ppr_test;
     if (forward) check_passed(1, env.last_link(), sent, "deselected");
     else check_passed(1, 1, none, "deselected, no forwarding");
     for (int d = 0; d < env.ndev; d++) begin
-      format_low.push_back(forward ? 4 : 0);
+      format_low.push_back(4);
       format_high.push_back(4);
       discard_added.push_back(forward ? 0 : 5);
       if (forward)
@@ -228,7 +226,7 @@ class ppr_test_forward_overlength extends ppr_test;
     end
     for (int d = 0; d < env.ndev; d++) begin
       int unsigned count = d <= dev ? 2 : 1;
-      format_low.push_back(forward ? count : 1);
+      format_low.push_back(count);
       format_high.push_back(count);
       discard_added.push_back(forward ? 0 : 1);
     end
