@@ -1,0 +1,45 @@
+# =============================================================================
+# config.mk : layout settings of the block on ASAP7
+# =============================================================================
+# The caller gives SYNTH_NETLIST_FILES, the netlist of one build.
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = ppr_hstap
+export SDC_FILE    = $(LAYOUT_DIR)/ppr_hstap.sdc
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+# RX buffer, prefetch FIFO and response buffer on the SRAM macro, deskew lane
+# FIFOs, scan sample FIFO and forward FIFO on the register file macros. The
+# macros have one Liberty model, read at both corners.
+MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.55
+export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair and hooks
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL        = $(LAYOUT_DIR)/layout_cts.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_report.tcl

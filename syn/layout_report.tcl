@@ -1,0 +1,106 @@
+# =============================================================================
+# layout_report.tcl : slack by clock and corner, cells and area
+# =============================================================================
+# Setup slacks are read at WC and hold slacks at BC, on the extracted wires.
+# A clock or reset check without a timed path reads "none".
+set path_limit 1000000
+
+proc worst_slack {paths} {
+  set worst ""
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  if {$worst eq ""} {
+    return none
+  }
+  return [format %.1f $worst]
+}
+
+proc negative_total {paths} {
+  set total 0.0
+  set count 0
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+      incr count
+    }
+  }
+  return [list [format %.1f $total] $count]
+}
+
+set report [open $::env(REPORTS_DIR)/6_layout.rpt w]
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+puts $report "section clocks"
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set registers [llength [all_registers -clock $name]]
+  set late [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name] \
+    -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0]
+  set late_worst [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name]]
+  set early_worst [find_timing_paths -path_delay min -scenes BC -to [get_clocks $name]]
+  lassign [negative_total $late] total failing
+  puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s" \
+    $name $registers [worst_slack $late_worst] $total $failing [worst_slack $early_worst]]
+}
+
+# -----------------------------------------------------------------------------
+# Resets
+# -----------------------------------------------------------------------------
+set reset_pins [all_registers -async_pins]
+puts $report "section resets"
+puts $report "reset pins [llength $reset_pins]"
+set timed [find_timing_paths -path_delay max -scenes WC -to $reset_pins \
+  -group_path_count $path_limit -endpoint_path_count 1]
+puts $report "reset timed [llength $timed]"
+foreach corner {WC BC} {
+  set recovery [find_timing_paths -path_delay max -scenes $corner -to $reset_pins]
+  set removal [find_timing_paths -path_delay min -scenes $corner -to $reset_pins]
+  puts $report [format "reset %s recovery %s removal %s" $corner \
+    [worst_slack $recovery] [worst_slack $removal]]
+}
+
+# -----------------------------------------------------------------------------
+# Cells and area
+# -----------------------------------------------------------------------------
+# Fill, decap and tap cells are counted apart from the logic.
+set block [ord::get_db_block]
+set units [$block getDbUnitsPerMicron]
+set physical [concat $::env(FILL_CELLS) $::env(TAP_CELL_NAME)]
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+set others 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($units * $units)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {[lsearch -exact $physical [$master getName]] >= 0} {
+    incr others
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($units * $units)}]
+
+puts $report "section cells"
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report "physical $others"
+puts $report [format "cell_area %.1f" $cell_area]
+puts $report [format "macro_area %.1f" $macro_area]
+puts $report [format "core_area %.1f" $core_area]
+puts $report [format "utilization %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+puts $report "section end"
+close $report
