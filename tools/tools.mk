@@ -22,5 +22,8 @@ TOOLS_USED   = poppy gatesyn eqcheck
 # Synthesis at the slow corner, with the timing estimate
 SYNTH_CMD    = tools/synth.sh
 
+# Synthesis, then the router under the stock flow scripts, to GDS
+PNR_CMD      = tools/pnr.sh
+
 # Random start state of the design, as a format with the seed
 SIM_RANDOM_INIT = --two-state=random:%s --two-state-module ppr_hstap
