@@ -37,9 +37,16 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
 
+# Timing-driven global placement re-times the whole block at each weighting
+# step, and its first step ran over four minutes at this size on a shared
+# machine. Placement follows wire length and routability only, and the repair
+# steps after it close timing.
+export GPL_TIMING_DRIVEN  = 0
+
 # -----------------------------------------------------------------------------
 # Timing repair and hooks
 # -----------------------------------------------------------------------------
-export HOLD_SLACK_MARGIN ?= 20
-export PRE_CTS_TCL        = $(LAYOUT_DIR)/layout_cts.tcl
-export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/layout_report.tcl
+export HOLD_SLACK_MARGIN     ?= 20
+export SKIP_LAST_GASP         = 1
+export PRE_CTS_TCL            = $(LAYOUT_DIR)/layout_cts.tcl
+export POST_FINAL_REPORT_TCL  = $(LAYOUT_DIR)/layout_report.tcl
