@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi coverage formal openocd synth tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi coverage formal openocd synth pnr tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -111,6 +111,13 @@ elab:
 synth:
 	@$(SYNTH_CMD) default $(BUILD)/synth
 	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
+
+# -----------------------------------------------------------------------------
+# Place and route of both builds to GDS (outside CI)
+# -----------------------------------------------------------------------------
+pnr:
+	@$(PNR_CMD) default $(BUILD)/pnr
+	@$(PNR_CMD) lean $(BUILD)/pnr -D PPR_LEAN
 
 # -----------------------------------------------------------------------------
 # Formal proofs (outside CI)
