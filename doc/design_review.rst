@@ -258,6 +258,17 @@ built block.
      - top-level one_lane_e2e seed 3 from random start state 3, by the
        assertion at the end of ``ppr_hstap`` that ``tdo_en`` is low in TAP
        reset.
+   * - DR-25
+     - Every asynchronous reset pin was a false path in all steps, since the
+       reset nets have no buffer tree before placement. A synchronizer output
+       whose tree ends too late or too early for a register's clock edge then
+       went untimed, so registers of one domain could leave reset in
+       different cycles.
+     - medium
+     - The layout takes the exception back at the start of the clock tree
+       step, so recovery and removal of every synchronizer output are timed
+       and repaired with the clock tree in place.
+     - ``make pnr``, recovery and removal at WC and BC in the layout report.
 
 3 Changes from the second reading
 =================================

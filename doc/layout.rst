@@ -1,0 +1,87 @@
+======
+Layout
+======
+
+The block is placed and routed whole on the ASAP7 PDK by the stock OpenROAD
+flow scripts, from the netlist that synthesis writes at the slow corner. Both
+builds use one configuration (``syn/config.mk``) and the constraints of
+synthesis (``syn/ppr_hstap.sdc``). The flow runs to GDS, with the RAM macros as
+abstracts, and ``make pnr`` runs it for the default build and then the lean
+build. It is not part of CI.
+
+1 Settings
+==========
+
+The die is square and sized from the netlist area at the core utilization
+below. The settings that differ from the platform defaults are listed below.
+
+==================== ============== ==================================================
+Setting              Value          Reason
+==================== ============== ==================================================
+CORE_UTILIZATION     40 %           room for 42 macros, repair buffers and hold cells
+PLACE_DENSITY        0.55           room for repair buffers and routing between cells
+CORE_MARGIN          2 um           space between the die edge and the rows, for the pins
+MACRO_PLACE_HALO     2 um x 2 um    keeps rows next to a macro routable
+GPL_TIMING_DRIVEN    0              global placement by wire length and routability,
+                                    as the timing-driven steps take too long at this size
+SKIP_LAST_GASP       1              no last repair pass, for run time
+HOLD_SLACK_MARGIN    20 ps          margin of the hold repair over the BC corner
+CORNERS              WC BC          setup at the slow corner, hold at the fast one
+GDS_ALLOW_EMPTY      fake.*         the macros have no layout of their own
+==================== ============== ==================================================
+
+The RAM wrapper maps the arrays below onto the PDK's macros. Each macro has one
+Liberty model, which is read at both corners.
+
+============================================= ====================== =====
+Arrays                                        Macro                  Count
+============================================= ====================== =====
+RX buffer banks                               fakeram7_256x256       4
+Prefetch FIFO                                 fakeram7_256x256       2
+Response buffer                               fakeram7_256x256       2
+Deskew lane FIFOs (four lanes, two banks)     fakeregfile_64x64      16
+Forward FIFO                                  fakeregfile_128x64     10
+Scan collector sample FIFO                    fakeregfile_128x64     8
+============================================= ====================== =====
+
+2 Reset timing
+==============
+
+Every reset port is released through a reset synchronizer in its own domain,
+and the synchronizer outputs drive the asynchronous pins of the domain's
+registers. Before placement these nets have no buffer tree, so the
+constraints take every asynchronous pin out of timing, and synthesis times
+data pins only. The layout takes that exception back in the hook that runs at
+the start of the clock tree step (``syn/layout_cts.tcl``). From there on,
+recovery is timed with setup and removal with hold, the repair after the clock
+tree fixes both, and the final report gives them at both corners. The paths
+from the reset ports into the first synchronizer stage stay false paths.
+
+3 Report
+========
+
+The hook at the end of the flow (``syn/layout_report.tcl``) times the routed
+block on the extracted wires and writes one report, which
+``syn/layout_summary.sh`` reads and prints. The figures are listed below.
+
+================================= ===========================================================
+Figure                            Definition
+================================= ===========================================================
+setup WC                          worst setup or recovery slack of the paths that the clock
+                                  captures, at the slow corner
+TNS WC, failing                   sum of the negative setup slacks of those endpoints, and
+                                  their number
+hold BC                           worst hold or removal slack of the paths that the clock
+                                  captures, at the fast corner
+recovery, removal                 worst slack at the asynchronous pins, at each corner
+cells                             standard cells, without fill, decap and tap cells
+cell area, macro area             area of those cells and of the macros
+utilization                       cell and macro area over the core area
+routing DRC violations            violations in the detailed router's final report
+run time                          wall seconds of synthesis and of the layout, with the
+                                  core count
+================================= ===========================================================
+
+The script fails on a missing report or section, on a line that it cannot
+read, on a clock that clocks registers but has no timed path, on a reset check
+without a timed path, on a negative slack and on a routing DRC violation.
