@@ -269,6 +269,9 @@ built block.
        step, so recovery and removal of every synchronizer output are timed
        and repaired with the clock tree in place.
      - ``make pnr``, recovery and removal at WC and BC in the layout report.
+       The clock tree step of the default build timed them (worst recovery
+       before repair -1,437.5 ps, at the compare fail flags), and no run has
+       yet reached the final report.
 
 3 Changes from the second reading
 =================================

@@ -85,3 +85,45 @@ run time                          wall seconds of synthesis and of the layout, w
 The script fails on a missing report or section, on a line that it cannot
 read, on a clock that clocks registers but has no timed path, on a reset check
 without a timed path, on a negative slack and on a routing DRC violation.
+
+4 Runs
+======
+
+The default build has been placed and routed once, on six cores of a shared
+machine, with the timing repair after the clock tree and after global routing
+left out. Earlier runs with that repair in place were stopped by the machine's
+memory limit. The final step then refused to extract the wires, because of 80
+faults where the metal of two nets touches, so no GDS and no final report were
+written. The lean build has not been run. The figures below are from those
+runs, and none of them meets its target yet.
+
+============================================ ===================================================
+Figure                                       Default build
+============================================ ===================================================
+Cells in the synthesis netlist               348,986, area 80,490 um2 with the macros
+Core area at 40 % utilization                202,387 um2
+Setup after the clock tree, before repair    -1,437.5 ps worst (recovery at the compare fail
+                                             flags), 1,810 failing endpoints
+Setup after the repair                       -316.4 ps worst, TNS -300,047 ps, 1,024 failing
+                                             endpoints (compare data registers and sample
+                                             FIFO write registers of the scan collector)
+Hold after the clock tree, before repair     -896.3 ps worst at ``tile_scan_en``, 2,740 failing
+                                             endpoints, not closed by the repair
+Routing DRC violations                       1,758, of which 1,598 on M4, 1,702 within 3 um
+                                             of a macro and 1,043 against a supply wire
+Peak memory of the router                    4.6 GB in the clock tree repair, 5.1 GB in
+                                             detailed routing
+============================================ ===================================================
+
+The router stopped after five rounds, as the count no longer fell. The
+violations sit at the edges of the macros, whose pins are on M4, and most of
+them pair a signal wire with a supply shape there. Wider spacing between the
+macros is the next setting to try.
+
+The hold failures at the scan ports come from the constraints rather than the
+layout. The shift sequencer changes every scan output at the core edge that
+opens phase 0 of a scan cycle, and ``chan_clk`` rises one core cycle later, so
+a tile sees each output held for at least one core cycle after its clock edge.
+The hold check against the generated scan clock assumes instead a launch at the
+core edge on which ``chan_clk`` rises. That check needs an exception with this
+reason before the repair can close hold on the other endpoints.
