@@ -115,6 +115,31 @@ Peak memory of the router                    4.6 GB in the clock tree repair, 5.
                                              detailed routing
 ============================================ ===================================================
 
+The routed layout of that run was timed by the report hook with wires
+estimated from placement, as extraction was refused. Its figures are given
+below in ps, setup at WC and hold at BC.
+
+==================== =========== ============ ========= =========
+Clocks               Setup       TNS          Failing   Hold
+==================== =========== ============ ========= =========
+core_clk             -1,437.5    -701,475.4   1,810     -2.2
+rx_clk0 to rx_clk3   +1,031.0    0            0         +27.0
+func_clk0 to 31      +647.8      0            0         +21.5
+tile clocks (64)     +1,481.8    0            0         -265.4
+scan_clk             +602.3      0            0         -581.2
+tck                  +1,931.2    0            0         -722.8
+==================== =========== ============ ========= =========
+
+Each row gives the worst of its clocks. The worst setup path of the core clock
+is the recovery check from the core reset synchronizer to the compare fail
+flags, which the repair after the clock tree brought above -316.4 ps in the
+earlier run. The tile clock hold failures are at the enable pins of the
+channel clock gates. The ``tck`` failure is at ``tdo``, whose
+minimum output delay of 5 % of the TCK period asks for 1,000 ps of hold after
+the falling edge. The layout of this run holds 378,086 cells of 52,679 um2 and
+42 macros of 31,145 um2, 41.4 % of the core. Its steps took 2,526 s in all
+on six cores, and synthesis 490 s.
+
 The router stopped after five rounds, as the count no longer fell. The
 violations sit at the edges of the macros, whose pins are on M4, and most of
 them pair a signal wire with a supply shape there. Wider spacing between the
