@@ -304,6 +304,20 @@ built block.
        the ERROR word of an acted-on packet before its T), top-level
        forward_overlength. The unit tests failed on the earlier framer and
        ingress.
+   * - DR-28
+     - Every asynchronous reset pin was a false path in all steps, since the
+       reset nets have no buffer tree before placement. A synchronizer output
+       whose tree ends too late or too early for a register's clock edge then
+       went untimed, so registers of one domain could leave reset in
+       different cycles.
+     - medium
+     - The layout takes the exception back at the start of the clock tree
+       step, so recovery and removal of every synchronizer output are timed
+       and repaired with the clock tree in place.
+     - ``make pnr``, recovery and removal at WC and BC in the layout report.
+       The clock tree step of the default build timed them (worst recovery
+       before repair -1,437.5 ps, at the compare fail flags), and no run has
+       yet reached the final report.
 
 3 Changes from the second reading
 =================================
