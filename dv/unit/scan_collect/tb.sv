@@ -793,6 +793,56 @@ module tb;
     run("after reset", items);
   endtask
 
+  // A reset while the collector sets up a changed selection, then a SCAN of
+  // the same selection first after the release. The setup that the reset cut
+  // short must run again.
+  task automatic reset_in_setup();
+    scan_item    items [$];
+    scan_item    earlier;
+    scan_item    cut;
+    scan_item    again;
+    logic [15:0] entry;
+    entry   = scan_source::random_entry();
+
+    // Another selection set up to its end
+    earlier = new("selection before a reset in setup");
+    earlier.select_all('1);
+    earlier.set_layout(0, 0, 4);
+    earlier.fill_random();
+    earlier.build_expected();
+    items.push_back(earlier);
+    run("selection before a reset in setup", items);
+
+    // Reset in the first cycle of the setup of the new selection
+    cut = new("selection cut by a reset");
+    cut.select_group(3, entry);
+    cut.set_layout(0, 0, 6);
+    cut.fill_random();
+    cut.build_expected();
+    present_q.push_back(cut);
+    wait (u_collect.setup_busy === 1'b1);
+    @(negedge core_clk);
+    core_rst_n = 1'b0;
+    present_q.delete();
+    shift_q.delete();
+    wr_expect_q.delete();
+    rd_expect_q.delete();
+    dist_q.delete();
+    held = 0;
+    wait_cycles(3);
+    @(negedge core_clk);
+    core_rst_n = 1'b1;
+
+    again = new("same selection after a reset in setup");
+    again.select_group(3, entry);
+    again.set_layout(0, 0, 6);
+    again.fill_random();
+    again.build_expected();
+    items.delete();
+    items.push_back(again);
+    run("same selection after a reset in setup", items);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -834,6 +884,7 @@ module tb;
     job_gap = 3;
     source.chunk_budget = 300;
     reset_in_traffic(source);
+    reset_in_setup();
 
     for (int i = 0; i < SEEN_COUNT; i++) begin
       if (seen_e'(i) != SEEN_BCAST || CFG.has_compare) begin

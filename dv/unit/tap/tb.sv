@@ -902,6 +902,35 @@ module tb;
     check(captured[LINK_BITS-1:0] == link_value[LINK_BITS-1:0], "LINK mirror after RESET TRST");
   endtask
 
+  // The executor keeps the type of its last RESET, so the TRST type stays
+  // high between requests, and a RESET of type TMS comes without it. Neither
+  // may reset the pin TAP, whose IR must still select LINK afterwards.
+  task automatic test_reset_type_held();
+    logic [  DR_MAX_BITS-1:0] captured;
+    logic [REG_WORD_BITS-1:0] link_value;
+    link_value = words[REG_LINK];
+    select(IR_LINK);
+
+    // RESET of type TMS
+    @(negedge core_clk);
+    tap_reset_valid = 1'b1;
+    tap_reset_trst  = 1'b0;
+    @(negedge core_clk);
+    tap_reset_valid = 1'b0;
+
+    // TRST type held without a request
+    tap_reset_trst  = 1'b1;
+    repeat (20) @(posedge core_clk);
+    check(tap_rst_n === 1'b1, "pin TAP held in reset by a RESET of type TMS or a held TRST type");
+    shift_dr(LINK_BITS, DR_MAX_BITS'(link_value), captured);
+    check(captured[LINK_BITS-1:0] == link_value[LINK_BITS-1:0], $sformatf(
+          "LINK read %h after a RESET of type TMS, expected %h",
+          captured[LINK_BITS-1:0],
+          link_value[LINK_BITS-1:0]
+          ));
+    tap_reset_trst = 1'b0;
+  endtask
+
   // A core reset ends a few core cycles before the pin TAP enters
   // Select-DR-Scan for STATUS or COMPARE. The sources hold one value in the
   // first core cycle after the release and another from the second on, so
@@ -1005,6 +1034,7 @@ module tb;
     test_status_fields();
     test_compare_fields();
     test_trst_request();
+    test_reset_type_held();
     test_core_reset_tck_stopped();
     test_first_snapshot();
 
