@@ -748,6 +748,33 @@ module ppr_cmd_exec
   assert property (!(issue && emit_load));
   assert property (bridge_pay_valid |-> bridge_busy_q);
   assert property (chsel_valid |-> 32'(chsel.group) <= NUM_GROUPS || chsel.group == GROUP_BCAST);
+  // No SCAN with Capture or Update behind a FAIL marker in the stream, unless
+  // a CLEAR marker came between. A shadow of the eight-entry header queue
+  // holds that tag.
+  logic       fail_open_q;
+  logic [2:0] issue_slot;
+  logic [7:0] poisoned_q;
+
+  assign issue_slot = check_head ? u_records.header_head_q : u_records.header_head_q + 1'b1;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fail_open_q <= 1'b0;
+      poisoned_q  <= '0;
+    end else if (rec_valid && rec_ready) begin
+      if (rec.beat.first) begin
+        poisoned_q[u_records.header_tail_q] <= fail_open_q;
+      end
+      if (rec.kind == REC_FAIL) begin
+        fail_open_q <= 1'b1;
+      end else if (rec.kind == REC_CLEAR) begin
+        fail_open_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (!(issue && (check_s_col[24+ICSU_C] || check_s_col[24+ICSU_U]) &&
+      poisoned_q[issue_slot]));
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -663,6 +663,10 @@ module ppr_rx_buffer_write
   assert property (PTR_W'(wr_q - read_col) <= PTR_W'(BUFFER_COLS));
   assert property (PTR_W'(commit_now - read_col) <= PTR_W'(wr_q - read_col));
   assert property (overflow_pending_q != 2'b11);
+  // A new record starts only once the open one has its verdict
+  assert property (s1_has_first && open_q |-> old_close);
+  // A failed record was never committed
+  assert property (old_bad |-> PTR_W'(commit_col_q - read_col) <= PTR_W'(open_start_q - read_col));
 `endif
   // verilator lint_on SYNCASYNCNET
 
