@@ -706,7 +706,7 @@ The other jobs also define ``SYNTHESIS``, which leaves out the assertion
 sections of the RTL, because the prover reads neither their X checks nor their
 multi-cycle sequences. Their properties are written a second time as
 concurrent assertions at the end of each unit, and the unit testbenches
-(deskew_fifo, forward and scan_dist) run them in simulation.
+(deskew_fifo, forward, scan_dist, cmd and rx_buffer) run them in simulation.
 
 5.1 Results
 -----------
@@ -728,6 +728,9 @@ shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift F
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
 shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    120, 252
+fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 10    101
+                                                             each column
+fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 17    288
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
@@ -736,14 +739,19 @@ together in one run on the shared machine, the two async_fifo tasks most of
 it. The others run in ``make
 formal-long``.
 
-The three order jobs are bounded because ``abc pdr`` gave no answer on them:
-deskew_fifo_order ran 900 s, and forward_order and shift_sequencer_order 480 s
-each, before they were stopped. Each bounded depth is the largest that
-finished within a few minutes, and each counts clock cycles from the first
-cycle of reset. A depth of 7 lets at most six items into the forwarder, so
-the four RAM words are reached only in a few traces. A depth of 18 covers
-about eight scan cycles at the smallest divider, so only SCANs of a few
-shifts, and fewer scan cycles at larger dividers.
+The three order jobs and the two jobs on failed records are bounded because
+``abc pdr`` gave no answer on them. deskew_fifo_order ran 900 s, forward_order
+and shift_sequencer_order 480 s each, and fail_reclaim and fail_hold about 600 s
+each before they were stopped. Each bounded depth is the largest that finished
+within a few minutes, and each counts clock cycles from the first cycle of
+reset. A depth of 7 lets at most six items into the forwarder, so the four RAM
+words are reached only in a few traces. A depth of 18 covers about eight scan
+cycles at the smallest divider, so only SCANs of a few shifts, and fewer scan
+cycles at larger dividers. A depth of 10 gives at most nine record writes, and
+the words of the last three have not left the write side by the last step, so
+only a few records pass through the store of four words. A depth of 17 lets at
+most sixteen beats into the executor, and a SCAN checked against the layout
+takes several of those cycles.
 
 5.2 Properties
 --------------
@@ -787,6 +795,12 @@ shift_sequencer_order  every vector taken gives exactly one shift edge, in     `
                        selected channel only; no shift edge comes without a    ``a_exact_shift_count`` and
                        vector; the vector the sequencer tags as the last of a  ``a_last_vector_matches``
                        SCAN is the Cycle-Count-th of that SCAN                 (existing)
+fail_reclaim           no column between the read point and the commit point   the write-side assertions on a
+                       belongs to a record whose verdict is FAIL or DROP, so   new record and a failed close,
+                       the store never offers such a record to the reader      and the rx_buffer scoreboard
+fail_hold              no SCAN with C or U in its ICSU nibble goes to the scan the assertion on poisoned slots
+                       engine or the bridge while a FAIL marker is ahead of it at the end of ``ppr_cmd_exec``
+                       in the record stream with no CLEAR marker between
 ====================== ======================================================= ==================================
 
 The harnesses leave parts of the block out, as listed below.
@@ -809,6 +823,21 @@ The harnesses leave parts of the block out, as listed below.
   and expansion, and the scan_dist and scan testbenches check it. The proof
   shows that the sequencer hands the vectors to each selected channel in FIFO
   order, one per shift edge.
+* fail_reclaim: the write side alone, with a store of four words. The verdict
+  of each record is chosen freely at its S column and bound to that choice, and
+  every column of a record that will fail carries a 1 in bit 0, which neither
+  marker column has. The other data bits are held at 0, because the write side
+  moves them with bit 0 and never decodes them. The banks are replaced by a
+  shadow of bit 0 of every column, written as the write side writes a word. The
+  reader is a free read point that moves up to the commit point by at most one
+  word a cycle. The ingress rules that the write side relies on are assumed:
+  one S column a word, a verdict only for an open or starting record, a CLEAR
+  that ends the open record with DROP, and a new record only once the open one
+  has its verdict.
+* fail_hold: the executor at full widths with every input other than the reset
+  free, and a record stream framed as the RX buffer delivers it (records whole,
+  markers as single beats). The harness tags each header entering the record
+  queue in a shadow of the queue.
 
 Each harness of the first three jobs was run once against a copy of its unit
 with a planted fault, and each such run failed. The same was done for the
@@ -826,18 +855,45 @@ forward_order          an item passing the RAM while one item is still   FAIL at
 shift_sequencer        a vector taken in every cycle of a planned shift  FAIL at step 6, scan data moved
                                                                          inside a scan cycle
 shift_sequencer_order  the last shift of a SCAN planned one vector early FAIL at step 6, last-vector tag
+fail_reclaim           the shared word of a reclaimed record rebuilt     FAIL at step 5, column of a failed record
+                       from the assembly word instead of its snapshot
+fail_hold              a FAIL marker that leaves the error hold as it    FAIL at step 7, SCAN with C or U
+                       is                                                behind the marker
 ====================== ================================================= ===================================
+
+The planted fault of fail_hold also trips the assertion on poisoned slots in
+the cmd testbench, on both seeds that were run.
 
 In the deskew_fifo_order run the trace of the failure could not be converted by
 the witness tool of SymbiYosys, which stopped with an error, so the job ended in
 ERROR rather than FAIL. ``run_formal`` counts both as a failure.
 
-The rule that a packet whose CRC fails never releases a record that fires
-Update or Capture has no proof. Its verdict passes from the framer through the
-command ingress, the write side of the RX buffer with its reclaim of failed
-records and its FAIL markers, the read side and the prefetch FIFO to the
-executor, and no harness of those units is written yet. Simulation alone covers
-it (check 2 of section 1.6).
+5.3 Failed records
+------------------
+
+The rule that a packet whose CRC fails never fires Update or Capture (check 2 of
+section 1.6) is split into two jobs. fail_reclaim shows on the write side of
+the RX buffer that a record closed with a failed verdict (CRC mismatch, E
+column, framing or format error) or a DROP never reaches the committed part of
+the store, so such a record leaves the RX buffer at most as its FAIL marker.
+fail_hold shows that the executor starts no SCAN with C or U from a record that
+follows a FAIL marker until a CLEAR marker ends the error hold. fail_hold
+covers the records behind the marker and relies on fail_reclaim for the failed
+record itself, which never appears in the stream as a record. A failed record
+whose marker is left out follows a FAIL marker with no CLEAR between, so the
+hold of that marker covers the records behind it. The links below remain
+without proof.
+
+* The reader, the banks and the prefetch FIFO are taken to pass exactly the
+  committed columns, in order, as records and markers framed by their headers.
+  fail_hold assumes this framing and the assertions of ``ppr_rx_buffer`` and
+  ``ppr_rx_buffer_read`` check it in simulation.
+* The ingress is taken to give a failed verdict for every CRC mismatch, E
+  column, framing or format error, and to close the open record before the next
+  S column. The last rule is an assertion of ``ppr_rx_buffer_write``, and the
+  cmd and rx_buffer testbenches run it.
+
+Both jobs are bounded, so neither is a proof of the rule.
 
 6 Not run
 =========
