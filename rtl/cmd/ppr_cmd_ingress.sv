@@ -176,7 +176,8 @@ module ppr_cmd_ingress
 
   // A CRC column in column 7 is marked as body until its T is seen, so an end
   // in column 0 takes one column off the length. Every length the word can give
-  // is formed from the register ahead, and the column count picks one.
+  // is formed from the register ahead, and the column count picks one. The
+  // running length of an open packet is picked from the same sums.
   len_t [WORD_COLS+1:0] body_lens;
   logic                 end_first;
 
@@ -223,7 +224,7 @@ module ppr_cmd_ingress
       end else if (end_old || drop_old) begin
         open_q <= 1'b0;
       end else if (open_q && frm.valid) begin
-        body_q <= body_q + len_t'(ones(old_body));
+        body_q <= body_lens[ones(old_body)+1'b1];
         span_q <= span_q + 11'(ones(old_span));
         col1_q <= old_col1;
         col2_q <= old_col2;
@@ -241,14 +242,19 @@ module ppr_cmd_ingress
   mask_t                    s1_new_body;
   logic                     s1_end_old;
   logic                     s1_end_old_first;
-  logic                     s1_ok_old;
   logic                     s1_end_new;
-  logic                     s1_ok_new;
   logic                     s1_good_old;
   logic                     s1_good_new;
   logic                     s1_drop_old;
   logic                     s1_drop_fail;
   logic  [    COL_BITS-1:8] s1_new_s_col;
+  logic  [    COL_BITS-1:8] s1_old_s_col;
+  logic  [    COL_BITS-1:0] s1_old_col1;
+  logic  [    COL_BITS-1:0] s1_old_col2;
+  len_t                     s1_old_len;
+  logic  [    COL_BITS-1:0] s1_new_col1;
+  logic  [    COL_BITS-1:0] s1_new_col2;
+  len_t                     s1_new_len;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -261,14 +267,19 @@ module ppr_cmd_ingress
       s1_new_body      <= '0;
       s1_end_old       <= 1'b0;
       s1_end_old_first <= 1'b0;
-      s1_ok_old        <= 1'b0;
       s1_end_new       <= 1'b0;
-      s1_ok_new        <= 1'b0;
       s1_good_old      <= 1'b0;
       s1_good_new      <= 1'b0;
       s1_drop_old      <= 1'b0;
       s1_drop_fail     <= 1'b0;
       s1_new_s_col     <= '0;
+      s1_old_s_col     <= '0;
+      s1_old_col1      <= '0;
+      s1_old_col2      <= '0;
+      s1_old_len       <= '0;
+      s1_new_col1      <= '0;
+      s1_new_col2      <= '0;
+      s1_new_len       <= '0;
     end else begin
       s1_frm <= frm;
       s1_restart <= restart;
@@ -279,24 +290,89 @@ module ppr_cmd_ingress
       s1_new_body <= new_body;
       s1_end_old <= end_old;
       s1_end_old_first <= end_old && frm.eop_col[0] == '0;
-      s1_ok_old <= fields_ok(s_col_q, old_col1, old_col2, old_len);
       s1_end_new <= end_new;
-      s1_ok_new <= fields_ok(
-          new_s_col,
-          start_col <= 3'd6 && new_body[start_col+1'b1] ? new_col1 : '0,
-          start_col <= 3'd5 && new_body[start_col+2'd2] ? new_col2 : '0,
-          new_len
-      );
       s1_good_old <= frm.eop_good[0];
       s1_good_new <= good_new;
       s1_drop_old <= drop_old;
       s1_drop_fail <= drop_fail;
       s1_new_s_col <= new_s_col;
+
+      // Field check inputs
+      s1_old_s_col <= s_col_q;
+      s1_old_col1 <= old_col1;
+      s1_old_col2 <= old_col2;
+      s1_old_len <= old_len;
+      s1_new_col1 <= start_col <= 3'd6 && new_body[start_col+1'b1] ? new_col1 : '0;
+      s1_new_col2 <= start_col <= 3'd5 && new_body[start_col+2'd2] ? new_col2 : '0;
+      s1_new_len <= new_len;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: selection state and decisions
+  // Stage 2: field checks
+  // ---------------------------------------------------------------------------
+  // The checks take a cycle of their own, because the field columns and the
+  // length come late in stage 1. Everything else waits here alongside them.
+  frm_t                     s2_frm;
+  logic                     s2_restart;
+  logic                     s2_start;
+  logic  [COL_IDX_BITS-1:0] s2_start_col;
+  mask_t                    s2_before_start;
+  mask_t                    s2_old_body;
+  mask_t                    s2_new_body;
+  logic                     s2_end_old;
+  logic                     s2_end_old_first;
+  logic                     s2_ok_old;
+  logic                     s2_end_new;
+  logic                     s2_ok_new;
+  logic                     s2_good_old;
+  logic                     s2_good_new;
+  logic                     s2_drop_old;
+  logic                     s2_drop_fail;
+  logic  [    COL_BITS-1:8] s2_new_s_col;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s2_frm           <= '0;
+      s2_restart       <= 1'b0;
+      s2_start         <= 1'b0;
+      s2_start_col     <= '0;
+      s2_before_start  <= '0;
+      s2_old_body      <= '0;
+      s2_new_body      <= '0;
+      s2_end_old       <= 1'b0;
+      s2_end_old_first <= 1'b0;
+      s2_ok_old        <= 1'b0;
+      s2_end_new       <= 1'b0;
+      s2_ok_new        <= 1'b0;
+      s2_good_old      <= 1'b0;
+      s2_good_new      <= 1'b0;
+      s2_drop_old      <= 1'b0;
+      s2_drop_fail     <= 1'b0;
+      s2_new_s_col     <= '0;
+    end else begin
+      s2_frm           <= s1_frm;
+      s2_restart       <= s1_restart;
+      s2_start         <= s1_start;
+      s2_start_col     <= s1_start_col;
+      s2_before_start  <= s1_before_start;
+      s2_old_body      <= s1_old_body;
+      s2_new_body      <= s1_new_body;
+      s2_end_old       <= s1_end_old;
+      s2_end_old_first <= s1_end_old_first;
+      s2_ok_old        <= fields_ok(s1_old_s_col, s1_old_col1, s1_old_col2, s1_old_len);
+      s2_end_new       <= s1_end_new;
+      s2_ok_new        <= fields_ok(s1_new_s_col, s1_new_col1, s1_new_col2, s1_new_len);
+      s2_good_old      <= s1_good_old;
+      s2_good_new      <= s1_good_new;
+      s2_drop_old      <= s1_drop_old;
+      s2_drop_fail     <= s1_drop_fail;
+      s2_new_s_col     <= s1_new_s_col;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: selection state and decisions
   // ---------------------------------------------------------------------------
   // The decision for a packet uses the state left by every packet that ended
   // before its S, including one that ends in the same word.
@@ -323,14 +399,14 @@ module ppr_cmd_ingress
   logic [        15:0] target_next;
   logic                match_next;
 
-  assign new_code = s1_new_s_col[15:8];
-  assign new_id   = {s1_new_s_col[23:16], s1_new_s_col[31:24]};
+  assign new_code = s2_new_s_col[15:8];
+  assign new_id   = {s2_new_s_col[23:16], s2_new_s_col[31:24]};
 
   always_comb begin
     // Old packet end
     target_mid = target_id_q;
     match_mid  = match_q;
-    if (s1_end_old && s1_good_old && s1_ok_old) begin
+    if (s2_end_old && s2_good_old && s2_ok_old) begin
       if (cur_code_q == CMD_TARGET) begin
         match_mid = cur_id_q == target_id_q;
       end else if (cur_code_q == CMD_CONFIG && cur_record_q) begin
@@ -344,7 +420,7 @@ module ppr_cmd_ingress
     new_record = 1'b0;
     new_forward = 1'b0;
     new_quiet = 1'b0;
-    if (s1_start) begin
+    if (s2_start) begin
       if (new_code == CMD_TARGET) begin
         new_forward = 1'b1;
         new_record  = selected_mid || new_id == target_mid;
@@ -363,7 +439,7 @@ module ppr_cmd_ingress
     // New packet end in the same word
     target_next = target_mid;
     match_next  = match_mid;
-    if (s1_end_new && s1_good_new && s1_ok_new) begin
+    if (s2_end_new && s2_good_new && s2_ok_new) begin
       if (new_code == CMD_TARGET) begin
         match_next = new_id == target_mid;
       end else if (new_code == CMD_CONFIG && new_record) begin
@@ -376,7 +452,7 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   // RX buffer overflow
   // ---------------------------------------------------------------------------
-  // The RX buffer reports a dropped record three cycles after stage 1 handled
+  // The RX buffer reports a dropped record three cycles after stage 2 handled
   // its columns. The CLEARs seen since then tell which interval it belongs to,
   // and an interval that has already ended still gets its one ERROR word.
   logic restart_1_q;
@@ -410,15 +486,15 @@ module ppr_cmd_ingress
   always_comb begin
     // A record cut by a CLEAR while its S column still waits in the carry never
     // reached the RX buffer, so it gets no verdict
-    old_verdict = cur_record_q && (s1_end_old || s1_drop_old) &&
-        !(s1_restart && carry_valid_q && carry_first_q);
-    if (s1_end_old) begin
-      old_kind = (s1_good_old && s1_ok_old) ? VERDICT_GOOD : VERDICT_FAIL;
+    old_verdict = cur_record_q && (s2_end_old || s2_drop_old) &&
+        !(s2_restart && carry_valid_q && carry_first_q);
+    if (s2_end_old) begin
+      old_kind = (s2_good_old && s2_ok_old) ? VERDICT_GOOD : VERDICT_FAIL;
     end else begin
-      old_kind = s1_drop_fail ? VERDICT_FAIL : VERDICT_DROP;
+      old_kind = s2_drop_fail ? VERDICT_FAIL : VERDICT_DROP;
     end
-    new_verdict = new_record && s1_end_new;
-    new_kind    = (s1_good_new && s1_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
+    new_verdict = new_record && s2_end_new;
+    new_kind    = (s2_good_new && s2_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
 
     // Only a selected device enters error hold. A TARGET of the own ID that
     // reaches a deselected device and fails is dropped without a FAIL marker.
@@ -438,9 +514,9 @@ module ppr_cmd_ingress
 
     any_fail    = (old_verdict && old_kind == VERDICT_FAIL) || (new_verdict && new_kind == VERDICT_FAIL);
     hold_pre = hold_q || overflow_now;
-    hold_mid = s1_restart ? 1'b0 : hold_pre;
-    format_next = 2'(cur_record_q && s1_end_old && s1_good_old && !s1_ok_old) +
-        2'(new_record && s1_end_new && s1_good_new && !s1_ok_new);
+    hold_mid = s2_restart ? 1'b0 : hold_pre;
+    format_next = 2'(cur_record_q && s2_end_old && s2_good_old && !s2_ok_old) +
+        2'(new_record && s2_end_new && s2_good_new && !s2_ok_new);
   end
 
   // ---------------------------------------------------------------------------
@@ -455,22 +531,22 @@ module ppr_cmd_ingress
   rec_wr_t rec_wr_next;
 
   always_comb begin
-    record_mask = (cur_record_q ? s1_old_body : '0) | (new_record ? s1_new_body : '0);
-    first_mask  = new_record ? mask_t'(1 << s1_start_col) : '0;
+    record_mask = (cur_record_q ? s2_old_body : '0) | (new_record ? s2_new_body : '0);
+    first_mask  = new_record ? mask_t'(1 << s2_start_col) : '0;
     for (int c = 0; c < WORD_COLS; c++) begin
-      record_cols[c] = s1_frm.word[c].data;
+      record_cols[c] = s2_frm.word[c].data;
     end
     // The SOP byte of a TARGET record tells the executor whether to answer,
     // because the selection may have moved on by the time it executes.
     if (new_record) begin
-      record_cols[s1_start_col][7:0] = new_quiet ? 8'h00 : CHAR_SOP;
+      record_cols[s2_start_col][7:0] = new_quiet ? 8'h00 : CHAR_SOP;
     end
 
-    carry_out = carry_valid_q && s1_frm.valid && !s1_restart && !(s1_end_old && s1_end_old_first);
+    carry_out = carry_valid_q && s2_frm.valid && !s2_restart && !(s2_end_old && s2_end_old_first);
 
     rec_wr_next = '0;
-    rec_wr_next.clear_mark = s1_restart;
-    if (s1_frm.valid) begin
+    rec_wr_next.clear_mark = s2_restart;
+    if (s2_frm.valid) begin
       rec_wr_next.col_valid = {record_mask[WORD_COLS-2:0], carry_out};
       rec_wr_next.col_first = {first_mask[WORD_COLS-2:0], carry_out && carry_first_q};
       rec_wr_next.data = {record_cols[WORD_COLS-2:0], carry_data_q};
@@ -507,7 +583,7 @@ module ppr_cmd_ingress
     end else begin
       target_id_q <= target_next;
       match_q     <= match_next;
-      if (s1_start) begin
+      if (s2_start) begin
         cur_record_q   <= new_record;
         cur_selected_q <= selected_mid;
         cur_forward_q  <= new_forward;
@@ -516,23 +592,23 @@ module ppr_cmd_ingress
       end
       hold_q      <= hold_mid || any_fail || hold_set;
       error_words <= 2'(overflow_word) + 2'((any_fail || hold_set) && !hold_mid);
-      restart_1_q <= s1_restart;
+      restart_1_q <= s2_restart;
       restart_2_q <= restart_1_q;
       held_1_q    <= hold_pre;
       held_2_q    <= held_1_q || overflow_1;
 
       // One column of delay on the record stream
-      if (s1_frm.valid) begin
+      if (s2_frm.valid) begin
         carry_valid_q <= record_mask[WORD_COLS-1];
         carry_first_q <= first_mask[WORD_COLS-1];
         carry_data_q  <= record_cols[WORD_COLS-1];
-      end else if (s1_restart) begin
+      end else if (s2_restart) begin
         carry_valid_q <= 1'b0;
       end
 
-      fwd.frm <= s1_frm;
-      fwd.fwd       <= (cur_forward_q ? s1_frm.pkt & s1_before_start : '0) |
-          (new_forward ? s1_frm.pkt & ~s1_before_start : '0);
+      fwd.frm <= s2_frm;
+      fwd.fwd       <= (cur_forward_q ? s2_frm.pkt & s2_before_start : '0) |
+          (new_forward ? s2_frm.pkt & ~s2_before_start : '0);
       rec_wr_valid <= rec_wr_next.col_valid != '0 || rec_wr_next.clear_mark;
       rec_wr <= rec_wr_next;
       verdict <= verdict_next;
@@ -541,7 +617,7 @@ module ppr_cmd_ingress
     end
   end
 
-  assign clear_seen = s1_restart;
+  assign clear_seen = s2_restart;
   assign selected   = target_id_q == 16'h0000 || match_q;
   assign target_id  = target_id_q;
 
@@ -560,7 +636,7 @@ module ppr_cmd_ingress
   assert property (frm.eop[1] |-> end_old && end_new);
   assert property (frm.valid && frm.sop && open_q |-> end_old || frm.abort);
   assert property (frm.abort |-> open_q);
-  assert property (s1_end_new |-> s1_start);
+  assert property (s2_end_new |-> s2_start);
   // Every record write carries a column or a CLEAR mark
   assert property (rec_wr_valid |-> rec_wr.col_valid != '0 || rec_wr.clear_mark);
   // At most one S column per word and two verdicts
@@ -568,8 +644,8 @@ module ppr_cmd_ingress
   assert property (rec_wr_valid |-> (rec_wr.col_first & ~rec_wr.col_valid) == '0);
   assert property (verdict.valid[1] |-> verdict.valid[0]);
   // Back-to-back ERROR words only across a CLEAR
-  assert property (error_words != '0 && !s1_restart && !restart_1_q && !restart_2_q |=> error_words == '0);
-  assert property (hold_set |-> !s1_restart);
+  assert property (error_words != '0 && !s2_restart && !restart_1_q && !restart_2_q |=> error_words == '0);
+  assert property (hold_set |-> !s2_restart);
 `endif
   // verilator lint_on SYNCASYNCNET
 

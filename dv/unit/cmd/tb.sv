@@ -7,7 +7,7 @@ module tb;
   import cmd_tb_pkg::*;
 
   localparam ppr_cfg_t CFG = CFG_BUILD;
-  localparam int unsigned FWD_LATENCY = 2;
+  localparam int unsigned FWD_LATENCY = 3;
   localparam int unsigned HISTORY = 8;
   localparam int unsigned MIN_CHECKS = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
