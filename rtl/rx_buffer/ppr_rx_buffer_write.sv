@@ -146,8 +146,11 @@ module ppr_rx_buffer_write
   // the limit is one buffer length past the start of that word. The free
   // columns up to the limit are kept in registers against the limit of the
   // cycle before, because the reader moves on by at most one word a cycle, so
-  // the space of this cycle needs a 5-bit add and no subtraction.
+  // the space of this cycle needs a 5-bit add and no subtraction. The reader's
+  // step is seen one cycle late, from a register, which keeps the pointer
+  // compare off the space checks and can only make the space look smaller.
   logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
+  logic                           read_advance_q;
   logic                           read_advance;
   logic  [             PTR_W-1:0] free_wr_q;
   logic  [             PTR_W-1:0] free_start_q;
@@ -162,7 +165,7 @@ module ppr_rx_buffer_write
     return (free_q[PTR_W-1:COUNT_W] != '0 || low >= room_t'(ROOM_MAX)) ? room_t'(ROOM_MAX) : low;
   endfunction
 
-  assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
+  assign read_advance = read_advance_q;
   assign free_wr      = free_wr_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
   assign free_start   = free_start_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
   assign space_wr     = room(free_wr_q, read_advance);
@@ -443,6 +446,7 @@ module ppr_rx_buffer_write
     if (!core_rst_n) begin
       wr_q               <= '0;
       read_word_q        <= '0;
+      read_advance_q     <= 1'b0;
       free_wr_q          <= PTR_W'(BUFFER_COLS);
       free_start_q       <= PTR_W'(BUFFER_COLS);
       open_q             <= 1'b0;
@@ -455,6 +459,7 @@ module ppr_rx_buffer_write
     end else begin
       wr_q            <= wr_next;
       read_word_q     <= read_col[PTR_W-1:COL_IDX_BITS];
+      read_advance_q  <= read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
       free_wr_q       <= free_wr_next;
       free_start_q    <= free_start_next;
       open_q          <= open_next;
@@ -653,7 +658,7 @@ module ppr_rx_buffer_write
   // The kept free columns match the limit of the reader
   logic [PTR_W-1:0] limit_col;
 
-  assign limit_col = {read_col[PTR_W-1:COL_IDX_BITS], COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
+  assign limit_col = {read_word_q, COL_IDX_BITS'(0)} + PTR_W'(BUFFER_COLS);
 
   assert property (read_col[PTR_W-1:COL_IDX_BITS] == read_word_q ||
       read_col[PTR_W-1:COL_IDX_BITS] == read_word_q + 1'b1);
