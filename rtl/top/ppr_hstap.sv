@@ -661,9 +661,14 @@ module ppr_hstap
   a_tx_known :
   assert property (@(posedge core_clk) !$isunknown(tx_data));
 
-  // A looped RAW block keeps the header it arrived with, even 00 or 11
+  // A looped RAW block keeps the header it arrived with, even 00 or 11. A
+  // block leaves two cycles after the mode that picked it.
   a_tx_headers :
-  assert property (@(posedge core_clk) core_rst_sync_n && $past(tx_coded) |-> tx_framed);
+  assert property (@(posedge core_clk) core_rst_sync_n && $past(
+      tx_coded
+  ) && $past(
+      tx_coded, 2
+  ) |-> tx_framed);
 
   // Pin TAP output enable in Shift-IR and Shift-DR only
   a_tdo_en_in_shift :

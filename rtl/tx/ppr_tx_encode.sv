@@ -180,6 +180,24 @@ module ppr_tx_encode
   end
 
   // ---------------------------------------------------------------------------
+  // Plain block register
+  // ---------------------------------------------------------------------------
+  // The encode, lane select and loop select take one cycle and the scrambler
+  // the next, so neither shares a cycle with the other. The register resets to
+  // IDLE on every lane, the block that the slot holds in reset.
+  localparam logic [BLOCK_BITS-1:0] IDLE_LINE = {{8{CHAR_IDLE}}, SYNC_CTRL};
+
+  logic [NUM_LANES-1:0][BLOCK_BITS-1:0] line_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      line_q <= {NUM_LANES{IDLE_LINE}};
+    end else begin
+      line_q <= line_out;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Scrambler
   // ---------------------------------------------------------------------------
   // x^58 + x^39 + 1 over the payload in transmission order. The history is the
@@ -199,8 +217,8 @@ module ppr_tx_encode
   always_comb begin
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
       tx_next[lane] = {
-        scramble(line_out[lane][BLOCK_BITS-1:2], tx_data[lane][BLOCK_BITS-1-:SCRAMBLER_BITS]),
-        line_out[lane][1:0]
+        scramble(line_q[lane][BLOCK_BITS-1:2], tx_data[lane][BLOCK_BITS-1-:SCRAMBLER_BITS]),
+        line_q[lane][1:0]
       };
     end
   end

@@ -334,8 +334,10 @@ module tb;
       check(!raw_active, "RAW mode did not end");
     end
 
-    // The last looped block has left when the mode ends, and the slots after
-    // it may carry a flow word
+    // The last looped block has left one cycle after the mode ends, as the
+    // encoder holds a block ahead of its scrambler, and the slots after it may
+    // carry a flow word
+    @(posedge core_clk);
     comparing = 0;
     for (int l = 0; l < active_lanes; l++) begin
       if (how == END_TAP) begin

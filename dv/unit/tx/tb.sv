@@ -9,7 +9,7 @@ module tb;
   import tx_tb_pkg::*;
 
   // Forwarder one cycle, TX slot one cycle, encode register one cycle
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = 4;
   // The build without forwarding runs the same checks where they apply
   localparam ppr_cfg_t CFG = CFG_BUILD;
   localparam bit LEAN = !CFG.has_forward;
