@@ -258,6 +258,17 @@ built block.
      - top-level one_lane_e2e seed 3 from random start state 3, by the
        assertion at the end of ``ppr_hstap`` that ``tdo_en`` is low in TAP
        reset.
+   * - DR-25
+     - The layout estimate of synthesis timed the path from ``trst_n`` to
+       ``tdo_en`` against a budget of about 67 ps, although a false path
+       covers it, because ``trst_n`` carried an input delay on TCK. The lean
+       build missed TCK by 111 ps on it, and the default build reported its
+       miss of 102 ps at the 1,667 ps period.
+     - low
+     - ``trst_n`` has no TCK delay in the constraints. It is asynchronous to
+       TCK and reaches only reset pins, reset synchronizers and the gate of
+       ``tdo_en``. The false path is kept for the layout.
+     - lean synthesis, whose estimate no longer names TCK or this path.
 
 3 Changes from the second reading
 =================================

@@ -139,7 +139,11 @@ port_delays scan_clk [expr {$scan_divider * $core_period}] \
   [get_ports chan_scan_out*] \
   [get_ports {chan_scan_in* tile_scan_en* tile_scan_update*}]
 
-# TMS, TDI and the release of TRST_n are sampled on the rising edge of TCK,
-# and TDO leaves on the falling edge.
-port_delays tck $tck_period [get_ports {tms tdi trst_n}] {}
+# TMS and TDI are sampled on the rising edge of TCK, and TDO leaves on the
+# falling edge. trst_n gets no TCK delay, because it is asynchronous to TCK and
+# reaches only reset pins, reset synchronizers and the gate of tdo_en. With a
+# TCK delay on it, the layout estimate of synthesis timed trst_n to tdo_en
+# against a budget of a few tens of picoseconds, although the false path above
+# covers it, and the default build reported that miss at the 1,667 ps period.
+port_delays tck $tck_period [get_ports {tms tdi}] {}
 port_delays tck $tck_period {} [get_ports {tdo tdo_en}] {-clock_fall}
