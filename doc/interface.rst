@@ -857,7 +857,9 @@ RX buffer                                           never overflows while the AT
 =================================================== ====================================================
 
 Forwarding latency is counted from a block's arrival on its latest lane at the
-lane receive input to its departure at the TX output.
+lane receive input to its departure at the TX output. The block forwards in 19
+or 20 core cycles in x4 and in 22 or 23 core cycles in x1, the step of one cycle
+coming from the elastic buffers.
 
 11 TAP and registers
 ====================
