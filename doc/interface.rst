@@ -793,18 +793,19 @@ The RX buffer holds 32 KiB (1,024 words, 8,192 columns). Free space is counted i
 words. XOFF is sent when the free space falls below 842 words and XON when it has
 climbed back to 874 words or more.
 
-The XOFF level is 16 KiB (512 words) plus a loop allowance L of 330 words. The
-16 KiB covers the ATE's reaction of 1.2 us at full rate (469 words) with 43 words
-to spare. L covers the words that still arrive after the ATE has stopped in a
-ring of the ATE and three devices, computed as follows.
+The XOFF level is 16 KiB (512 words) plus 330 words. The 16 KiB covers the
+ATE's reaction of 1.2 us at full rate (469 words) with 43 words to spare. The
+330 words and two of the spare words cover a loop allowance L of 332 words, the
+words that still arrive after the ATE has stopped in a ring of the ATE and three
+devices, computed as follows.
 
 =============================================== ==========
 Contribution                                    Words
 =============================================== ==========
 64 blocks of lane skew on each of four links    256
 two forwarding or flow-word hops of 24 cycles   48
-own receive pipeline and XOFF insertion         26
-L                                               330
+own receive pipeline and XOFF insertion         28
+L                                               332
 =============================================== ==========
 
 The hysteresis is 32 words. The XON level of 874 words stays below 32 KiB less
