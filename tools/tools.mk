@@ -22,5 +22,14 @@ TOOLS_USED   = poppy gatesyn eqcheck
 # Synthesis at the slow corner, with the timing estimate
 SYNTH_CMD    = tools/synth.sh
 
+# Equivalence of the netlists: the flat netlist with its stages and the
+# reference of the RTL, the proof of one netlist, and the proof unit by unit
+SYNTH_EQUIV_CMD = tools/synth_equiv.sh
+EQUIV_CMD       = tools/equiv_netlist.sh
+EQUIV_UNITS_CMD = tools/equiv_units.sh
+
+# Gate-level simulation: the cell models run without their specify blocks
+SIM_GLS_ARGS = -nospecify
+
 # Random start state of the design, as a format with the seed
 SIM_RANDOM_INIT = --two-state=random:%s --two-state-module ppr_hstap
