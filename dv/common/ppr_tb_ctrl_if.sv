@@ -2,7 +2,11 @@
 // ppr_tb_ctrl_if.sv : clocks, resets and TAP pins of the harness
 // =============================================================================
 interface ppr_tb_ctrl_if #(
+`ifdef PPR_TB_ONE_DEVICE
+    parameter int unsigned DEVICES = 1,
+`else
     parameter int unsigned DEVICES = 3,
+`endif
     parameter int unsigned LANES   = 4
 );
   // Clocks: index 0 is the ATE, index d + 1 is device d

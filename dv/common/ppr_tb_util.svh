@@ -23,7 +23,12 @@ localparam int unsigned ATE_IDLE_BLOCKS = 1024;
 localparam int unsigned DEVICE_IDLE_BLOCKS = 4096;
 localparam int unsigned LOCK_HEADERS = 64;
 localparam int unsigned FORWARD_LATENCY_MAX = 24;
+// A netlist run builds one device alone, to hold its memory down
+`ifdef PPR_TB_ONE_DEVICE
+localparam int unsigned NUM_DEVICES = 1;
+`else
 localparam int unsigned NUM_DEVICES = 3;
+`endif
 localparam int unsigned NUM_LINKS = NUM_DEVICES + 1;
 localparam int unsigned MAX_PACKET_COLS = 1032;
 localparam int unsigned MIN_SOP_SPACING = 8;
