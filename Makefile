@@ -14,7 +14,7 @@ CFLAGS_DPI  = -O2 -fPIC -shared
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi coverage formal openocd synth tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi coverage formal openocd synth eqcheck gls tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
 
 all: lint test elab
 
@@ -111,6 +111,60 @@ elab:
 synth:
 	@$(SYNTH_CMD) default $(BUILD)/synth
 	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
+
+# -----------------------------------------------------------------------------
+# Equivalence of the netlists and gate-level tests (outside CI)
+# -----------------------------------------------------------------------------
+# Every unit is proved alone, and EQ_WHOLE=1 adds the proof of the flat
+# netlist. The routed netlists and the netlists that the layout started from
+# are taken from where make pnr writes them, unless they are given on the
+# command line, and a layout netlist must be the flat netlist written here.
+EQ_DIR          = $(BUILD)/eqcheck
+EQ_BUILDS      ?= default lean
+EQ_WHOLE       ?=
+LAYOUT_default ?= $(BUILD)/pnr/default/default.v
+LAYOUT_lean    ?= $(BUILD)/pnr/lean/lean.v
+ROUTED_default ?= $(BUILD)/pnr/default/results/asap7/ppr_hstap/base/6_final.v
+ROUTED_lean    ?= $(BUILD)/pnr/lean/results/asap7/ppr_hstap/base/6_final.v
+
+eqcheck:
+	@status=0; for build in $(EQ_BUILDS); do \
+	  case $$build in default) layout=$(LAYOUT_default); routed=$(ROUTED_default); defines= ;; \
+	                  lean)    layout=$(LAYOUT_lean);    routed=$(ROUTED_lean);    defines="-D PPR_LEAN" ;; esac; \
+	  $(EQUIV_UNITS_CMD) $$build $(EQ_DIR)/units $$defines || status=1; \
+	  $(SYNTH_EQUIV_CMD) $$build $(EQ_DIR) $$defines || { status=1; continue; }; \
+	  if [ -n "$(EQ_WHOLE)" ]; then \
+	    $(EQUIV_CMD) $${build}_whole $(EQ_DIR)/$$build.ref.v $(EQ_DIR)/$$build.v $(TOP) \
+	        $(EQ_DIR)/$${build}_whole $(EQ_DIR)/$$build.stages || status=1; \
+	  fi; \
+	  if cmp -s $$layout $(EQ_DIR)/$$build.v; then \
+	    $(EQUIV_CMD) $${build}_routed $$layout $$routed $(TOP) $(EQ_DIR)/$${build}_routed || status=1; \
+	  else \
+	    echo "$${build}_routed: no answer, $$layout is missing or not the flat netlist"; status=1; \
+	  fi; \
+	done; exit $$status
+
+# Gate-level tests from unknown values on the kit's cell models, on the netlist
+# of make synth and then on the routed one. Each test is a line of the test
+# list, as name and seed.
+GLS_BUILD    ?= default
+GLS_TESTS    ?= one_lane_e2e/1 $(if $(filter lean,$(GLS_BUILD)),random_traffic/5,raw_clear/2)
+GLS_TIMEOUT  ?= 14400
+GLS_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_LIST      = dv/top/testlist$(if $(filter lean,$(GLS_BUILD)),_lean)
+GLS_DEFINES   = $(if $(filter lean,$(GLS_BUILD)),-D PPR_LEAN)
+export GLS_CELLS = $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_SEQ_RVT_TT_220101.v \
+    asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+    asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v empty.v)
+export SIM_GLS_ARGS
+
+gls: $(DPI_LIB).so
+	@export TEST_TIMEOUT=$(GLS_TIMEOUT); status=0; \
+	dv/bin/run_gls gls_$(GLS_BUILD)_synth $(BUILD)/synth/$(GLS_BUILD).v $(BUILD)/gls/$(GLS_BUILD)_synth \
+	    $(GLS_LIST) "$(GLS_TESTS)" $(GLS_DEFINES) || status=1; \
+	dv/bin/run_gls gls_$(GLS_BUILD)_routed $(ROUTED_$(GLS_BUILD)) $(BUILD)/gls/$(GLS_BUILD)_routed \
+	    $(GLS_LIST) "$(GLS_TESTS)" $(GLS_DEFINES) || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Formal proofs (outside CI)
