@@ -696,7 +696,132 @@ whole cycles only, that a packet whose CRC fails never releases a record that
 fires Update or Capture, that the forwarder neither loses nor duplicates a
 block, and the order and occupancy of the deskew lane FIFO.
 
-6 Not run
+6 Netlists
+==========
+
+The netlists of synthesis and layout are checked against the RTL by
+equivalence proofs and by top-level tests run on the gates. Both run outside
+CI. The commands of the tools are kept in ``tools/``.
+
+6.1 Equivalence
+---------------
+
+``make eqcheck`` proves each unit below ``ppr_hstap`` of the default and then
+the lean build equal to its RTL. A unit is synthesized as a top of its own, with
+the parameters that ``ppr_hstap`` gives it (its defaults, which are the package
+types and ``CFG_BUILD``), and every clock is timed at the core clock period. The
+RTL is read into a reference of word-level cells, and the inner stages of the
+synthesis run guide the proof. The RAM macros and the clock gate cell are cells
+in both designs and are compared at their pins. Every bit of an input named
+``*clk`` or ``tck`` is a clock. With several clocks the proof does not look for
+glitches on clocks and resets, and it takes an X of the RTL as free, so the
+netlist may give it any value. A unit counts as proved only when the checker
+ends with a pass. A difference, a time-out or any other end fails the target.
+
+The table below gives the result of every unit of both builds, with the cells
+of its netlist and the wall time of its proof on a machine shared with other
+jobs. The top level itself holds only the wiring between the units, and its
+reset synchronizers are proved as ``ppr_reset_sync``. A unit marked "no answer
+yet" was still under proof when the run was stopped, and one marked "not run"
+was not reached. Both count as failures of the target.
+
+==================== ======= ================== ======= ==================
+Unit                 Default Default result     Lean    Lean result
+                     cells                      cells
+==================== ======= ================== ======= ==================
+``ppr_reset_sync``         5 proved, 5 s              5 proved, 7 s
+``ppr_pulse_queue``       53 proved, 4 s             53 proved, 8 s
+``ppr_resp_mux``         316 proved, 107 s          316 proved, 7 s
+``ppr_resp_buffer``    7,587 proved, 40 s         7,587 proved, 33 s
+``ppr_status``           279 proved, 7 s            279 proved, 11 s
+``ppr_regs``           7,571 proved, 92 s         7,571 proved, 32 s
+``ppr_tap``            4,964 proved, 79 s         4,964 proved, 82 s
+``ppr_bridge``         8,823 proved, 98 s         8,823 proved, 118 s
+``ppr_framer``         7,689 proved, 24 s         7,689 proved, 50 s
+``ppr_forward``        4,289 proved, 40 s         6,238 proved, 39 s
+``ppr_tx``            17,880 proved, 355 s       16,427 proved, 507 s
+``ppr_lane_rx``        5,298 proved, 73 s         5,226 proved, 35 s
+``ppr_rx_buffer``     46,940 no answer yet            - not run
+``ppr_cmd``                - not run                  - not run
+``ppr_scan_collect``  87,943 proved, 267 s            - not run
+``ppr_deskew``        19,189 no answer yet            - not run
+``ppr_scan_dist``          - not run                  - not run
+==================== ======= ================== ======= ==================
+
+The flat netlist of the whole block, the one that ``make synth`` writes and the
+layout starts from, has not been proved. Two runs of its proof against the RTL
+(348,986 cells in the default build) gave no answer. In the first the checker
+gave up the guide of the synthesis stages after its process was killed for
+lack of memory and ran out of its 1,800 s. In the second it gave up the guide
+again for the time and memory that it took, and the run was stopped after
+1,150 s of 3,000. The unit netlists are built apart from the flat one, so their
+proofs cover the logic of each unit as synthesis builds it but not the
+optimizations across unit borders of the flat netlist. ``make eqcheck`` still
+writes the flat netlist with its stages and reference, and ``EQ_WHOLE=1`` adds
+its proof.
+
+The routed netlist is proved against the netlist that the layout started from,
+which must be byte for byte the flat netlist written here. ``ROUTED_default``
+and ``ROUTED_lean`` name the routed netlists, and ``LAYOUT_default`` and
+``LAYOUT_lean`` the netlists given to the layout. No routed netlist existed when
+these figures were taken, so the routed proof and the gate-level tests of a
+routed netlist have not been run, and ``make eqcheck`` and ``make gls`` fail on
+their missing input until ``make pnr`` writes one.
+
+6.2 Gate-level tests
+--------------------
+
+``make gls`` runs top-level tests on the netlist of ``make synth`` and then on
+the routed netlist, in place of the RTL. The netlist runs on the PDK's Verilog
+models of the standard cells, without their specify blocks, and on the models
+of the RAM macros in ``rtl/common/macros``. Every flop starts unknown, so only
+the resets bring the design out of X. The harness builds one device
+(``PPR_TB_ONE_DEVICE``) and every test runs without the ring, because the
+default netlist took up to 2.3 GB in the simulator for one device, and a
+three-device run was killed for lack of memory on the shared machine.
+``GLS_BUILD`` selects the build and ``GLS_TESTS`` the tests, as name and seed
+of a line of the test list.
+
+The wrapper ``ppr_gls_device`` takes the place of ``ppr_hstap`` in the harness
+and adds the reset check. Once every reset input has been low and the core
+reset has been high for 64 core cycles, it checks every 256 core cycles and at
+the end of the run that every control flop of the netlist is known, and that
+``tx_data``, ``tdo_en``, ``chan_clk``, ``tile_scan_en`` and
+``tile_scan_update`` are known. A control flop is a flop with an asynchronous
+reset outside the data registers of ``dv/gls/data_registers``, each listed with
+its reason. ``dv/bin/gls_flops`` lists the flops from the netlist before the
+run. A device that never reaches the check fails, and the names of unknown
+control flops go to the log and to a file beside it. The test itself runs with
+all its own checks.
+
+The runs below were made on the netlist of the default build (348,986 cells,
+89,681 flops, of which 20,284 are control flops). A copy of that netlist with
+the reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a
+check of the check, and it failed on the counter and the flag behind it.
+
+======================== ========== =================================== =============
+Test                     Netlist    Result                              Wall, CPU
+======================== ========== =================================== =============
+one_lane_e2e seed 1      default    pass, 20,284 control flops known    251 s, 105 s
+                         synthesis  at each of 12 checks
+raw_clear seed 2         default    fail, test checks pass but          522 s, 158 s
+(x4, 64 blocks of skew)  synthesis  4 control flops unknown at 9 of 32
+                                    checks
+one_lane_e2e seed 1      default,   fail as intended, on                207 s, 77 s
+                         one reset  ``u_regs.snap_count_q`` and
+                         tied off   ``snap_due_q``
+======================== ========== =================================== =============
+
+The flops that stay unknown in raw_clear are ``head_q.last`` and ``ptr_q[7:5]``
+of the scan extractor (``u_scan_dist.u_extract``). The RTL run of the same test
+holds them known, so either the RTL hides an X behind its conditions or the
+gates are more pessimistic than the silicon. The cause has not been found, and
+``make gls`` fails on it. The listed data registers of the RX buffer read window
+and of the layout check also hold X in the netlist where the RTL holds known
+values, while the registers that qualify them are known. The lean build and
+the routed netlist have not been run.
+
+7 Not run
 =========
 
 The cases below are written or planned but not in the test lists.
@@ -711,6 +836,11 @@ a ring on x2 or x4 links            device, and so can no longer check the forwa
                                     device before it until the next BOND set
 forwarded packet over 1,032 columns sections 5.2 and 8.1 do not settle how a device forwards it, so
                                     random_traffic keeps every packet within the limit
+proof of the flat netlist           no answer within 1,800 s (section 6.1), so the units are proved
+                                    apart
+gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
+                                    machine, so the netlist runs as one device
+routed netlist                      no routed netlist has been written yet
 =================================== ==================================================================
 
 forward_latency, target_rule_broken and the ring variants are left out of the
