@@ -721,9 +721,12 @@ ends with a pass. A difference, a time-out or any other end fails the target.
 The table below gives the result of every unit of both builds, with the cells
 of its netlist and the wall time of its proof on a machine shared with other
 jobs. The top level itself holds only the wiring between the units, and its
-reset synchronizers are proved as ``ppr_reset_sync``. A unit marked "no answer
-yet" was still under proof when the run was stopped, and one marked "not run"
-was not reached. Both count as failures of the target.
+reset synchronizers are proved as ``ppr_reset_sync``. A unit marked "stopped"
+had no answer when its proof was stopped to keep two proofs running at once,
+one marked "no answer yet" was still under proof when the figures were taken,
+and one marked "not run" was not reached. All three count as failures of the
+target. The flat netlists that ``make eqcheck`` writes hold 348,986 cells
+(default) and 317,749 cells (lean), as those of ``make synth``.
 
 ==================== ======= ================== ======= ==================
 Unit                 Default Default result     Lean    Lean result
@@ -741,12 +744,19 @@ Unit                 Default Default result     Lean    Lean result
 ``ppr_forward``        4,289 proved, 40 s         6,238 proved, 39 s
 ``ppr_tx``            17,880 proved, 355 s       16,427 proved, 507 s
 ``ppr_lane_rx``        5,298 proved, 73 s         5,226 proved, 35 s
-``ppr_rx_buffer``     46,940 no answer yet            - not run
-``ppr_cmd``                - not run                  - not run
-``ppr_scan_collect``  87,943 proved, 267 s            - not run
-``ppr_deskew``        19,189 no answer yet            - not run
-``ppr_scan_dist``          - not run                  - not run
+``ppr_rx_buffer``     46,940 stopped, 2,412 s         - not run
+``ppr_cmd``           20,601 no answer, 1,433 s  20,328 no answer yet
+``ppr_scan_collect``  87,943 proved, 267 s       78,516 proved, 101 s
+``ppr_deskew``        19,189 proved, 80 s        19,189 proved, 70 s
+``ppr_scan_dist``     90,503 proved, 394 s       83,199 proved, 128 s
 ==================== ======= ================== ======= ==================
+
+The proof of ``ppr_cmd`` ended without an answer because the checker found no
+relation between the registers of the two designs. It names the core reset as
+the likely cause, as a state machine whose code synthesis changed can start in
+a state that the RTL lacks. The job names no reset yet, so the next run should
+give it ``core_rst_n``. The proof of ``ppr_rx_buffer`` had no answer after
+2,412 s.
 
 The flat netlist of the whole block, the one that ``make synth`` writes and the
 layout starts from, has not been proved. Two runs of its proof against the RTL
