@@ -745,13 +745,13 @@ Unit                 Default Default result     Lean    Lean result
 ``ppr_tx``            17,880 proved, 355 s       16,427 proved, 507 s
 ``ppr_lane_rx``        5,298 proved, 73 s         5,226 proved, 35 s
 ``ppr_rx_buffer``     46,940 stopped, 2,412 s         - not run
-``ppr_cmd``           20,601 no answer, 1,433 s  20,328 no answer yet
+``ppr_cmd``           20,601 no answer, 1,433 s  20,328 no answer, 390 s
 ``ppr_scan_collect``  87,943 proved, 267 s       78,516 proved, 101 s
 ``ppr_deskew``        19,189 proved, 80 s        19,189 proved, 70 s
 ``ppr_scan_dist``     90,503 proved, 394 s       83,199 proved, 128 s
 ==================== ======= ================== ======= ==================
 
-The proof of ``ppr_cmd`` ended without an answer because the checker found no
+The proofs of ``ppr_cmd`` in both builds ended without an answer because the checker found no
 relation between the registers of the two designs. It names the core reset as
 the likely cause, as a state machine whose code synthesis changed can start in
 a state that the RTL lacks. The job names no reset yet, so the next run should
