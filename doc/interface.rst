@@ -1,6 +1,6 @@
-=====================================
+======================================
 Pipirima-HSTAP Interface Specification
-=====================================
+======================================
 
 1 Overview
 ==========
