@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef class ppr_ref_device;
+typedef class ppr_coverage;
 
 // CAPTURE fields and scan clock divider in force for one capture
 typedef struct {
@@ -54,6 +55,7 @@ class ppr_tile_clocks;
   int unsigned           device;
   virtual ppr_tb_ctrl_if vif;
   bit                    has_capture;
+  ppr_coverage           cov;
 
   // Clock settings of each tile
   int unsigned           period_ps        [NUM_GROUPS];
@@ -298,6 +300,7 @@ class ppr_tile_clocks;
       train_error(train, $sformatf("still high when tile_scan_en rose"));
       return;
     end
+    if (cov != null) cov.capture_train(n, space);
 
     // Without capture controllers the capture is one scan-clock pulse
     if (!has_capture) begin

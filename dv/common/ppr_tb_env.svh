@@ -18,6 +18,7 @@ class ppr_env extends ppr_item_sink;
   ppr_level_meter                        levels       [NUM_DEVICES];
   ppr_tb_jtag                            jtag         [NUM_DEVICES];
   ppr_tile_clocks                        tile_clocks  [NUM_DEVICES];
+  ppr_coverage                           cov;
   bit                    [NUM_LINKS-1:0] noisy_links;
   int unsigned                           settle_cycles                           = 300;
 
@@ -51,6 +52,11 @@ class ppr_env extends ppr_item_sink;
       tile_clocks[d].model = models[d];
       process::self().set_randstate(state);
     end
+    cov = new(this);
+    for (int d = 0; d < NUM_DEVICES; d++) begin
+      jtag[d].cov        = cov;
+      tile_clocks[d].cov = cov;
+    end
   endfunction
 
   // Links: 0 is ATE to D0, link d + 1 leaves device d, the last one reaches the ATE
@@ -81,12 +87,14 @@ class ppr_env extends ppr_item_sink;
   endfunction
 
   virtual function void put(int link, ppr_rx_item item);
+    cov.before_item(link, item);
     if (link < ndev) models[link].on_input(item);
     if (link >= 1 && link - 1 < ndev) begin
       models[link-1].on_output(item);
       if (item.kind == RX_FLOW) levels[link-1].on_flow(item.flow);
     end
     if (link == last_link() && item.kind == RX_FLOW) ate.flow_seen(item.flow);
+    cov.after_item(link, item);
   endfunction
 
   function bit quiet();
@@ -202,6 +210,7 @@ class ppr_env extends ppr_item_sink;
   endfunction
 
   function void report();
+    cov.final_sample();
     for (int d = 0; d < ndev; d++) begin
       ppr_log::note($sformatf(
                     "D%0d: %0d acted, %0d responses, %0d forwards, %0d discards, %0d holds, %0d shifts, %0d captures, %0d updates checked",

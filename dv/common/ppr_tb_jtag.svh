@@ -8,6 +8,8 @@ import "DPI-C" function int ppr_bitbang_recv(input int timeout_ms);
 import "DPI-C" function int ppr_bitbang_send(input int value);
 import "DPI-C" function void ppr_bitbang_close();
 
+typedef class ppr_coverage;
+
 typedef enum int {
   JTAG_RESET,
   JTAG_IDLE,
@@ -69,6 +71,7 @@ class ppr_tb_jtag;
   // Run-Test/Idle cycles after every register write
   int unsigned                         post_idle      = 4;
   semaphore                            lock;
+  ppr_coverage                         cov;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
     this.vif    = vif;
@@ -234,5 +237,6 @@ class ppr_tb_jtag;
     select(code);
     shift_dr(width, '0, captured, 1'b1);
     value = captured[1567:0];
+    if (cov != null && code == IR_STATUS) cov.status_read(value[63:0]);
   endtask
 endclass

@@ -16,6 +16,7 @@ package ppr_tb_pkg;
   `include "ppr_tb_scoreboard.svh"
   `include "ppr_tb_model.svh"
   `include "ppr_tb_meter.svh"
+  `include "ppr_tb_coverage.svh"
   `include "ppr_tb_env.svh"
 
 endpackage

@@ -219,6 +219,9 @@ module tb;
     void'($value$plusargs("MAX_CYCLES=%d", test.max_cycles));
     max_cycles = test.max_cycles;
     env.build(test.want_ring && CFG_BUILD.has_forward);
+    fork
+      env.cov.watch();
+    join_none
     test.setup_chains();
     ppr_log::note($sformatf(
                   "test %s, %0d device%s, build %s",
