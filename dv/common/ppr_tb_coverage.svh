@@ -505,8 +505,15 @@ class ppr_coverage;
 
     shared_word(link, item);
     if (env.models[link].acted == acted_before[link]) return;
-    if (!item.good) failed_packet(item);
-    else good_packet(link, item);
+    // The parsed packet is a new object, which would draw a seed from the
+    // monitor's process and change its random sequence
+    if (!item.good) begin
+      failed_packet(item);
+    end else begin
+      string state = process::self().get_randstate();
+      good_packet(link, item);
+      process::self().set_randstate(state);
+    end
   endfunction
 
   // TARGET whose T lies in the word where the next S is

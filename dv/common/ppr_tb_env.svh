@@ -52,7 +52,10 @@ class ppr_env extends ppr_item_sink;
       tile_clocks[d].model = models[d];
       process::self().set_randstate(state);
     end
-    cov = new(this);
+    // The coverage objects would each draw a seed, so the state is kept
+    state = process::self().get_randstate();
+    cov   = new(this);
+    process::self().set_randstate(state);
     for (int d = 0; d < NUM_DEVICES; d++) begin
       jtag[d].cov        = cov;
       tile_clocks[d].cov = cov;
