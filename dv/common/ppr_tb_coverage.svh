@@ -62,8 +62,6 @@ typedef enum int unsigned {
 } cov_corner_e;
 
 class ppr_coverage;
-  localparam realtime SHIFT_WINDOW = 100ns;
-
   ppr_env                env;
 
   // State of the model ahead of each input item
@@ -82,9 +80,7 @@ class ppr_coverage;
   bit              [7:0] last_code        [NUM_DEVICES];
   longint unsigned       last_end_col     [NUM_DEVICES];
 
-  // Activity seen by the watcher
-  realtime               last_shift_time  [NUM_DEVICES];
-  longint unsigned       shift_count      [NUM_DEVICES];
+  // RAW loops and pin resets
   bit                    raw_trst         [NUM_DEVICES];
   bit                    raw_looping      [NUM_DEVICES];
 
@@ -503,6 +499,7 @@ class ppr_coverage;
     end
     if (link >= env.ndev || item.kind != RX_PKT) return;
 
+    for (int d = 0; d < env.ndev; d++) watch_raw(d);
     shared_word(link, item);
     if (env.models[link].acted == acted_before[link]) return;
     // The parsed packet is a new object, which would draw a seed from the
@@ -604,45 +601,24 @@ class ppr_coverage;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Watchers: scan activity, pin resets and the end of RAW
+  // Pin resets and the end of RAW
   // ---------------------------------------------------------------------------
+  // A SCAN counts as shifting while the scoreboard still expects its events
   function bit shifting(int device);
-    return env.sbs[device].pending > 0 && $realtime - last_shift_time[device] < SHIFT_WINDOW;
+    return env.sbs[device].pending > 0;
   endfunction
 
-  task watch();
-    for (int d = 0; d < NUM_DEVICES; d++) begin
-      fork
-        automatic int device = d;
-        watch_trst(device);
-      join_none
-    end
-    forever begin
-      #(SHIFT_WINDOW / 4);
-      for (int d = 0; d < env.ndev; d++) begin
-        if (env.sbs[d].shift_events != shift_count[d]) begin
-          shift_count[d]     = env.sbs[d].shift_events;
-          last_shift_time[d] = $realtime;
-        end
-        watch_raw(d);
-      end
-    end
-  endtask
-
-  task watch_trst(int device);
-    forever begin
-      @(negedge env.vif.trst_n[device]);
-      if (device >= env.ndev) continue;
-      if (env.models[device].raw_state == RAW_LOOP) raw_trst[device] = 1'b1;
-      if (shifting(device)) sample_corner(CORNER_TRST_PIN_SHIFT);
-      if (env.vif.tdo_en[device] === 1'b1) sample_corner(CORNER_TRST_PIN_TAP_SHIFT);
-    end
-  endtask
+  function void pin_trst(int device);
+    if (device >= env.ndev) return;
+    if (env.models[device].raw_state != RAW_OFF) raw_trst[device] = 1'b1;
+    if (shifting(device)) sample_corner(CORNER_TRST_PIN_SHIFT);
+    if (env.vif.tdo_en[device] === 1'b1) sample_corner(CORNER_TRST_PIN_TAP_SHIFT);
+  endfunction
 
   // A loop with COUNT zero ends by CLEAR unless trst_n fell during it
   function void watch_raw(int device);
     ppr_ref_device model = env.models[device];
-    if (model.raw_state == RAW_LOOP) begin
+    if (model.raw_state != RAW_OFF) begin
       raw_looping[device] = 1'b1;
       return;
     end
@@ -659,6 +635,7 @@ class ppr_coverage;
   // ---------------------------------------------------------------------------
   function void final_sample();
     int unsigned deleting;
+    for (int d = 0; d < env.ndev; d++) watch_raw(d);
     for (int l = 0; l <= env.last_link(); l++) begin
       int unsigned lanes = env.mons[l].lanes;
       int unsigned most = 0;

@@ -136,6 +136,7 @@ class ppr_tb_jtag;
   task trst(int unsigned low_ps = 0);
     if (low_ps == 0) low_ps = 2 * period_ps;
     resets++;
+    if (cov != null) cov.pin_trst(device);
     vif.trst_n[device] = 1'b0;
     state              = JTAG_RESET;
     ir                 = IR_IDCODE;

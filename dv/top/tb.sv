@@ -198,7 +198,6 @@ module tb;
     int      ring;
     ppr_test test;
     ppr_env  env;
-    string   state;
 
     ate_cycles = 0;
     refresh    = 1'b0;
@@ -220,12 +219,6 @@ module tb;
     void'($value$plusargs("MAX_CYCLES=%d", test.max_cycles));
     max_cycles = test.max_cycles;
     env.build(test.want_ring && CFG_BUILD.has_forward);
-    // A new process draws a seed, so the random sequence is kept around it
-    state = process::self().get_randstate();
-    fork
-      env.cov.watch();
-    join_none
-    process::self().set_randstate(state);
     test.setup_chains();
     ppr_log::note($sformatf(
                   "test %s, %0d device%s, build %s",
