@@ -717,3 +717,262 @@ forward_latency, target_rule_broken and the ring variants are left out of the
 lean list, because the lean build forwards nothing. In the lean build
 capture_timeout checks that a stopped functional clock does not affect the
 capture.
+
+7 Coverage
+==========
+
+7.1 Line and branch coverage
+----------------------------
+
+The simulator counts no line or branch coverage, so ``make coverage`` measures it
+under Verilator. It builds the unit testbenches (``COV_UNITS``, every unit
+testbench but the self-tests) and the top-level testbench of both builds with
+``--coverage-line``, runs every seed of each unit testbench and the top-level
+runs named in ``COV_TOP`` and ``COV_TOP_LEAN`` (as name and seed of a line of
+the test list), merges the data of the passing runs and prints the lines and
+branches hit for each unit folder of ``rtl/`` and for each build. A point of the
+RTL counts once over its instances and runs, so a line reached by a unit
+testbench and by the top level is one line. A run that fails, times out or
+writes no data is listed as not counted and fails the target. The target stays
+out of CI.
+
+The settings of the target are given below.
+
+=================== ======= ==========================================================
+Setting             Default Effect
+=================== ======= ==========================================================
+``JOBS``            6       builds and runs at once, in one pool, a run ahead of a
+                            waiting build and the top-level builds first
+``COV_BUILD_JOBS``  3       compile jobs of each build
+``COV_OPT``         -O1     optimization of the model code, the start-up code at -O0
+``COV_TIMEOUT``     1800    seconds before a run is stopped and counted as failed
+=================== ======= ==========================================================
+
+With line coverage the RTL of the top level becomes about 160 MB of C++ (483
+files in the default build and 466 in the lean build), because every generate
+loop over the 512 channels and 32 tiles is unrolled with its own counters.
+Verilating it takes about 4 minutes of one core, and compiling it takes far
+longer, so each top-level build is started first and the unit builds and runs
+fill the other slots. Before the pool, the target built one testbench at a time
+with two compile jobs and two runs beside it, and no run of it finished.
+
+7.2 Functional coverage
+-----------------------
+
+The class ``ppr_coverage`` (``dv/common/ppr_tb_coverage.svh``) holds one
+covergroup for each feature and corner case below. It is sampled from what the
+testbench sends and observes: the packets, flow words and BOND sets that the
+monitor of each link reports, the reference model's verdict on each packet that
+reaches a device (acted on, format, layout, compare result), the capture trains
+that the tile model measures, STATUS read and ``trst_n`` pulled low by the JTAG
+driver, and the lane settings of the run. Nothing is taken from the RTL.
+
+Each run prints every bin with its hits as ``COVER group.point.bin hits`` at the
+end, because the coverage query of a covergroup returns 0 under Verilator and
+gives no bins in the simulator. ``dv/bin/cover_bins`` merges these lines over
+the passing runs and lists each bin as hit or not, per build. ``make coverage``
+calls it on its top-level runs, and ``make cover-bins`` on the top-level logs of
+``make test`` or ``make top-NAME`` in the simulator.
+
+The covergroups are listed below.
+
+=========== ================================================ ============================================
+Covergroup  Sampled                                          Bins
+=========== ================================================ ============================================
+cg_link     width and configured lane skew of every link at  x1, and x2 and x4 each with skew 0, 1 to 63
+            the end of the run                               and 64 blocks
+cg_layout   interleave and round of every SCAN with S that a interleave 1, 2, 4 and 8 crossed with ROUND
+            device executes                                  0 (N x I), R equal to N x I, R above N x I
+                                                             and a layout error
+cg_chsel    every entry of a CH-SELECT that a device         first group 0, 1, 2 to 31, 32 and 0xFE,
+            executes                                         one, 2 to 31 or 32 entries, and 0, 1, 2 to
+                                                             15 or 16 channels in the entry
+cg_scan     every SCAN that a device executes or rejects at  SCAN ID 0, 1, 2 to 31, 32, 0xFF and 0xFE,
+            execution                                        and each of the 16 I, C, S and U
+                                                             combinations
+cg_capture  every capture train that the tile model checks   1 to 4 pulses crossed with SPACING 1, 2,
+                                                             3 to 62 and 63 (0 acts as 1)
+cg_compare  every broadcast SCAN that a device executes      MODE off (0 or 3), 1 and 2, crossed with a
+                                                             compare failure in the SCAN or none
+cg_raw      the end of every RAW loop                        ended by COUNT, CLEAR or ``trst_n``,
+                                                             crossed with x1, x2 and x4, and alone or
+                                                             in the ring
+cg_error    every failed packet that a device acts on, the   each condition of the error table (section
+            monitor counters and STATUS reads                8.1 of the specification) and the framing
+                                                             errors one by one
+cg_corner   the corner cases                                 see below
+=========== ================================================ ============================================
+
+The corner bins are hit as given below.
+
+=============================== =================================================================
+Bin                             Hit when
+=============================== =================================================================
+crc_error_last_frame            a SCAN with U and payload reaches a device with a CRC mismatch
+crc_error_1024_frames           the same with 1,024 frames
+e_column_last_frame             an E column takes the place of the last payload frame of a SCAN
+xoff_in_packet_to_device        XOFF arrives at a device inside a packet
+xon_in_packet_to_device         XON arrives at a device inside a packet
+xoff_in_packet_from_device      a device sends XOFF inside a packet that it sends
+target_shares_word_x1           the S of a packet lies in the word where the T of a TARGET lies,
+                                in x1
+target_shares_word_bonded       the same in x2 or x4
+idle_deletion_one_lane          a bonded link into device 0 whose lanes run faster than the device
+                                on one lane alone, so that one elastic buffer deletes IDLE
+idle_deletion_several_lanes     the same on two or more lanes
+trst_pin_during_shift           the JTAG driver pulls ``trst_n`` low while the scoreboard still
+                                expects shift, capture or update events of a SCAN
+trst_pin_during_tap_shift       the same with the pin TAP in Shift-IR or Shift-DR
+trst_packet_during_shift        a device acts on a RESET of type TRST while the scoreboard still
+                                expects events of a SCAN
+=============================== =================================================================
+
+7.3 Results
+-----------
+
+No full run of ``make coverage`` has been made. On the shared machine of the
+last run (load average 50 to 80 on eight cores) the verilation of the two
+top-level builds side by side took 11 minutes, and in the 7 minutes of compile
+that followed only the Verilator runtime files were built. The run was stopped
+there, so no top-level figure is given. The unit testbenches were run in parts with ``make coverage JOBS=1
+COV_TOP= COV_TOP_LEAN= COV_UNITS="..."``, one part a line of the table below.
+Each part is a run of its own, so a figure counts only the unit testbenches of
+its part.
+
+The parts are given below.
+
+==== ============================================================== ====== =========
+Part Unit testbenches                                               Runs   Wall time
+==== ============================================================== ====== =========
+1    crc32, async_fifo, common_sync, common_ram, tap_header, tap,   22     40 min
+     tap_bridge, framer
+==== ============================================================== ====== =========
+
+The line and branch figures measured so far are given below.
+
+==== ========= ================= =================
+Part RTL       Lines             Branches
+==== ========= ================= =================
+1    common    92.8% (77/83)     98.1% (104/106)
+1    framer    87.2% (41/47)     100.0% (76/76)
+1    tap       97.6% (122/125)   99.3% (145/146)
+1    all       94.1% (240/255)   99.1% (325/328)
+==== ========= ================= =================
+
+The lines and branches that these parts do not reach are listed below with
+their reasons.
+
+====================== ===================================================================
+RTL file               Line or branch not reached, and the reason
+====================== ===================================================================
+``ppr_crc32``          the functions advance, advance_matrix and word_table, constant
+                       functions that set the CRC matrices at elaboration and never run
+macro models           the write of X after an unknown enable or address in
+                       ``fakeram7_256x256``, ``fakeregfile_64x64`` and
+                       ``fakeregfile_128x64``, which a two-state simulator never sees
+``ppr_tap_fsm``        the default of the next-state case, a defensive default, because
+                       all 16 states are listed
+``ppr_bridge``         the decrement of the upper 16 bits of the shift count, because a
+                       SCAN carries at most 32,768 payload bits and R is at least N x I,
+                       so no bridge SCAN shifts more than 32,768 times
+``ppr_bridge``         a SCAN with none of C, S and U, and a parked scan left by a SCAN
+                       with U alone, which the bridge unit testbench does not send (the
+                       top-level runs that could reach them were not measured)
+``ppr_pulse_queue``    the saturation of the pending count, not reached by the unit seeds
+====================== ===================================================================
+
+The functional coverage bins below come from top-level runs of the default build
+in the simulator, made with ``make regress-random REGRESS_LIST=FILE JOBS=2`` on
+lines of ``dv/top/testlist`` and merged with ``dv/bin/cover_bins``. The 16 runs
+counted, in 278 s of wall time on two jobs, are bcast_compare seed 1,
+bond_lock_loss seed 1, capture_stopped_clock seed 1, capture_trains seed 1,
+crc_last_frame seed 1, interleave_regs seed 1, one_lane_e2e seed 4,
+random_traffic seed 1, raw_clear seed 4, raw_count seed 3, raw_count seed 5,
+raw_trst seed 1, status_overflow_saturation seed 1, target_two_packets_one_word
+seed 1, trst_pin_bonded seed 1 and xoff_mid_packet seed 1. No run of the lean
+build was made.
+
+The coverage objects keep the random sequence of the process that creates them,
+so a seed gives the same run with and without coverage. The logs of
+crc_last_frame seed 1 and raw_clear seed 4 match those of the testbench without
+coverage line for line, apart from the bin lines. One run of crc_last_frame took
+21.3 s of processor time without the covergroups and 20.1 s with them, on the
+same loaded machine, so the sampling costs less than the noise of the
+measurement.
+
+The bins hit are counted below.
+
+=========== ===== ====
+Covergroup  Bins  Hit
+=========== ===== ====
+cg_capture  24    15
+cg_chsel    12    10
+cg_compare  11    10
+cg_corner   13    9
+cg_error    15    8
+cg_layout   24    13
+cg_link     7     4
+cg_raw      17    11
+cg_scan     22    10
+all         145   90
+=========== ===== ====
+
+The bins not hit are listed below with the runs of the test list that aim at
+them. The bin ``cx_mode_fail.off_x_fail`` cannot be hit, because MODE 0 and 3
+compare nothing, so a broadcast SCAN in them never fails. The framing errors S
+too close, S inside a packet, P inside a packet and too long are sent on purpose
+by no top-level test. The framer unit testbench reaches every branch of the
+framer (part 1 above). The RAW bins of ``trst`` are not hit although raw_trst
+ends its loop by ``trst_n``, because the test ends the loop in the reference
+model before it pulls ``trst_n``, so the sampling counts that end as CLEAR. The
+end of a loop has to be classified by the reset count of the JTAG driver
+instead.
+
+=========== ======================================== ==============================
+Covergroup  Bins not hit                             Runs that aim at them
+=========== ======================================== ==============================
+cg_capture  cx_pulses_spacing.p1_x_s2,               capture_many_tiles and
+            cx_pulses_spacing.p1_x_s3_to_62,         random_traffic seeds other
+            cx_pulses_spacing.p1_x_s63,              than 1; capture_trains sends
+            cx_pulses_spacing.p2_x_s2,               only some pairs
+            cx_pulses_spacing.p2_x_s63,
+            cx_pulses_spacing.p3_x_s1,
+            cx_pulses_spacing.p3_x_s3_to_62,
+            cx_pulses_spacing.p3_x_s63,
+            cx_pulses_spacing.p4_x_s2
+cg_chsel    cp_count.all_32, cp_group.group_32       back_to_back
+cg_compare  cx_mode_fail.off_x_fail                  cannot be hit
+cg_corner   cp_corner.idle_deletion_one_lane,        bond_idle_deletion,
+            cp_corner.target_shares_word_bonded,     target_two_packets_one_word
+            cp_corner.trst_pin_during_tap_shift,     seed 2, trst_packet_bonded and
+            cp_corner.xoff_in_packet_from_device     xoff_level_single
+cg_error    cp_condition.framing_error,              reset_lane (cut by lock loss)
+            cp_framing.cut_by_clear,                 and random_traffic with CLEAR
+            cp_framing.cut_by_lock_loss,             inside packets; no top-level
+            cp_framing.p_inside_packet,              test sends the other framing
+            cp_framing.s_inside_packet,              errors on purpose
+            cp_framing.s_too_close,
+            cp_framing.too_long
+cg_layout   cp_ilv.i8,                               random_traffic seeds other
+            cx_ilv_round.i1_x_layout_error,          than 1
+            cx_ilv_round.i2_x_exact,
+            cx_ilv_round.i2_x_layout_error,
+            cx_ilv_round.i2_x_padded,
+            cx_ilv_round.i4_x_exact,
+            cx_ilv_round.i4_x_padded,
+            cx_ilv_round.i8_x_exact,
+            cx_ilv_round.i8_x_layout_error,
+            cx_ilv_round.i8_x_natural,
+            cx_ilv_round.i8_x_padded
+cg_link     cp_link.x2_skew_0, cp_link.x2_skew_64,   random_traffic seeds 6, 10 and
+            cp_link.x4_skew_1_to_63                  12
+cg_raw      cp_end.trst, cx_end_width.clear_x_x4,    raw_count, raw_clear and
+            cx_end_width.count_x_x2,                 raw_trst in x2, x4 and the
+            cx_end_width.trst_x_x1,                  ring; the trst bins see note
+            cx_end_width.trst_x_x2,                  below
+            cx_end_width.trst_x_x4
+cg_scan     cp_icsu.c, cp_icsu.cu, cp_icsu.i,        reg_bridge, bridge_reset_tms
+            cp_icsu.ic, cp_icsu.ics, cp_icsu.icu,    and random_traffic seeds other
+            cp_icsu.is, cp_icsu.isu, cp_icsu.iu,     than 1
+            cp_icsu.none, cp_icsu.u, cp_id.group_32
+=========== ======================================== ==============================
