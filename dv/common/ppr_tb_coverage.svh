@@ -83,6 +83,7 @@ class ppr_coverage;
   // RAW loops and pin resets
   bit                    raw_trst         [NUM_DEVICES];
   bit                    raw_looping      [NUM_DEVICES];
+  int unsigned           raw_resets       [NUM_DEVICES];
 
   // Hits of every bin, printed at the end of the run because the coverage
   // query of a covergroup does not give its bins in every simulator
@@ -615,16 +616,20 @@ class ppr_coverage;
     if (env.vif.tdo_en[device] === 1'b1) sample_corner(CORNER_TRST_PIN_TAP_SHIFT);
   endfunction
 
-  // A loop with COUNT zero ends by CLEAR unless trst_n fell during it
+  // A loop ends by trst_n if the JTAG driver pulled it during the loop, else
+  // by CLEAR when COUNT is zero. The tests end the model's loop ahead of the
+  // pin, so the reset count of the driver decides.
   function void watch_raw(int device);
     ppr_ref_device model = env.models[device];
     if (model.raw_state != RAW_OFF) begin
+      if (!raw_looping[device]) raw_resets[device] = env.jtag[device].resets;
       raw_looping[device] = 1'b1;
       return;
     end
     if (!raw_looping[device]) return;
     raw_looping[device] = 1'b0;
-    if (raw_trst[device]) sample_raw(RAW_END_TRST, env.mons[device].lanes, env.ring);
+    if (raw_trst[device] || env.jtag[device].resets != raw_resets[device])
+      sample_raw(RAW_END_TRST, env.mons[device].lanes, env.ring);
     else if (model.raw_count != 0) sample_raw(RAW_END_COUNT, env.mons[device].lanes, env.ring);
     else sample_raw(RAW_END_CLEAR, env.mons[device].lanes, env.ring);
     raw_trst[device] = 1'b0;
