@@ -883,14 +883,14 @@ macro models           the write of X after an unknown enable or address in
 
 The functional coverage bins below come from top-level runs of the default build
 in the simulator, made with ``make regress-random REGRESS_LIST=FILE JOBS=2`` on
-lines of ``dv/top/testlist`` and merged with ``dv/bin/cover_bins``. The 16 runs
-counted, in 278 s of wall time on two jobs, are bcast_compare seed 1,
+lines of ``dv/top/testlist`` and merged with ``dv/bin/cover_bins``. The 18 runs
+counted, in 161 s of wall time on two jobs, are bcast_compare seed 1,
 bond_lock_loss seed 1, capture_stopped_clock seed 1, capture_trains seed 1,
 crc_last_frame seed 1, interleave_regs seed 1, one_lane_e2e seed 4,
 random_traffic seed 1, raw_clear seed 4, raw_count seed 3, raw_count seed 5,
-raw_trst seed 1, status_overflow_saturation seed 1, target_two_packets_one_word
-seed 1, trst_pin_bonded seed 1 and xoff_mid_packet seed 1. No run of the lean
-build was made.
+raw_trst seed 1, raw_trst seed 2, raw_trst seed 4, status_overflow_saturation
+seed 1, target_two_packets_one_word seed 1, trst_pin_bonded seed 1 and
+xoff_mid_packet seed 1. No run of the lean build was made.
 
 The coverage objects keep the random sequence of the process that creates them,
 so a seed gives the same run with and without coverage. The logs of
@@ -912,9 +912,9 @@ cg_corner   13    9
 cg_error    15    8
 cg_layout   24    13
 cg_link     7     4
-cg_raw      17    11
+cg_raw      17    15
 cg_scan     22    10
-all         145   90
+all         145   94
 =========== ===== ====
 
 The bins not hit are listed below with the runs of the test list that aim at
@@ -922,11 +922,7 @@ them. The bin ``cx_mode_fail.off_x_fail`` cannot be hit, because MODE 0 and 3
 compare nothing, so a broadcast SCAN in them never fails. The framing errors S
 too close, S inside a packet, P inside a packet and too long are sent on purpose
 by no top-level test. The framer unit testbench reaches every branch of the
-framer (part 1 above). The RAW bins of ``trst`` are not hit although raw_trst
-ends its loop by ``trst_n``, because the test ends the loop in the reference
-model before it pulls ``trst_n``, so the sampling counts that end as CLEAR. The
-end of a loop has to be classified by the reset count of the JTAG driver
-instead.
+framer (part 1 above).
 
 =========== ======================================== ==============================
 Covergroup  Bins not hit                             Runs that aim at them
@@ -964,13 +960,10 @@ cg_layout   cp_ilv.i8,                               random_traffic seeds other
             cx_ilv_round.i8_x_layout_error,
             cx_ilv_round.i8_x_natural,
             cx_ilv_round.i8_x_padded
-cg_link     cp_link.x2_skew_0, cp_link.x2_skew_64,   random_traffic seeds 6, 10 and
-            cp_link.x4_skew_1_to_63                  12
-cg_raw      cp_end.trst, cx_end_width.clear_x_x4,    raw_count, raw_clear and
-            cx_end_width.count_x_x2,                 raw_trst in x2, x4 and the
-            cx_end_width.trst_x_x1,                  ring; the trst bins see note
-            cx_end_width.trst_x_x2,                  below
-            cx_end_width.trst_x_x4
+cg_link     cp_link.x2_skew_0, cp_link.x2_skew_64,   random_traffic seeds 10 and 12;
+            cp_link.x4_skew_1_to_63                  no run sets x2 without skew
+cg_raw      cx_end_width.clear_x_x4,                 raw_clear seed 2 and raw_count
+            cx_end_width.count_x_x2                  seed 7
 cg_scan     cp_icsu.c, cp_icsu.cu, cp_icsu.i,        reg_bridge, bridge_reset_tms
             cp_icsu.ic, cp_icsu.ics, cp_icsu.icu,    and random_traffic seeds other
             cp_icsu.is, cp_icsu.isu, cp_icsu.iu,     than 1
