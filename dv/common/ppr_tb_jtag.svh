@@ -8,6 +8,8 @@ import "DPI-C" function int ppr_bitbang_recv(input int timeout_ms);
 import "DPI-C" function int ppr_bitbang_send(input int value);
 import "DPI-C" function void ppr_bitbang_close();
 
+typedef class ppr_coverage;
+
 typedef enum int {
   JTAG_RESET,
   JTAG_IDLE,
@@ -69,6 +71,7 @@ class ppr_tb_jtag;
   // Run-Test/Idle cycles after every register write
   int unsigned                         post_idle      = 4;
   semaphore                            lock;
+  ppr_coverage                         cov;
 
   function new(virtual ppr_tb_ctrl_if vif, int unsigned device);
     this.vif    = vif;
@@ -133,6 +136,7 @@ class ppr_tb_jtag;
   task trst(int unsigned low_ps = 0);
     if (low_ps == 0) low_ps = 2 * period_ps;
     resets++;
+    if (cov != null) cov.pin_trst(device);
     vif.trst_n[device] = 1'b0;
     state              = JTAG_RESET;
     ir                 = IR_IDCODE;
@@ -234,5 +238,6 @@ class ppr_tb_jtag;
     select(code);
     shift_dr(width, '0, captured, 1'b1);
     value = captured[1567:0];
+    if (cov != null && code == IR_STATUS) cov.status_read(value[63:0]);
   endtask
 endclass
