@@ -906,23 +906,25 @@ survives its test needs a new check, a proof that it is equivalent, or a
 written waiver, and at most two rows are waived. ``dv/mutants/README.rst``
 gives the rules, the parts and the proofs.
 
-The figures of the table are given below.
+The figures of the table, from one local run of ``.ci/run`` on the final RTL,
+are given below.
 
 ==================== =====
 Outcome              Rows
 ==================== =====
-killed               66
+killed               64
 proved equivalent    9
 waived               2
 other survivors      0
-total                77
+total                75
 ==================== =====
 
-Rows m042 to m083 were run alone against their tests, and rows m001 to m041
-come from the last full run before them. In CI the mutants share the
-simulator slots with ``make test``. The rows m042 to m083 add about 1,680 s
-of processor time to the step, of which 1,059 s are equivalence proofs and
-958 s belong to the reset proofs of the collector and the packer.
+Rows m010 and m018 left the table, because the lines they were drawn on are
+gone: the framer no longer closes a packet at the length limit, and the
+ingress checks its fields one stage later. In CI the mutants share the
+simulator slots with ``make test``. The rows m042 to m083 add about 1,680 s of
+processor time to the step, of which 1,059 s are equivalence proofs and 958 s
+belong to the reset proofs of the collector and the packer.
 
 7 Netlists
 ==========

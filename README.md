@@ -36,7 +36,9 @@ The features below are built and exercised by the tests that `make test` runs.
   alignment with an ERROR word on TX, BOND sets passed on as BOND tokens. The
   lane FIFOs sit on the PDK's register file macros behind the RAM wrapper.
 * Framer with two parallel CRC-32 engines (a word can close two packets) and
-  every framing error of the specification.
+  every framing error of the specification. The length limit of 1,032 columns
+  cuts only a packet that the device acts on, and a forwarded packet of any
+  length passes whole.
 * Command control: CONFIG enumeration, TARGET selection honoured for a packet
   that starts in the word where a TARGET ends, forward decisions, field and
   length checks, in-order execution with a queue of response headers, FRAMES
@@ -95,14 +97,14 @@ figure measured by a unit testbench and "top" one measured at the ports of
 
 | Quantity | Target | Measured | Make target (test) |
 |----------|--------|----------|--------------------|
-| Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 17 to 18 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
-| Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 20 to 22 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
-| Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
-| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 87.13% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
+| Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 19 to 20 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
+| Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 22 to 23 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
+| Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.31% (8 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
+| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 84.95% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
-| RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 358 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
+| RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 356 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 2,040 blocks | `make test` (top: forward_latency) |
 | The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 2,056, 2,056 and 3,403 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
@@ -110,42 +112,51 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks) | missed: the layout estimate misses the 1.667 ns clocks by 102 ps and names no clock, 348,986 cells, 89,681 registers, 80,490 um2 | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns | core_clk met by the layout estimate, which misses the scan clock by 57 ps and TCK by 111 ps, 317,749 cells, 82,976 registers, 73,463 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -346 ps, scan_clk +392 ps, rx_clk +412 to +514 ps, tck +8,961 ps | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -481 ps, scan_clk +389 ps, rx_clk -125 ps (lane 0, the others -72 to +223 ps), tck +9,103 ps | `make synth` |
-| Mutants of the enabled units (35 rows) | every one killed, proved equivalent or waived (at most two) | 32 killed, 2 proved equivalent, 1 waived (see Known issues), from the local CI run of the final RTL, except m036, whose proof was run alone after its file list took in the clock gate cell | `make mutants` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 55 ps and names no clock, 350,553 cells, 90,467 registers, 80,892 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | the layout estimate misses the scan clock by 56 ps and meets the others, 320,007 cells, 83,741 registers, 73,834 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -227 ps, scan_clk +388 ps, rx_clk -135 to +508 ps, func_clk +266 to +599 ps, tck +8,636 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
+| Layout of the default build, ASAP7, WC setup and BC hold, best run (no timing repair after the clock tree) | every net routed, no DRC violation, no negative slack | routed with 1,758 DRC violations and no GDS; setup core_clk -1,437.5 ps (TNS -701,475 ps, 1,810 endpoints), every other clock met; hold scan_clk -581 ps, TCK -723 ps, 33 tile clocks down to -265 ps; 378,086 cells, 52,679 um2 of cells and 31,145 um2 of 42 macros, 41.4% of the core; 2,526 s of layout on 6 cores | `make pnr` (run step by step) |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | 15 of 17 units proved in each build; the command unit gave no answer in both, the RX buffer none in the default build and was not run in the lean one; the flat netlist gave no answer | `make eqcheck` |
+| Gate-level runs on the synthesized default netlist from unknown values | pass, every control flop known after reset | one_lane_e2e passes with all 20,284 control flops known at each of 12 checks; raw_clear (x4) passes its own checks but 4 flops stay unknown at 9 of 32 checks | `make gls` |
+| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
+| Line and branch coverage | 90% of lines and branches of each build | unit testbenches of common, framer and TAP only: 94.1% of lines and 99.1% of branches of those units; no whole-build figure | `make coverage` (partial run) |
+| Functional coverage bins | every bin hit or listed with its reason | 94 of 145 bins hit over 18 default-build runs, every other bin listed in the verification plan | `make coverage` (partial run) |
+| Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
-The lean synthesis figures are of the RTL after the pipelining of the command,
-framer, RX buffer, forwarder, transmitter, deskew and scan paths and the move of
-the deskew lane FIFOs to macros, with only data pins timed, as before placement.
-The default build rows come from the same run. The consumers below are of the
-RTL before that work. The largest consumers of
-the default build are the four deskew FIFOs (94,671 cells, 32,148 registers),
-whose eight flop RAM banks behind the RAM wrapper take 82,645 cells and 30,184
-registers, the SCANR packer (33,281 cells, 9,051 registers), the compress
-network setup (19,969 cells, 3,742 registers), the plane unit (19,762 cells,
-5,211 registers) and the four elastic buffers (18,829 cells, 9,268 registers).
-These figures are by module, with the modules below, from a hierarchical
-synthesis run of the path report. The RX buffer level is not visible at the
-ports and is inferred by the testbench.
+The synthesis figures are of the RTL after the second round of pipelining
+(ingress field check, RX buffer writer, transmit encoder) and before the
+in-range array reads and the whole passing of over-length forwarded packets
+were merged, from one run of each build. The layout figures are of the RTL
+before the second round of pipelining. The test and mutant figures come from
+one local run of `.ci/run` on the final RTL, on six cores of a machine shared
+with other work. The RX buffer level is not visible at the ports and is
+inferred by the testbench.
 
 ## Not built
 
 The features and checks below are not built or not run.
 
-* Place and route (`make pnr`), an equivalence proof of a netlist and a
-  gate-level test.
-* Formal proofs of the shift sequencer, of the rule that a packet whose CRC
-  fails fires no Update or Capture, of the forwarder and of the deskew lane
-  FIFO. The async FIFO, the clock mux and the TAP controller are proved
-  (`make formal`).
-* Functional coverage bins, and mutant rows for every unit (the table holds 36
-  rows in ten units).
-* Coverage figures. `make coverage` builds and runs the testbenches under
-  Verilator, but no full run of it has finished, so no line or branch figure is
-  given.
-* A result of the random sweep of `make regress` on the final RTL.
+* A layout that reaches GDS. `make pnr` places and routes the default build on
+  ASAP7, but the best run stopped after detailed routing with 1,758 DRC
+  violations and negative setup and hold slack, and the committed settings have
+  not completed a run (see Known issues). The lean build was not laid out.
+* A complete equivalence proof. `make eqcheck` proves 15 of the 17 units of each
+  build, synthesized one by one. The flat netlist of the whole block, the
+  command unit of both builds and the RX buffer (no answer in the default
+  build, not run in the lean build) are not proved, and no routed netlist has
+  been compared.
+* A passing gate-level run. `make gls` runs one_lane_e2e and raw_clear on the
+  synthesized default netlist from unknown values (see Known issues). The lean
+  build, the ring and the routed netlist were not run.
+* Unbounded proofs of order. The forwarder's count and no-drop, the deskew lane
+  FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
+  their order properties and the two checks that a failed record fires no Update
+  or Capture are bounded (depths 7 to 18, `make formal-long`).
+* Coverage figures of the whole block. `make coverage` has not finished a full
+  run, so line and branch figures exist only for the common, framer and TAP
+  unit testbenches, and the 90% target is not shown for either build. The
+  functional bins were merged over 18 default-build runs only.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
@@ -154,17 +165,39 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* Timing at the ASAP7 slow corner is not met (see the table above). The
-  pipelining of this round brought the lean build's core clock from -866 ps to
-  -481 ps before repair, and the layout estimate then meets it but misses the
-  scan clock by 57 ps and TCK by 111 ps. The default build's core clock went
-  from -1,171 ps to -346 ps before repair, and its estimate still misses the
-  1.667 ns clocks by 102 ps. The paths left at the last path report run from the
-  scan collector's sample FIFO read side into the RAM wrapper, through the
-  ingress field check and the RX buffer write and read windows, through the
-  response CRC of the transmitter and through the lane alignment offset.
-* One mutant is waived (m040). Its reset-started proof ends without an
-  answer.
+* Timing at the ASAP7 slow corner is not met after two rounds of pipelining
+  (see the table above). The paths left before repair run through the RX buffer
+  reader's count and window, the RX buffer writer's decision from the open
+  record, the deskew partial set and lane FIFO count, the executor's bridge
+  job, the prefetch into the reader window, the bridge head data and the lane
+  alignment offset on the receive clocks.
+* The scan outputs (`chan_scan_in`, `tile_scan_en`, `tile_scan_update`) change
+  at the core edge halfway through a scan cycle, while their output delay is
+  40% of the whole scan period, so about 105 ps are left after the clock tree
+  and no logic change can meet it. The port budget of these outputs needs to be
+  set against the half scan cycle that they really have. Their hold check
+  assumes a launch on the rising scan clock edge, which never happens, and
+  `tdo`'s minimum output delay asks for 1 ns of hold after the falling TCK edge.
+  Both hold checks need an exception with its reason before the layout's hold
+  repair can converge.
+* `trst_n` has no input delay on TCK, so that the estimate of synthesis does not
+  time its asynchronous path to `tdo_en`, and its release is therefore not
+  timed against TCK in the layout either.
+* The layout of the default build routed with 1,758 DRC violations, nearly all
+  on M4 within 3 um of a macro, and the final step refused extraction. Setup
+  missed on core_clk by 1,437.5 ps and hold on the scan clock, TCK and 33 tile
+  clocks without timing repair, and the runs with repair were ended by a lack
+  of memory on the shared machine.
+* The gate-level run of raw_clear on the synthesized netlist passes its own
+  checks but leaves four flops of the scan extractor (`head_q.last` and
+  `ptr_q[7:5]`) unknown at 9 of 32 checks, where the RTL run holds them known.
+  The cause is not found. The RX buffer read window and the layout check
+  pipeline are listed as data registers because the registers that qualify them
+  are known, which is an open finding and not a settled explanation.
+* Two mutants are waived (m040 and m055). The reset-started proof of each ends
+  without an answer. m055 sets the collector's setup bank valid at reset, and a
+  directed reset during a collector setup did not kill it, for a reason not yet
+  found.
 * With every hop of an x4 ring deleting 200 ppm (idle_rate seed 2), the third
   device went 5,115 blocks without an IDLE set or re-sent flow word, although
   they average 380 ppm there. One hop lost two IDLE sets 2,048 blocks apart, as
@@ -179,11 +212,12 @@ counted apart (see `dv/known_failures`).
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
-* A forwarded packet longer than 1,032 columns left a device cut short and
-  closed with an E column, where section 8.1 says that a forwarded packet with a
-  framing error passes unchanged and the model expected none. The
-  specification needs to settle the case, and random_traffic keeps every
-  packet within 1,032 columns until then.
+* The default build's scan-clock duty with C, S and U in every 1,024-frame SCAN
+  fell from 87.13% to 84.95% with this round's pipelining (scan_duty), for a
+  reason not yet found. The shift-only duty and the lean build's figure did not
+  fall.
+* The simulator sometimes restarts a run after an internal fault of its own,
+  which about doubles the run time of that job.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
   bound by processor time rather than by its longest job, and every simulator
   run compiles the whole design, which takes about 8 s of processor time before
@@ -198,13 +232,18 @@ counted apart (see `dv/known_failures`).
 | `make lint`         | Verilator -Wall and slang on the default and lean builds |
 | `make test`         | every unit testbench, the top-level tests on both builds and the OpenOCD walk, on fixed seeds |
 | `make top-NAME`     | one top-level test (`SEED=n`, `LEAN=1`, `ARGS="+RING=1 ..."`) |
-| `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets |
+| `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets, reads past an array end and functions that read module signals |
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
 | `make regress`      | the long seeds kept out of `make test` and the random_traffic runs of `dv/top/regress_seeds`, over more seeds and settings (outside CI, `JOBS=n`) |
-| `make formal`       | the SymbiYosys proofs of `formal/` (in CI, under a minute) |
-| `make coverage`     | line and branch coverage of the RTL under Verilator, per unit and build (outside CI) |
+| `make formal`       | the short SymbiYosys jobs of `formal/` (in CI) |
+| `make formal-long`  | the long and bounded jobs of `formal/` (outside CI) |
+| `make coverage`     | line and branch coverage of the RTL under Verilator, per unit and build, and the functional bins (outside CI, `JOBS=n`) |
+| `make cover-bins`   | the functional coverage bins merged over the top-level runs of `make test` or `make top-NAME` |
+| `make pnr`          | synthesis and layout of both builds to GDS on ASAP7 with the settings in `syn/` (outside CI, `NUM_CORES=n`) |
+| `make eqcheck`      | equivalence of the synthesized netlist with the RTL unit by unit, `EQ_WHOLE=1` for the whole block, and of the routed netlist with the synthesized one (outside CI) |
+| `make gls`          | one_lane_e2e and a four-lane test on the synthesized and routed netlists from unknown values, with every control flop checked known after reset (outside CI, `GLS_BUILD=lean`) |
 
 CI runs `bash .ci/run`, which installs its packages, calls `make lint`, `make
 elab` and `make formal`, and then runs `make mutants` and the test command `make test` side by
@@ -212,20 +251,16 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-On two cores (`JOBS=2`, the run held to two cores) `make test` and `make
-mutants`, side by side as in CI, both ended after 38 minutes and took 46 minutes
-of processor time. The jobs of `make test` took 39.5 minutes of it, and the
-longest (xoff_level_ring seed 2) 112 s. `make lint` and `make elab` took 3
-minutes more on the same two cores, so the CI run needs about 42 minutes there.
-The machine was shared during these runs, with a load average of 14 to 83 on its
-eight cores, so the two cores gave the run about 60% of their time. The table of
-the earlier run on eight cores gave the same jobs 1.5 to 7 times these
-processor seconds. The simulator starts one thread per core that it may use.
-Each ring and four-lane run holds about 2.2 GB. These two-core figures were
-measured before the top-level tests of RAW in x2 and the x4 ring, the TAP
-resets, counter saturation, IDLE rate, deselect and the broadened
-random_traffic lines joined `make test`, and were not measured again after
-them.
+The last local run of `.ci/run` on the final RTL, held to six cores with
+`JOBS=6` on a machine with other work, took about 5 minutes for lint, elab and
+formal, and `make test` and `make mutants` side by side then ended after 2,489 s.
+The jobs of `make test` took 194 minutes of processor time, the longest
+(xoff_level_ring seed 1) 345 s. A run held to two cores (`JOBS=2`) beside it was
+stopped after 45 minutes, with lint, elab and formal done and 36 of the 200 test
+jobs passed, so CI needs well over the hour aimed at on two cores. The
+processor time of `make test` alone puts it past 90 minutes there. The
+simulator starts one thread per core that it may use, and each ring and
+four-lane run holds about 2.2 GB.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
@@ -241,8 +276,8 @@ The commands of the simulator and the synthesis tool are kept in
 |-------------|----------|
 | `rtl/`      | the design, one folder per unit, with `ppr_default.f` and `ppr_lean.f` |
 | `dv/`       | unit testbenches, the top-level testbench, test inputs in `dv/tests/cases`, the mutant table |
-| `doc/`      | specification, verification plan, design review record, model report |
-| `syn/`      | timing constraints of the block |
+| `doc/`      | specification, verification plan, design review record, model report, layout flow |
+| `syn/`      | timing constraints of the block, layout settings and the layout report |
 | `formal/`   | SymbiYosys proofs, each a harness and a job file |
 | `model/`    | Murphi models of the link protocol |
 | `sw/`       | register header |
