@@ -255,7 +255,9 @@ The last local run of `.ci/run` on the final RTL, held to six cores with
 `JOBS=6` on a machine with other work, took about 5 minutes for lint, elab and
 formal, and `make test` and `make mutants` side by side then ended after 2,489 s.
 The jobs of `make test` took 194 minutes of processor time, the longest
-(xoff_level_ring seed 1) 345 s. A run held to two cores (`JOBS=2`) beside it was
+(xoff_level_ring seed 1) 345 s. One job, idle_rate seed 1, met the wall limit
+of 600 s then after 293 s of processor time, so the limit is now 1,200 s, and
+the job passed alone in 245 s. A run held to two cores (`JOBS=2`) beside it was
 stopped after 45 minutes, with lint, elab and formal done and 36 of the 200 test
 jobs passed, so CI needs well over the hour aimed at on two cores. The
 processor time of `make test` alone puts it past 90 minutes there. The
