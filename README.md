@@ -109,7 +109,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 2,040 blocks | `make test` (top: forward_latency) |
 | The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 2,056, 2,056 and 3,403 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
 | Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
-| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
+| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm, measured before this round's pipelining (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 55 ps and names no clock, 350,553 cells, 90,467 registers, 80,892 um2 | `make synth` |
