@@ -154,7 +154,7 @@ device rate after three hops.
 =================== ===================================================
 Transmitter         Minimum IDLE rate on every active lane
 =================== ===================================================
-ATE                 one IDLE set in every 1,024 blocks (977 ppm)
+ATE                 one IDLE set in every 512 blocks (1,953 ppm)
 device              one IDLE set in every 4,096 blocks (244 ppm)
 =================== ===================================================
 
@@ -168,10 +168,28 @@ an IDLE block joins two gaps and has no slot to restore it.
 A flow word that repeats the state last sent (a re-send of section 9.3) takes the
 place of an IDLE set and counts as one for the rates above. Every later device
 passes it on in the same slot, so the IDLE sets and re-sent flow words on the
-output of the third device still come at 377 ppm or more, the ATE rate less three
-hops of 200 ppm. Only the first device of a chain re-sends, at most 244 ppm in x4
-and 61 ppm in x1, so the elastic buffer of every device still receives at least
-333 ppm of IDLE blocks, more than the 200 ppm that it may delete.
+output of the third device still come at 1,353 ppm or more, the ATE rate less
+three hops of 200 ppm, and at most 2,048 blocks apart. Only the first device of a
+chain re-sends, at most 244 ppm in x4 and 61 ppm in x1, so the elastic buffer of
+every device still receives at least 1,309 ppm of IDLE blocks, more than the 200
+ppm that it may delete.
+
+The ATE rate is set by the spacing on the output of the third device, not by its
+average. An elastic buffer deletes the first IDLE block after its fill rises
+(section 3.6), so when its input holds IDLE blocks S blocks apart a deletion can
+come up to S blocks late, and the next one can then follow 5,000 - S blocks
+later at 200 ppm. A hop therefore deletes at most one IDLE set in any span
+shorter than 5,000 - S blocks, but two of its deletions can be closer than 5,000
+blocks. With the ATE at one set in 512 blocks, the input of the third device
+misses at most three sets of the ATE in a row (one deleted by each earlier hop
+and one taken by a re-send), so S is at most 2,048 blocks there, and the gap on
+its output spans at most four ATE intervals, 2,048 blocks. The sum stays below
+5,000 blocks with room for the round trip of the fill flag, so the third hop
+deletes at most one set inside that gap, and the earlier hops, whose inputs miss
+fewer sets, do the same. At one set in 1,024
+blocks S and the gap reach 4,096 blocks each, the third hop can delete two sets
+2,048 blocks apart, and with one deletion on each earlier hop four sets of the
+ATE in a row are lost, which leaves 5,115 blocks without an IDLE set or re-send.
 
 3.4 Lanes and bonding
 ---------------------
