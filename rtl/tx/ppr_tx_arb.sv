@@ -58,15 +58,15 @@ module ppr_tx_arb
   localparam int unsigned FIFO_MARGIN = 8;
 
   // An IDLE set is due after this many blocks and then takes the next gap
-  // ahead of a flow word. With the ATE's one IDLE in 1,024 blocks the next
+  // ahead of a flow word. With the ATE's one IDLE in 512 blocks the next
   // gap comes in time for the device minimum of one in 4,096.
   localparam int unsigned IDLE_BLOCKS = 3000;
   localparam int unsigned IDLE_BITS = $clog2(IDLE_BLOCKS + 1);
 
   // Own responses carry IDLE at the ATE spacing, because every later hop
   // that deletes an IDLE joins two gaps and has no slot to restore it. The
-  // set waits up to one word for its boundary, so the gap stays under 1,024.
-  localparam int unsigned RESPONSE_IDLE_BLOCKS = 1016;
+  // set waits up to one word for its boundary, so the gap stays under 512.
+  localparam int unsigned RESPONSE_IDLE_BLOCKS = 504;
 
   // The merged flow state is re-sent after this many items. After a flow word
   // sent in the slot of a received one the wait doubles, so the devices behind

@@ -15,6 +15,7 @@ module tb;
   localparam bit LEAN = !CFG.has_forward;
   localparam int unsigned FIFO_WORDS = CFG.fwd_fifo_words;
   localparam int unsigned IDLE_LIMIT = 4096;
+  localparam int unsigned ATE_IDLE_LIMIT = 512;
   localparam int unsigned RESEND_SLACK = 1500;
   localparam int unsigned FLOW_SETTLE = 3000;
   localparam int unsigned ATE_REACTION = 40;
@@ -678,7 +679,8 @@ module tb;
     drain();
     $display("  IDLE spacing up to %0d blocks, %0d IDLE sets inside responses", rx.idle_gap_max,
              rx.idle_in_packet - idle_before);
-    check(rx.idle_gap_max <= IDLE_LIMIT, $sformatf("IDLE spacing %0d blocks", rx.idle_gap_max));
+    check(rx.idle_gap_max < ATE_IDLE_LIMIT, $sformatf(
+          "IDLE spacing %0d blocks inside own responses, above the ATE rate", rx.idle_gap_max));
     check(rx.idle_in_packet - idle_before >= 1, "no IDLE set inside own responses");
     rsrc.valid_permille = 800;
   endtask
