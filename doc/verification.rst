@@ -48,7 +48,7 @@ The ATE builds every command of the specification, packs packets into words of
 eight columns at least eight columns apart, encodes the columns with the block
 table and scrambles each lane with a scrambler of its own. It sends link words
 and BOND sets only at word boundaries, fills holes inside a word with P columns
-and keeps one IDLE block in every 1,024 blocks. It stripes words over one, two
+and keeps one IDLE block in every 512 blocks. It stripes words over one, two
 or four lanes and sends a BOND set on every active lane, with the LANE numbers
 in any order or with a number repeated on request. For RAW it sends words of
 random blocks on every active lane: data blocks, control blocks of no listed
@@ -359,7 +359,7 @@ scan_duty_csu                   C, S and U in six 64-shift SCANs at 512 channels
                                 on four lanes, with the scan-clock duty
 hold_deselected                 a failed TARGET naming the ID of a deselected     errors
                                 device sends no ERROR word
-idle_rate                       x4 ring forwarding at full load: IDLE sets and    DR-20
+idle_rate                       x4 ring forwarding at full load: IDLE sets and    DR-20, DR-30
                                 re-sent flow words at most 4,096 blocks apart on
                                 every output, no re-send added behind the first
                                 device. Seed 2 deletes 200 ppm on every hop
