@@ -213,9 +213,8 @@ built block.
        a re-send of its own, so only the first device of a chain re-sends.
      - top-level idle_rate seed 1 (x4 ring forwarding at full load, no
        re-send added behind the first device, at most 4,096 blocks between
-       IDLE sets or re-sent flow words on every output). With 200 ppm deleted
-       on every hop (seed 2) the third device still reaches 5,115 blocks, a
-       known failure.
+       IDLE sets or re-sent flow words on every output). The case with 200 ppm
+       deleted on every hop is DR-30.
    * - DR-21
      - The record of a TARGET naming another ID counted as pending work of
        the device that it deselected for about 16 cycles, so that device sent
@@ -329,6 +328,25 @@ built block.
        TCK and reaches only reset pins, reset synchronizers and the gate of
        ``tdo_en``. The false path is kept for the layout.
      - lean synthesis, whose estimate no longer names TCK or this path.
+   * - DR-30
+     - In a three-device ring on four lanes with every device 200 ppm slower
+       than the one before it, the third device sent 5,115 blocks without an
+       IDLE set or re-sent flow word. An elastic buffer deletes the first IDLE
+       block after its fill rises, so where IDLE sets arrive far apart a
+       deletion comes late and the next one follows soon after. The third hop
+       deleted two sets 2,048 blocks apart, its four lanes together, and with
+       one deletion on each earlier hop four sets of the ATE in a row were
+       lost. The ATE rate of one set in 1,024 blocks covered three hops only
+       on average.
+     - medium
+     - The ATE sends one IDLE set in every 512 blocks, with the worst case
+       worked through in section 3.3 of the specification, and a device puts
+       an IDLE set into its own responses after at most 504 blocks, to keep
+       to that rate.
+     - top-level idle_rate seed 2 (at most 1,533 blocks on the third
+       device's output), which failed at the old rate, and the
+       tx unit test (IDLE spacing inside own responses below 512 blocks), which
+       failed on the earlier transmitter at 1,018 blocks.
 
 3 Changes from the second reading
 =================================

@@ -99,17 +99,17 @@ figure measured by a unit testbench and "top" one measured at the ports of
 |----------|--------|----------|--------------------|
 | Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 19 to 20 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
 | Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 22 to 23 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
-| Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.31% (8 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
+| Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 84.95% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 356 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
-| Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 2,040 blocks | `make test` (top: forward_latency) |
-| The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 2,056, 2,056 and 3,403 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
-| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 2,046, 2,046 and 3,069 blocks (IDLE sets alone 3,070, 3,070 and 4,093), re-sends 195 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
-| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm, measured before this round's pipelining (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
+| Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 1,016 blocks | `make test` (top: forward_latency) |
+| The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
+| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
+| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 55 ps and names no clock, 350,553 cells, 90,467 registers, 80,892 um2 | `make synth` |
@@ -130,8 +130,12 @@ in-range array reads and the whole passing of over-length forwarded packets
 were merged, from one run of each build. The layout figures are of the RTL
 before the second round of pipelining. The test and mutant figures come from
 one local run of `.ci/run` on the final RTL, on six cores of a machine shared
-with other work. The RX buffer level is not visible at the ports and is
-inferred by the testbench.
+with other work. The ATE of the testbench then sent one IDLE set in every
+1,024 blocks. The figures of idle_rate, idle_gap_ring, forward_latency,
+scan_duty and scan_duty_csu were measured again in single runs at the present
+rate of one in 512, and the other top-level figures come from the earlier rate.
+The RX buffer level is not visible at the ports and is inferred by the
+testbench.
 
 ## Not built
 
@@ -198,14 +202,6 @@ counted apart (see `dv/known_failures`).
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
   found.
-* With every hop of an x4 ring deleting 200 ppm (idle_rate seed 2), the third
-  device went 5,115 blocks without an IDLE set or re-sent flow word, although
-  they average 380 ppm there. One hop lost two IDLE sets 2,048 blocks apart, as
-  the four elastic buffers of a link delete independently, and the three hops
-  together removed four IDLE sets of the ATE in a row. A hop that deletes whole
-  IDLE sets, or a higher ATE rate, is needed for the 4,096-block spacing to hold
-  in that case. With clocks within 100 ppm of nominal the three hops delete at
-  most 200 ppm more than they insert, and seed 1 passes.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
