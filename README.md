@@ -100,7 +100,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Forwarding latency, three-device ring, x4, 64 blocks of skew, ATE lanes at opposite 100 ppm | at most 24 core cycles, varying by at most one | 19 to 20 cycles on every device, spread at most 1 | `make test` (top: forward_latency seed 2) |
 | Forwarding latency, three-device ring, x1, opposite 100 ppm offsets | at most 24 core cycles, varying by at most one | 22 to 23 cycles, spread 1 on each device (6,180 blocks per device) | `make test` (top: forward_latency seed 1) |
 | Scan-clock duty, 512 channels, D = 2, shift-only 1,024-frame SCANs on four lanes, 18 SCANs | at least 97% | 99.22% (9 gaps, the longest 2 scan cycles), both builds | `make test` (top: scan_duty) |
-| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 84.95% default build (capture controller trains), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
+| Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 84.95% default build (capture controller trains, tile clocks of 300 to 600 MHz), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
@@ -209,9 +209,17 @@ counted apart (see `dv/known_failures`).
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
 * The default build's scan-clock duty with C, S and U in every 1,024-frame SCAN
-  fell from 87.13% to 84.95% with this round's pipelining (scan_duty), for a
-  reason not yet found. The shift-only duty and the lean build's figure did not
-  fall.
+  is 84.95% (scan_duty), where 87.13% was first reported. The pipelining did
+  not cause the fall, and the RTL gives 87.13% again when every tile clock of
+  the testbench runs at 600 MHz (a local run with the clock range narrowed).
+  The first figure was measured while every tile shared one 600 MHz functional
+  clock, and the testbench now gives each tile a clock of its own between 300
+  and 600 MHz. The sequencer waits for the acknowledge of every tile, so the
+  slowest tile clock sets the capture, which takes 8 scan cycles from the
+  request to the last acknowledge instead of 6. From the last acknowledge to
+  the first shift takes the 2 scan cycles of the scan-enable settle in both
+  cases. The testbench's stop of idle tile clocks is not the cause, since the
+  duty is 84.76% with the tile clocks running free.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
 * `make test` runs longer than the ten minutes aimed at (see Running). It is
