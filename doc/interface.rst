@@ -174,22 +174,22 @@ chain re-sends, at most 244 ppm in x4 and 61 ppm in x1, so the elastic buffer of
 every device still receives at least 1,309 ppm of IDLE blocks, more than the 200
 ppm that it may delete.
 
-The ATE rate is set by the spacing on the output of the third device, not by its
-average. An elastic buffer deletes the first IDLE block after its fill rises
-(section 3.6), so when its input holds IDLE blocks S blocks apart a deletion can
-come up to S blocks late, and the next one can then follow 5,000 - S blocks
-later at 200 ppm. A hop therefore deletes at most one IDLE set in any span
-shorter than 5,000 - S blocks, but two of its deletions can be closer than 5,000
-blocks. With the ATE at one set in 512 blocks, the input of the third device
-misses at most three sets of the ATE in a row (one deleted by each earlier hop
-and one taken by a re-send), so S is at most 2,048 blocks there, and the gap on
-its output spans at most four ATE intervals, 2,048 blocks. The sum stays below
-5,000 blocks with room for the round trip of the fill flag, so the third hop
-deletes at most one set inside that gap, and the earlier hops, whose inputs miss
-fewer sets, do the same. At one set in 1,024
-blocks S and the gap reach 4,096 blocks each, the third hop can delete two sets
-2,048 blocks apart, and with one deletion on each earlier hop four sets of the
-ATE in a row are lost, which leaves 5,115 blocks without an IDLE set or re-send.
+The ATE rate is set by the spacing on the output of the third device, not by
+its average. An elastic buffer deletes the first IDLE block after its fill rises
+(section 3.6). When its input holds IDLE blocks up to S blocks apart, a deletion
+can therefore come up to S blocks late and the next one can follow 5,000 - S
+blocks after it, so a hop deletes at most one IDLE set in any span shorter than
+5,000 - S blocks. With the ATE at one set in 512 blocks, S is 512 blocks at the
+first device, at most 1,536 at the second (one set deleted by the first hop and
+one taken by a re-send) and at most 2,048 at the third. Four sets of the ATE in
+a row lie within 1,536 blocks, which is shorter than 5,000 - S at every hop even
+with the round trip of the fill flag added, so each hop deletes at most one of
+them and at most three go. The IDLE sets and re-sent flow words on the output of
+the third device are therefore at most four ATE intervals (2,048 blocks) apart.
+At one set in 1,024 blocks S reaches 4,096 blocks at the third device, two of its
+deletions can fall 2,048 blocks apart, and with one deletion on each earlier hop
+four sets of the ATE in a row can go, which leaves 5,115 blocks without an IDLE
+set or re-send.
 
 3.4 Lanes and bonding
 ---------------------
