@@ -132,8 +132,9 @@ before the second round of pipelining. The test and mutant figures come from
 one local run of `.ci/run` on the final RTL, on six cores of a machine shared
 with other work. The ATE of the testbench then sent one IDLE set in every
 1,024 blocks. The figures of idle_rate, idle_gap_ring, forward_latency,
-scan_duty and scan_duty_csu were measured again in single runs at the present
-rate of one in 512, and the other top-level figures come from the earlier rate.
+scan_duty, scan_duty_csu, scan_no_stall, xoff_level_single and xoff_level_ring
+were measured again in single runs at the present rate of one in 512, and the
+other top-level figures come from the earlier rate.
 The RX buffer level is not visible at the ports and is inferred by the
 testbench.
 
