@@ -344,9 +344,9 @@ built block.
        an IDLE set into its own responses after at most 504 blocks, to keep
        to that rate.
      - top-level idle_rate seed 2 (at most 1,533 blocks on the third
-       device's output), which failed at the old rate, and the
-       tx unit test (IDLE spacing inside own responses below 512 blocks), which
-       failed on the earlier transmitter at 1,018 blocks.
+       device's output), which failed at the old rate, and the tx unit test
+       (IDLE spacing inside own responses below 512 blocks), which failed on
+       the earlier transmitter at 1,018 blocks.
 
 3 Changes from the second reading
 =================================
