@@ -154,7 +154,7 @@ device rate after three hops.
 =================== ===================================================
 Transmitter         Minimum IDLE rate on every active lane
 =================== ===================================================
-ATE                 one IDLE set in every 1,024 blocks (977 ppm)
+ATE                 one IDLE set in every 512 blocks (1,953 ppm)
 device              one IDLE set in every 4,096 blocks (244 ppm)
 =================== ===================================================
 
@@ -168,10 +168,28 @@ an IDLE block joins two gaps and has no slot to restore it.
 A flow word that repeats the state last sent (a re-send of section 9.3) takes the
 place of an IDLE set and counts as one for the rates above. Every later device
 passes it on in the same slot, so the IDLE sets and re-sent flow words on the
-output of the third device still come at 377 ppm or more, the ATE rate less three
-hops of 200 ppm. Only the first device of a chain re-sends, at most 244 ppm in x4
-and 61 ppm in x1, so the elastic buffer of every device still receives at least
-333 ppm of IDLE blocks, more than the 200 ppm that it may delete.
+output of the third device still come at 1,353 ppm or more, the ATE rate less
+three hops of 200 ppm, and at most 2,048 blocks apart. Only the first device of a
+chain re-sends, at most 244 ppm in x4 and 61 ppm in x1, so the elastic buffer of
+every device still receives at least 1,309 ppm of IDLE blocks, more than the 200
+ppm that it may delete.
+
+The ATE rate is set by the spacing on the output of the third device, not by
+its average. An elastic buffer deletes the first IDLE block after its fill rises
+(section 3.6). When its input holds IDLE blocks up to S blocks apart, a deletion
+can therefore come up to S blocks late and the next one can follow 5,000 - S
+blocks after it, so a hop deletes at most one IDLE set in any span shorter than
+5,000 - S blocks. With the ATE at one set in 512 blocks, S is 512 blocks at the
+first device, at most 1,536 at the second (one set deleted by the first hop and
+one taken by a re-send) and at most 2,048 at the third. Four sets of the ATE in
+a row lie within 1,536 blocks, which is shorter than 5,000 - S at every hop even
+with the round trip of the fill flag added, so each hop deletes at most one of
+them and at most three go. The IDLE sets and re-sent flow words on the output of
+the third device are therefore at most four ATE intervals (2,048 blocks) apart.
+At one set in 1,024 blocks S reaches 4,096 blocks at the third device, two of its
+deletions can fall 2,048 blocks apart, and with one deletion on each earlier hop
+four sets of the ATE in a row can go, which leaves 5,115 blocks without an IDLE
+set or re-send.
 
 3.4 Lanes and bonding
 ---------------------
