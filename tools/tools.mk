@@ -2,13 +2,14 @@
 # tools.mk : commands of the simulator, synthesis and lint tools
 # =============================================================================
 
-# Simulator
-SIM_CMD      = poppy sim
-SIM_ARGS     = --timescale 1ns/1ps
-SIM_SEED_OPT = --seed
-SIM_TOP_OPT  = --top
-SIM_LIB_OPT  = -sv_lib
-SIM_DEF_OPT  = +define+
+# Simulator. A compiled design is kept only for a testbench without foreign code.
+SIM_CMD       = poppy sim
+SIM_ARGS      = --timescale 1ns/1ps --threads 1
+SIM_SEED_OPT  = --seed
+SIM_TOP_OPT   = --top
+SIM_LIB_OPT   = -sv_lib
+SIM_DEF_OPT   = +define+
+SIM_CACHE_OPT = --cache
 
 # Elaboration check by the synthesis tool, which also refuses reads past an
 # array end and subroutines that read module signals
