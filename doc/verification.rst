@@ -11,7 +11,9 @@ the scan ports, and a transaction-level reference model predicts every response,
 every forwarded packet and every shift, capture and update from the packets that
 reach each device. The model and the tests are written from the interface
 specification, and expected values never come from the design. CRC values come
-from zlib's ``crc32`` over DPI-C.
+from a bit-serial CRC-32 in the testbench package, written from the
+specification and independent of the RTL's parallel form. ``tb_selftest``
+checks it against zlib's ``crc32`` over DPI-C, which the unit testbenches use.
 
 The testbench is class-based SystemVerilog without UVM. It runs in the simulator
 and compiles under Verilator 5 for coverage.
@@ -458,7 +460,8 @@ from a random start state       one_lane_e2e with seed 3, all state of
 --------------
 
 Three unit benches check the testbench itself. ``tb_selftest`` checks the CRC
-against zlib's check value, the block table and scrambler round trip, the field
+against zlib's check value and against zlib itself on 40,000 running values of
+random columns and bytes, the block table and scrambler round trip, the field
 checks, the reference model on the draft's interleave examples (including 0b0111
 with round size 4 and CH0/CH3 at interleave 4 and 8), the chain model, an ATE to
 lane to receiver loop with skew, bit errors, slips and retimes (every packet

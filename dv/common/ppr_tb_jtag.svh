@@ -2,11 +2,15 @@
 // ppr_tb_jtag.svh : JTAG host driving the pin TAP of one device
 // =============================================================================
 
+// The remote_bitbang server is built in for the OpenOCD run alone, because a
+// testbench that imports foreign code cannot reuse a compiled design.
+`ifdef PPR_TB_BITBANG
 import "DPI-C" function int ppr_bitbang_open(input string port_file);
 import "DPI-C" function int ppr_bitbang_accept(input int timeout_ms);
 import "DPI-C" function int ppr_bitbang_recv(input int timeout_ms);
 import "DPI-C" function int ppr_bitbang_send(input int value);
 import "DPI-C" function void ppr_bitbang_close();
+`endif
 
 typedef class ppr_coverage;
 

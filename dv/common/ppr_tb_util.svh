@@ -2,15 +2,26 @@
 // ppr_tb_util.svh : logging, counters and byte helpers
 // =============================================================================
 
-import "DPI-C" function int unsigned ppr_crc32_col(
-  input int unsigned crc,
-  input int unsigned col,
-  input int          n
-);
-import "DPI-C" function int unsigned ppr_crc32_byte(
-  input int unsigned  crc,
-  input byte unsigned b
-);
+// -----------------------------------------------------------------------------
+// CRC-32 reference
+// -----------------------------------------------------------------------------
+// Bit by bit over the reflected IEEE 802.3 polynomial, with zlib's interface:
+// the running value starts at 0 and is inverted on entry and exit.
+function automatic int unsigned ppr_crc32_byte(input int unsigned crc, input byte unsigned b);
+  int unsigned value = ~crc ^ 32'(b);
+  for (int bit_index = 0; bit_index < 8; bit_index++) begin
+    value = (value >> 1) ^ (value[0] ? 32'hEDB8_8320 : 32'h0);
+  end
+  return ~value;
+endfunction
+
+// CRC of the low n bytes of a column, byte 0 first
+function automatic int unsigned ppr_crc32_col(input int unsigned crc, input int unsigned col,
+                                              input int n);
+  int unsigned value = crc;
+  for (int i = 0; i < n; i++) value = ppr_crc32_byte(value, col[8*i+:8]);
+  return value;
+endfunction
 
 // -----------------------------------------------------------------------------
 // Timing constants

@@ -15,6 +15,7 @@ class ppr_test_openocd_walk extends ppr_test;
   endfunction
 
   virtual task body();
+`ifdef PPR_TB_BITBANG
     string       port_file;
     int          port;
     int          command;
@@ -76,6 +77,9 @@ class ppr_test_openocd_walk extends ppr_test;
     ppr_log::check(quit, "the JTAG host did not quit");
     ppr_log::check(edges > 1000, $sformatf("only %0d TCK edges from the JTAG host", edges));
     ppr_log::note($sformatf("%0d TCK edges from the JTAG host", edges));
+`else
+    ppr_log::error("built without PPR_TB_BITBANG, so it runs only through dv/bin/run_openocd");
+`endif
   endtask
 endclass
 

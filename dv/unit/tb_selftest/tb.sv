@@ -5,6 +5,15 @@ module tb;
   import ppr_pkg::*;
   import ppr_tb_pkg::*;
 
+  // zlib's CRC-32 over DPI-C, against which the testbench's own is checked
+  import "DPI-C" ppr_crc32_col = function int unsigned zlib_crc32_col(
+    input int unsigned crc,
+    input int unsigned col,
+    input int          n);
+  import "DPI-C" ppr_crc32_byte = function int unsigned zlib_crc32_byte(
+    input int unsigned  crc,
+    input byte unsigned b);
+
   localparam int unsigned MIN_CHECKS = 2000;
 
   ppr_tb_ctrl_if #(.DEVICES(NUM_DEVICES)) ctrl ();
@@ -59,12 +68,15 @@ module tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // CRC against zlib's check value
+  // CRC against zlib's check value and zlib itself
   // ---------------------------------------------------------------------------
   task automatic check_crc();
     int unsigned  crc;
     ppr_pkt_ident pkt;
     int unsigned  by_byte = 0;
+    int unsigned  ours = 0;
+    int unsigned  zlib = 0;
+    int unsigned  mismatches = 0;
 
     crc = ppr_crc32_col(0, 32'h3433_3231, 4);
     crc = ppr_crc32_col(crc, 32'h3837_3635, 4);
@@ -75,6 +87,19 @@ module tb;
     for (int i = 0; i < 4; i++) by_byte = ppr_crc32_byte(by_byte, pkt.get_byte(i));
     ppr_log::check(pkt.crc() == by_byte, "column CRC differs from byte CRC");
     ppr_log::check(pkt.cols[0] == 32'h3412_01FB, $sformatf("CONFIG S column %08h", pkt.cols[0]));
+
+    // Random columns of 1 to 4 bytes, then single bytes, on running values
+    for (int i = 0; i < 20000; i++) begin
+      int unsigned col = $urandom();
+      int          n = $urandom_range(4, 1);
+      ours = ppr_crc32_col(ours, col, n);
+      zlib = zlib_crc32_col(zlib, col, n);
+      if (ours != zlib) mismatches++;
+      ours = ppr_crc32_byte(ours, col[31:24]);
+      zlib = zlib_crc32_byte(zlib, col[31:24]);
+      if (ours != zlib) mismatches++;
+    end
+    ppr_log::check(mismatches == 0, $sformatf("%0d CRC values differ from zlib", mismatches));
   endtask
 
   // ---------------------------------------------------------------------------
