@@ -11,7 +11,8 @@ TOP         = ppr_hstap
 UNIT_TESTS  = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f)))))
 CFLAGS_DPI  = -O2 -fPIC -shared
 
-export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_RANDOM_INIT EQUIV_RESET_CMD
+export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_DEF_OPT SIM_CACHE_OPT SIM_RANDOM_INIT
+export EQUIV_RESET_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
 .PHONY: dpi coverage cover-bins formal formal-long openocd synth pnr eqcheck gls tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
@@ -90,7 +91,8 @@ TOP_FILES = $(if $(STANDIN),dv/unit/tb_ring_selftest/files.f,dv/top/files$(if $(
 TOP_BUILD = $(if $(STANDIN),standin,$(if $(LEAN),lean,default))
 top-%: $(DPI_LIB).so
 	@dv/bin/run_test top_$(TOP_BUILD)_$*_$(SEED) $(TOP_FILES) \
-	    $(BUILD)/test/top_$(TOP_BUILD) --seed-list=$(SEED) +TEST=$* $(ARGS)
+	    $(BUILD)/test/top_$(TOP_BUILD) --seed-list=$(SEED) $(if $(STANDIN),,--cache=$(BUILD)/test/cache) \
+	    +TEST=$* $(ARGS)
 
 # OpenOCD reads IDCODE and walks the IR of one device over remote_bitbang
 openocd: $(DPI_LIB).so
