@@ -658,7 +658,9 @@ before a waiting mutant.
 ``make regress`` runs the seeds kept out of ``make test`` for their run time,
 from ``dv/top/testlist_long``, ``dv/top/testlist_lean_long`` and the
 ``seeds_long`` file of a unit testbench, in the same way. Each test named there
-keeps at least one seed in ``make test``.
+keeps at least one seed in ``make test``. raw_count in the x4 ring (seed 8) is
+one of them, and raw_clear and raw_trst still run RAW in the x4 ring in ``make
+test``.
 
 The plusargs are listed below.
 

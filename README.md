@@ -266,11 +266,13 @@ four-lane run holds about 2.2 GB.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
-seeds 2 (three-device ring, 80 commands) and 8, and seeds 2 and 3 of the scan
-unit testbench. Both tests keep other seeds in `make test`. Its last run, on
-the final RTL with `JOBS=5`, passed all 4 long seeds in 204 s (14 processor
-minutes) and all 24 random_traffic runs of `dv/top/regress_seeds` in 1,022 s
-(109 processor minutes).
+seeds 2 (three-device ring, 80 commands) and 8, raw_count seed 8 (x4 ring,
+COUNT 1,000) and seeds 2 and 3 of the scan unit testbench. Each of these tests
+keeps other seeds in `make test`, and raw_clear and raw_trst still run RAW in
+the x4 ring there. The last run of `make regress`, on the final RTL with
+`JOBS=5` and before raw_count seed 8 was moved, passed all 4 long seeds in 204 s
+(14 processor minutes) and all 24 random_traffic runs of `dv/top/regress_seeds`
+in 1,022 s (109 processor minutes).
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
