@@ -218,12 +218,10 @@ counted apart (see `dv/known_failures`).
   fall.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
-* `make test` runs longer than the ten minutes aimed at (see Running). It is
-  bound by processor time rather than by its longest job, and every simulator
-  run compiles the whole design, which takes about 8 s of processor time before
-  a top-level run starts. The simulator keeps a compiled design only for a
-  testbench that loads no DPI library, and every top-level testbench loads the
-  CRC reference, so no compile is reused (see [tools/](tools/README.rst)).
+* CI took 78 minutes on two cores of a loaded machine (see Running), more than
+  the hour aimed at, and its time on eight cores has not been measured since
+  the top-level compile was kept. `make test` took 104 of its 151 processor
+  minutes and is bound by processor time rather than by its longest job.
 
 ## Running
 
@@ -251,18 +249,26 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-The last local run of `.ci/run` on the final RTL, held to six cores with
-`JOBS=6` on a machine with other work, took about 5 minutes for lint, elab and
-formal, and `make test` and `make mutants` side by side then ended after 2,489 s.
-The jobs of `make test` took 194 minutes of processor time, the longest
-(xoff_level_ring seed 1) 345 s. One job, idle_rate seed 1, met the wall limit
-of 600 s then after 293 s of processor time, so the limit is now 1,200 s, and
-the job passed alone in 245 s. A run held to two cores (`JOBS=2`) beside it was
-stopped after 45 minutes, with lint, elab and formal done and 36 of the 200 test
-jobs passed, so CI needs well over the hour aimed at on two cores. The
-processor time of `make test` alone puts it past 90 minutes there. The
-simulator starts one thread per core that it may use, and each ring and
-four-lane run holds about 2.2 GB.
+The last local run of `.ci/run` was made from a fresh clone with an empty home
+folder and held to two cores (`JOBS=2 taskset -c 0,1`), while other work loaded
+the other six cores of the machine. It took 78 minutes in all, 151 minutes of
+processor time. Lint, elab and formal took about 4 minutes, and `make test` and
+`make mutants` side by side then ended after 4,477 s, `make test` itself after
+4,272 s. The 200 jobs of `make test` took 104 minutes of processor time, the longest (idle_rate seed 1) 418 s,
+and 199 passed with idle_rate seed 2 counted apart. CI therefore needs more
+than the hour aimed at on two cores. The ring runs took about twice the
+processor time that a quieter two-core run had given them (xoff_level_ring
+seed 1 225 s against 102 s), while the short runs took less than before
+because they no longer compile the design. At 60 minutes, 59 of the 200 test
+jobs had ended. No run on all eight cores has been timed since these changes.
+
+The top-level jobs of `make test` and `make top-NAME` start from a compiled
+design that is kept in `build/test/cache` for each build, which saved about
+40 s of processor time a run on two cores, and every simulator run is held to
+one simulation thread (see [tools/](tools/README.rst)). The 126 top-level runs
+that passed in both this run and the six-core run before these changes gave the
+same measured values and check counts. Each ring and four-lane run holds about
+2.2 GB.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
