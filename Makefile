@@ -12,10 +12,10 @@ UNIT_TESTS  = $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f
 CFLAGS_DPI  = -O2 -fPIC -shared
 
 export SIM_CMD SIM_ARGS SIM_SEED_OPT SIM_TOP_OPT SIM_LIB_OPT SIM_DEF_OPT SIM_CACHE_OPT SIM_RANDOM_INIT
-export EQUIV_RESET_CMD
+export EQUIV_RESET_CMD EQUIV_VERSION_CMD
 export DPI_LIB := $(abspath $(DPI_LIB))
 
-.PHONY: dpi coverage cover-bins formal formal-long openocd synth pnr eqcheck gls tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants clean
+.PHONY: dpi coverage cover-bins formal formal-long openocd synth pnr eqcheck gls tools-check regress all lint lint-format lint-verilator lint-slang lint-verilator-default lint-verilator-lean lint-slang-default lint-slang-lean test unit-tests top-tests elab model mutants mutant-proofs clean
 
 all: lint test elab
 
@@ -235,6 +235,11 @@ model:
 # -----------------------------------------------------------------------------
 mutants: $(DPI_LIB).so
 	@dv/mutants/run_mutants $(BUILD)/mutants
+
+# Every proof of a surviving mutant run again, recorded in dv/mutants/proved
+# with the key of its inputs, so that make mutants keeps it while the key holds
+mutant-proofs:
+	@dv/mutants/record_proofs $(BUILD)/mutant_proofs
 
 clean:
 	rm -rf $(BUILD)
