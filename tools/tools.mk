@@ -15,8 +15,10 @@ SIM_CACHE_OPT = --cache
 # array end and subroutines that read module signals
 ELAB_CMD     = tools/elab.sh gatesyn lint --rules chip --no-latches --blackbox ICGx1_ASAP7_75t_R
 
-# Equivalence of a surviving mutant from a common reset
-EQUIV_RESET_CMD = tools/equiv_reset.sh
+# Equivalence of a surviving mutant from a common reset, and the version line
+# that the key of a kept mutant proof includes
+EQUIV_RESET_CMD   = tools/equiv_reset.sh
+EQUIV_VERSION_CMD = eqcheck --version
 
 # Presence of the tools
 TOOLS_USED   = poppy gatesyn eqcheck
