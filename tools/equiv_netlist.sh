@@ -4,6 +4,8 @@
 # =============================================================================
 # usage: equiv_netlist.sh NAME GOLD GATE TOP OUTDIR [HINTS]
 # GOLD is a reference of gatesyn ref (with GOLD.boxes beside it) or a netlist.
+# EQUIV_RESET names inputs held low for EQUIV_RESET_CYCLES ticks (1) at the
+# start, so that the claim holds from the end of that reset.
 # Prints one line and exits 0 when proved, 1 on a difference, 2 otherwise.
 set -u
 name=$1; gold=$2; gate=$3; top=$4; out=$5; hints=${6:-}
@@ -30,6 +32,13 @@ else
   inputs="  - ['in/gold.v']
   - ['in/gate.v']"
   golden=""
+fi
+reset_lines=""
+if [ -n "${EQUIV_RESET:-}" ]; then
+  map=""
+  for reset in $EQUIV_RESET; do map="$map${map:+, }$reset: 0"; done
+  reset_lines="reset: {$map}
+reset_cycles: ${EQUIV_RESET_CYCLES:-1}"
 fi
 hint_line=""
 if [ -n "$hints" ]; then
@@ -86,6 +95,7 @@ mode: replace
 $golden
 clock: [$clocks]
 control_rule: off
+$reset_lines
 $hint_line
 report_json: report.json
 log_file: eqcheck.log

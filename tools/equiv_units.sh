@@ -22,6 +22,11 @@ units="ppr_reset_sync ppr_pulse_queue ppr_resp_mux ppr_resp_buffer ppr_status pp
   ppr_deskew ppr_scan_dist"
 units=${*:-$units}
 
+# Units proved from their core reset. The command unit's state machines are
+# recoded by synthesis, and a code outside the RTL's can only be ruled out
+# from reset.
+reset_units="ppr_cmd"
+
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
 for lib in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
@@ -55,7 +60,9 @@ for unit in $units; do
   cells=$(sed -n 's/^Note: \[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$dir/synth.log")
   echo "$name: ${cells:-?} cells, synthesized in $(( $(date +%s) - started )) s"
   grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' "$dir/ref.findings" | sed "s/^/  reference finding: /"
-  tools/equiv_netlist.sh "$name" "$dir/$unit.ref.v" "$dir/$unit.v" "$unit" "$dir/proof" "$dir/stages" \
+  reset=""
+  case " $reset_units " in *" $unit "*) reset=core_rst_n ;; esac
+  EQUIV_RESET=$reset tools/equiv_netlist.sh "$name" "$dir/$unit.ref.v" "$dir/$unit.v" "$unit" "$dir/proof" "$dir/stages" \
     || status=1
 done
 exit $status
