@@ -948,65 +948,76 @@ glitches on clocks and resets, and it takes an X of the RTL as free, so the
 netlist may give it any value. A unit counts as proved only when the checker
 ends with a pass. A difference, a time-out or any other end fails the target.
 
+The command unit (``ppr_cmd``) is proved from its reset, with ``core_rst_n``
+held low for one core clock cycle, and its claim holds from the end of that
+reset. Synthesis recodes the state machines of the unit, and without the reset
+the checker found no relation between the registers of the two designs and
+ended without an answer in both builds, because a power-up state outside the
+codes of the RTL cannot be ruled out. Every other unit is proved from any
+power-up state. As a check of the reset proof, one AND gate of the default
+command netlist was changed to an OR gate, and the proof ended with a
+difference on ``reg_apply_grant`` after 158 s.
+
+The top level itself holds only the wiring between the units, and its reset
+synchronizers are proved as ``ppr_reset_sync``. The proofs ran two at a time
+with two threads and a 3 GB memory budget each, on a machine shared with other
+jobs, where ``make eqcheck`` gives each four threads and 10 GB. With those
+settings the proof of the default ``ppr_scan_dist`` had no answer after
+3,322 s, with 7 compare points undecided, because the checker dropped the guide
+of the synthesis stages when it ran short of its share of time or memory. Run
+again with four threads and a 4 GB budget, it was proved in 134 s with a peak
+of 2.5 GB.
+
 The table below gives the result of every unit of both builds, with the cells
-of its netlist and the wall time of its proof on a machine shared with other
-jobs. The top level itself holds only the wiring between the units, and its
-reset synchronizers are proved as ``ppr_reset_sync``. A unit marked "stopped"
-had no answer when its proof was stopped to keep two proofs running at once,
-one marked "no answer yet" was still under proof when the figures were taken,
-and one marked "not run" was not reached. All three count as failures of the
-target. The flat netlists that ``make eqcheck`` writes hold 348,986 cells
-(default) and 317,749 cells (lean), as those of ``make synth``.
+of its netlist and the wall time of its proof.
 
-==================== ======= ================== ======= ==================
-Unit                 Default Default result     Lean    Lean result
-                     cells                      cells
-==================== ======= ================== ======= ==================
-``ppr_reset_sync``         5 proved, 5 s              5 proved, 7 s
-``ppr_pulse_queue``       53 proved, 4 s             53 proved, 8 s
-``ppr_resp_mux``         316 proved, 107 s          316 proved, 7 s
-``ppr_resp_buffer``    7,587 proved, 40 s         7,587 proved, 33 s
-``ppr_status``           279 proved, 7 s            279 proved, 11 s
-``ppr_regs``           7,571 proved, 92 s         7,571 proved, 32 s
-``ppr_tap``            4,964 proved, 79 s         4,964 proved, 82 s
-``ppr_bridge``         8,823 proved, 98 s         8,823 proved, 118 s
-``ppr_framer``         7,689 proved, 24 s         7,689 proved, 50 s
-``ppr_forward``        4,289 proved, 40 s         6,238 proved, 39 s
-``ppr_tx``            17,880 proved, 355 s       16,427 proved, 507 s
-``ppr_lane_rx``        5,298 proved, 73 s         5,226 proved, 35 s
-``ppr_rx_buffer``     46,940 stopped, 2,412 s         - not run
-``ppr_cmd``           20,601 no answer, 1,433 s  20,328 no answer, 390 s
-``ppr_scan_collect``  87,943 proved, 267 s       78,516 proved, 101 s
-``ppr_deskew``        19,189 proved, 80 s        19,189 proved, 70 s
-``ppr_scan_dist``     90,503 proved, 394 s       83,199 proved, 128 s
-==================== ======= ================== ======= ==================
-
-The proofs of ``ppr_cmd`` in both builds ended without an answer because the checker found no
-relation between the registers of the two designs. It names the core reset as
-the likely cause, as a state machine whose code synthesis changed can start in
-a state that the RTL lacks. The job names no reset yet, so the next run should
-give it ``core_rst_n``. The proof of ``ppr_rx_buffer`` had no answer after
-2,412 s.
+==================== ======= ================ ======= ================
+Unit                 Default Default result   Lean    Lean result
+                     cells                    cells
+==================== ======= ================ ======= ================
+``ppr_reset_sync``         5 proved, 4 s            5 proved, 4 s
+``ppr_pulse_queue``       53 proved, 4 s           53 proved, 5 s
+``ppr_resp_mux``         316 proved, 3 s          316 proved, 4 s
+``ppr_resp_buffer``    7,587 proved, 17 s       7,587 proved, 18 s
+``ppr_status``           279 proved, 4 s          279 proved, 4 s
+``ppr_regs``           7,624 proved, 21 s       7,624 proved, 17 s
+``ppr_tap``            4,964 proved, 46 s       4,964 proved, 35 s
+``ppr_bridge``         8,823 proved, 61 s       8,823 proved, 33 s
+``ppr_framer``         7,672 proved, 21 s       7,672 proved, 18 s
+``ppr_forward``        4,304 proved, 22 s       6,239 proved, 12 s
+``ppr_tx``            17,901 proved, 92 s      16,713 proved, 98 s
+``ppr_lane_rx``        5,298 proved, 15 s       5,226 proved, 16 s
+``ppr_rx_buffer``     48,080 proved, 59 s      48,080 proved, 159 s
+``ppr_cmd``           21,639 proved, 34 s      21,352 proved, 53 s
+                             from reset               from reset
+``ppr_scan_collect``  87,943 proved, 83 s      78,516 proved, 143 s
+``ppr_deskew``        19,189 proved, 59 s      19,189 proved, 42 s
+``ppr_scan_dist``     90,503 proved, 134 s     83,199 proved, 227 s
+==================== ======= ================ ======= ================
 
 The flat netlist of the whole block, the one that ``make synth`` writes and the
-layout starts from, has not been proved. Two runs of its proof against the RTL
-(348,986 cells in the default build) gave no answer. In the first the checker
+layout starts from, has not been proved. It now holds 351,956 cells in the
+default build and 319,280 cells in the lean build. Two earlier runs of its
+proof against the RTL (348,986 cells) gave no answer. In the first the checker
 gave up the guide of the synthesis stages after its process was killed for
 lack of memory and ran out of its 1,800 s. In the second it gave up the guide
 again for the time and memory that it took, and the run was stopped after
-1,150 s of 3,000. The unit netlists are built apart from the flat one, so their
-proofs cover the logic of each unit as synthesis builds it but not the
-optimizations across unit borders of the flat netlist. ``make eqcheck`` still
-writes the flat netlist with its stages and reference, and ``EQ_WHOLE=1`` adds
-its proof.
+1,150 s of 3,000. It was not run again, because its 10 GB budget does not fit
+beside the other jobs of the shared machine. The unit netlists are built apart
+from the flat one, so their proofs cover the logic of each unit as synthesis
+builds it but not the optimizations across unit borders of the flat netlist.
+``make eqcheck`` still writes the flat netlist with its stages and reference,
+and ``EQ_WHOLE=1`` adds its proof.
 
 The routed netlist is proved against the netlist that the layout started from,
 which must be byte for byte the flat netlist written here. ``ROUTED_default``
 and ``ROUTED_lean`` name the routed netlists, and ``LAYOUT_default`` and
-``LAYOUT_lean`` the netlists given to the layout. No routed netlist existed when
-these figures were taken, so the routed proof and the gate-level tests of a
-routed netlist have not been run, and ``make eqcheck`` and ``make gls`` fail on
-their missing input until ``make pnr`` writes one.
+``LAYOUT_lean`` the netlists given to the layout. No routed netlist of the
+final RTL existed when these figures were taken, so the routed proof has not
+been run, and ``make eqcheck`` fails on its missing input until ``make pnr``
+writes one. The layout run that was under way then started from a netlist
+synthesized with changed port budgets, which differs from the flat netlist
+written here, so its routed netlist will not pass that byte check either.
 
 7.2 Gate-level tests
 --------------------
@@ -1020,7 +1031,8 @@ the resets bring the design out of X. The harness builds one device
 default netlist took up to 2.3 GB in the simulator for one device, and a
 three-device run was killed for lack of memory on the shared machine.
 ``GLS_BUILD`` selects the build and ``GLS_TESTS`` the tests, as name and seed
-of a line of the test list.
+of a line of the test list (one_lane_e2e seed 1 and raw_clear seed 2 in the
+default build, one_lane_e2e seed 1 and random_traffic seed 5 in the lean one).
 
 The wrapper ``ppr_gls_device`` takes the place of ``ppr_hstap`` in the harness
 and adds the reset check. Once every reset input has been low and the core
@@ -1034,32 +1046,54 @@ run. A device that never reaches the check fails, and the names of unknown
 control flops go to the log and to a file beside it. The test itself runs with
 all its own checks.
 
-The runs below were made on the netlist of the default build (348,986 cells,
-89,681 flops, of which 20,284 are control flops). A copy of that netlist with
-the reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a
-check of the check, and it failed on the counter and the flag behind it.
+The runs were made on the netlists written by ``make eqcheck``, which are
+those of ``make synth``. The default netlist holds 351,956 cells and 90,751
+flops, of which 21,345 are control flops, and the lean netlist 319,280 cells
+and 84,026 flops, of which 16,734 are control flops. An earlier netlist with the
+reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a check
+of the check, and it failed on the counter and the flag behind it.
+
+The table below gives every run with its wall and processor time, on a machine
+shared with other jobs. Every run passed its own checks, found every control
+flop and control output known at each check, and ended with ``TEST PASSED``.
 
 ======================== ========== =================================== =============
 Test                     Netlist    Result                              Wall, CPU
 ======================== ========== =================================== =============
-one_lane_e2e seed 1      default    pass, 20,284 control flops known    251 s, 105 s
+one_lane_e2e seed 1      default    pass, 21,345 control flops known    143 s, 105 s
                          synthesis  at each of 12 checks
-raw_clear seed 2         default    fail, test checks pass but          522 s, 158 s
-(x4, 64 blocks of skew)  synthesis  4 control flops unknown at 9 of 32
-                                    checks
-one_lane_e2e seed 1      default,   fail as intended, on                207 s, 77 s
-                         one reset  ``u_regs.snap_count_q`` and
-                         tied off   ``snap_due_q``
+raw_clear seed 2         default    pass, 21,345 control flops known    518 s, 242 s
+(x4, 64 blocks of skew)  synthesis  at each of 32 checks
+one_lane_e2e seed 1      lean       pass, 16,734 control flops known    69 s, 74 s
+                         synthesis  at each of 12 checks
+random_traffic seed 5    lean       pass, 16,734 control flops known    1,147 s, 594 s
+(x4, 80 commands, bit    synthesis  at each of 110 checks
+errors)
 ======================== ========== =================================== =============
 
-The flops that stay unknown in raw_clear are ``head_q.last`` and ``ptr_q[7:5]``
-of the scan extractor (``u_scan_dist.u_extract``). The RTL run of the same test
-holds them known, so either the RTL hides an X behind its conditions or the
-gates are more pessimistic than the silicon. The cause has not been found, and
-``make gls`` fails on it. The listed data registers of the RX buffer read window
-and of the layout check also hold X in the netlist where the RTL holds known
-values, while the registers that qualify them are known. The lean build and
-the routed netlist have not been run.
+No routed netlist has been run, because none existed, and ``make gls`` fails on
+the missing input (``no netlist``) after the runs on the synthesized netlist.
+
+Before the last two entries of ``dv/gls/data_registers`` were added, raw_clear
+left four flops of the scan extractor (``u_scan_dist.u_extract``) unknown at 9
+of its 32 checks, ``head_q.last`` and ``ptr_q[7:5]``. The cause is neither a
+reset gap nor pessimism of the cell models. When the extractor pops its last
+head word while the executor's beat FIFO (``u_cmd.u_exec.u_records.beat_q``, a
+data array without reset) is empty, it clears ``head_q.valid`` and loads the
+other head fields and ``ptr_q`` from the idle output of the FIFO. That output
+is an entry not yet written since reset. A trace of the netlist run leads from
+each of the four flops back to the ``last`` and ``col_valid`` bits of that
+entry, and an RTL run of the same test with the same seed holds
+``head_q.first`` and ``head_q.last`` unknown over the same span, from about
+10.2 ms to 16.2 ms of simulated time. ``ptr_q`` stays known in the RTL only
+because its search for the first valid column takes an unknown ``col_valid``
+bit as false. No logic reads these fields while ``head_q.valid`` is low, and
+``ptr_q`` is loaded again as a beat enters the head, so both registers are
+listed as data and no RTL change was made.
+
+The RX buffer read window and the layout check pipeline are also listed as
+data registers, because the registers that qualify them are known. Why the
+netlist holds them unknown where the RTL holds them known has not been traced.
 
 8 Coverage
 ==========

@@ -117,8 +117,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Worst slack of each clock before repair, default build | not negative | core_clk -227 ps, scan_clk +388 ps, rx_clk -135 to +508 ps, func_clk +266 to +599 ps, tck +8,636 ps | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
 | Layout of the default build, ASAP7, WC setup and BC hold, best run (no timing repair after the clock tree) | every net routed, no DRC violation, no negative slack | routed with 1,758 DRC violations and no GDS; setup core_clk -1,437.5 ps (TNS -701,475 ps, 1,810 endpoints), every other clock met; hold scan_clk -581 ps, TCK -723 ps, 33 tile clocks down to -265 ps; 378,086 cells, 52,679 um2 of cells and 31,145 um2 of 42 macros, 41.4% of the core; 2,526 s of layout on 6 cores | `make pnr` (run step by step) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | 15 of 17 units proved in each build; the command unit gave no answer in both, the RX buffer none in the default build and was not run in the lean one; the flat netlist gave no answer | `make eqcheck` |
-| Gate-level runs on the synthesized default netlist from unknown values | pass, every control flop known after reset | one_lane_e2e passes with all 20,284 control flops known at each of 12 checks; raw_clear (x4) passes its own checks but 4 flops stay unknown at 9 of 32 checks | `make gls` |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again) and no routed netlist compared | `make eqcheck` |
+| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; routed netlist not run | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | unit testbenches of common, framer and TAP only: 94.1% of lines and 99.1% of branches of those units; no whole-build figure | `make coverage` (partial run) |
 | Functional coverage bins | every bin hit or listed with its reason | 94 of 145 bins hit over 18 default-build runs, every other bin listed in the verification plan | `make coverage` (partial run) |
@@ -130,8 +130,10 @@ in-range array reads and the whole passing of over-length forwarded packets
 were merged, from one run of each build. The layout figures are of the RTL
 before the second round of pipelining. The test and mutant figures come from
 one local run of `.ci/run` on the final RTL, on six cores of a machine shared
-with other work. The RX buffer level is not visible at the ports and is
-inferred by the testbench.
+with other work. The equivalence and gate-level figures are of the final RTL,
+from one run of each unit and test on a shared machine (see section 7 of the
+[verification plan](doc/verification.rst)). The RX buffer level is not visible
+at the ports and is inferred by the testbench.
 
 ## Not built
 
@@ -141,14 +143,13 @@ The features and checks below are not built or not run.
   ASAP7, but the best run stopped after detailed routing with 1,758 DRC
   violations and negative setup and hold slack, and the committed settings have
   not completed a run (see Known issues). The lean build was not laid out.
-* A complete equivalence proof. `make eqcheck` proves 15 of the 17 units of each
-  build, synthesized one by one. The flat netlist of the whole block, the
-  command unit of both builds and the RX buffer (no answer in the default
-  build, not run in the lean build) are not proved, and no routed netlist has
-  been compared.
-* A passing gate-level run. `make gls` runs one_lane_e2e and raw_clear on the
-  synthesized default netlist from unknown values (see Known issues). The lean
-  build, the ring and the routed netlist were not run.
+* A proof of the flat netlist. `make eqcheck` proves every unit of both
+  builds, synthesized one by one, but the flat netlist of the whole block gave
+  no answer in two earlier runs and was not run again, and no routed netlist
+  has been compared.
+* Gate-level runs of the routed netlist and of the ring. `make gls` passes on
+  the synthesized netlists of both builds, but no routed netlist has been run,
+  and the netlist runs as one device without the ring.
 * Unbounded proofs of order. The forwarder's count and no-drop, the deskew lane
   FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
   their order properties and the two checks that a failed record fires no Update
@@ -188,12 +189,10 @@ counted apart (see `dv/known_failures`).
   missed on core_clk by 1,437.5 ps and hold on the scan clock, TCK and 33 tile
   clocks without timing repair, and the runs with repair were ended by a lack
   of memory on the shared machine.
-* The gate-level run of raw_clear on the synthesized netlist passes its own
-  checks but leaves four flops of the scan extractor (`head_q.last` and
-  `ptr_q[7:5]`) unknown at 9 of 32 checks, where the RTL run holds them known.
-  The cause is not found. The RX buffer read window and the layout check
-  pipeline are listed as data registers because the registers that qualify them
-  are known, which is an open finding and not a settled explanation.
+* The gate-level reset check counts the RX buffer read window and the layout
+  check pipeline as data registers, because the registers that qualify them are
+  known, but why the netlist holds them unknown where the RTL holds them known
+  has not been traced.
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
