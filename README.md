@@ -189,10 +189,11 @@ counted apart (see `dv/known_failures`).
   missed on core_clk by 1,437.5 ps and hold on the scan clock, TCK and 33 tile
   clocks without timing repair, and the runs with repair were ended by a lack
   of memory on the shared machine.
-* The gate-level reset check counts the RX buffer read window and the layout
-  check pipeline as data registers, because the registers that qualify them are
-  known, but why the netlist holds them unknown where the RTL holds them known
-  has not been traced.
+* The gate-level reset check counts the layout check pipeline of the executor
+  as data registers, because the registers that qualify them are known, but its
+  unknown values have not been compared with those of the RTL. The other data
+  registers of the check hold the same unknown values in the RTL (section 7.2 of
+  the verification plan).
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
