@@ -192,8 +192,7 @@ counted apart (see `dv/known_failures`).
 * The gate-level reset check counts the layout check pipeline of the executor
   as data registers, because the registers that qualify them are known, but its
   unknown values have not been compared with those of the RTL. The other data
-  registers of the check hold the same unknown values in the RTL (section 7.2 of
-  the verification plan).
+  registers of the check are traced in section 7.2 of the verification plan.
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
