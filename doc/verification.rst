@@ -1009,15 +1009,22 @@ builds it but not the optimizations across unit borders of the flat netlist.
 ``make eqcheck`` still writes the flat netlist with its stages and reference,
 and ``EQ_WHOLE=1`` adds its proof.
 
-The routed netlist is proved against the netlist that the layout started from,
-which must be byte for byte the flat netlist written here. ``ROUTED_default``
-and ``ROUTED_lean`` name the routed netlists, and ``LAYOUT_default`` and
-``LAYOUT_lean`` the netlists given to the layout. No routed netlist of the
-final RTL existed when these figures were taken, so the routed proof has not
-been run, and ``make eqcheck`` fails on its missing input until ``make pnr``
-writes one. The layout run that was under way then started from a netlist
-synthesized with changed port budgets, which differs from the flat netlist
-written here, so its routed netlist will not pass that byte check either.
+The routed netlist is proved against the netlist that the layout started from.
+``make eqcheck`` does so only where that netlist is byte for byte the flat
+netlist written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
+netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
+layout. The one routed netlist written on the final RTL (default build) comes
+from a layout run whose constraints give the scan outputs and ``tdo`` new port
+budgets, so its input netlist differs from the flat netlist here and ``make
+eqcheck`` reports no answer for the pair. The proof of the routed netlist
+against that input netlist was run by hand with the same command
+(``EQUIV_CMD``), and it was proved in 34 s with four threads and a 3 GB budget.
+Every one of its 237,438 compare points (1,354 outputs, 229,016 register inputs
+and 7,068 others) was found in both netlists and compared. As a check, one AND
+gate of the routed netlist was changed to an OR gate, and that proof ended
+without a pass after 260 s, on a register that differed under a pairing the
+checker had guessed. The input netlist of that layout is not proved against the
+RTL, and no lean netlist has been laid out.
 
 7.2 Gate-level tests
 --------------------
@@ -1071,8 +1078,13 @@ random_traffic seed 5    lean       pass, 16,734 control flops known    1,147 s,
 errors)
 ======================== ========== =================================== =============
 
-No routed netlist has been run, because none existed, and ``make gls`` fails on
-the missing input (``no netlist``) after the runs on the synthesized netlist.
+The routed netlist of the default build described in section 7.1 was run with
+the same tests by ``dv/bin/run_gls``, as ``make gls`` runs it. Both passed, with
+the 21,345 control flops known at each of 12 and 32 checks (one_lane_e2e in
+46 s, raw_clear in 144 s of wall time). The routed netlist runs without its
+delays, as the synthesized one does. No lean netlist has been laid out, so
+``make gls GLS_BUILD=lean`` fails on the missing routed input (``no netlist``)
+after its runs on the synthesized netlist.
 
 Before the last two entries of ``dv/gls/data_registers`` were added, raw_clear
 left four flops of the scan extractor (``u_scan_dist.u_extract``) unknown at 9
@@ -1371,7 +1383,7 @@ proof of the flat netlist           no answer within 1,800 s (section 7.1), so t
                                     apart
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
                                     machine, so the netlist runs as one device
-routed netlist                      no routed netlist has been written yet
+lean routed netlist                 the lean build has not been laid out
 =================================== ==================================================================
 
 forward_latency, target_rule_broken and the ring variants are left out of the

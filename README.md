@@ -117,8 +117,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Worst slack of each clock before repair, default build | not negative | core_clk -227 ps, scan_clk +388 ps, rx_clk -135 to +508 ps, func_clk +266 to +599 ps, tck +8,636 ps | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
 | Layout of the default build, ASAP7, WC setup and BC hold, best run (no timing repair after the clock tree) | every net routed, no DRC violation, no negative slack | routed with 1,758 DRC violations and no GDS; setup core_clk -1,437.5 ps (TNS -701,475 ps, 1,810 endpoints), every other clock met; hold scan_clk -581 ps, TCK -723 ps, 33 tile clocks down to -265 ps; 378,086 cells, 52,679 um2 of cells and 31,145 um2 of 42 macros, 41.4% of the core; 2,526 s of layout on 6 cores | `make pnr` (run step by step) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again) and no routed netlist compared | `make eqcheck` |
-| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; routed netlist not run | `make gls`, `make gls GLS_BUILD=lean` |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed default netlist of a layout run with changed port budgets proved equal to that run's input netlist in 34 s (run by hand, as the input differs from the flat netlist) | `make eqcheck` |
+| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both default tests also pass on the routed default netlist | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | unit testbenches of common, framer and TAP only: 94.1% of lines and 99.1% of branches of those units; no whole-build figure | `make coverage` (partial run) |
 | Functional coverage bins | every bin hit or listed with its reason | 94 of 145 bins hit over 18 default-build runs, every other bin listed in the verification plan | `make coverage` (partial run) |
@@ -145,11 +145,14 @@ The features and checks below are not built or not run.
   not completed a run (see Known issues). The lean build was not laid out.
 * A proof of the flat netlist. `make eqcheck` proves every unit of both
   builds, synthesized one by one, but the flat netlist of the whole block gave
-  no answer in two earlier runs and was not run again, and no routed netlist
-  has been compared.
-* Gate-level runs of the routed netlist and of the ring. `make gls` passes on
-  the synthesized netlists of both builds, but no routed netlist has been run,
-  and the netlist runs as one device without the ring.
+  no answer in two earlier runs and was not run again. The routed default
+  netlist is proved equal to the netlist its layout started from, but that
+  netlist was synthesized with changed port budgets and is not proved against
+  the RTL.
+* Gate-level runs of the ring and of a routed lean netlist. `make gls` passes
+  on the synthesized netlists of both builds and on the routed default netlist,
+  but the netlist runs as one device without the ring, and the lean build has
+  not been laid out.
 * Unbounded proofs of order. The forwarder's count and no-drop, the deskew lane
   FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
   their order properties and the two checks that a failed record fires no Update
