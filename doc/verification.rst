@@ -1103,16 +1103,20 @@ bit as false. No logic reads these fields while ``head_q.valid`` is low, and
 ``ptr_q`` is loaded again as a beat enters the head, so both registers are
 listed as data and no RTL change was made.
 
-The RX buffer read window (``u_rx_buffer.u_read.window_q``) and the check
-input of the executor (``u_cmd.u_exec.u_check.check_in_q``) hold unknown values
-in the RTL as well. Dumps of one_lane_e2e seed 1 in the RTL and in the netlist
+The RX buffer read window (``u_rx_buffer.u_read.window_q``) and the check input
+of the executor (``u_cmd.u_exec.u_check.check_in_q``) hold unknown values in
+the RTL as well. Dumps of one_lane_e2e seed 1 in the RTL and in the netlist
 show the window unknown after reset and between records over the same spans,
 and a trace of the netlist leads back to an entry of the read chunk FIFO not
 yet written, which the window takes into its columns beyond ``count_q``. The
 RTL holds 51 of the 277 bits of ``check_in_q`` unknown for most of that run,
 and each bit sampled (one in nine) is unknown in the netlist exactly where it
 is in the RTL. The layout check pipeline (``u_cmd.u_exec.u_check.u_layout``)
-was not compared.
+was compared in the same run at 2.0 ms and 4.4 ms of simulated time. Of its 226
+flops in the netlist, 106 were unknown or known alike in both, 119 were unknown
+in the RTL but known in the netlist, and one flag (``s1_bad``) was unknown in
+the netlist where the RTL held it at 1. At the end of the run all 226 were
+known in both. Why ``s1_bad`` differs has not been traced.
 
 8 Coverage
 ==========

@@ -193,9 +193,10 @@ counted apart (see `dv/known_failures`).
   clocks without timing repair, and the runs with repair were ended by a lack
   of memory on the shared machine.
 * The gate-level reset check counts the layout check pipeline of the executor
-  as data registers, because the registers that qualify them are known, but its
-  unknown values have not been compared with those of the RTL. The other data
-  registers of the check are traced in section 7.2 of the verification plan.
+  as data registers, because the registers that qualify them are known. In
+  one_lane_e2e one of its flags (`s1_bad`) is unknown in the netlist where the
+  RTL holds it at 1, for a reason not yet traced. The other data registers of
+  the check are traced in section 7.2 of the verification plan.
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
