@@ -1116,7 +1116,12 @@ was compared in the same run at 2.0 ms and 4.4 ms of simulated time. Of its 226
 flops in the netlist, 106 were unknown or known alike in both, 119 were unknown
 in the RTL but known in the netlist, and one flag (``s1_bad``) was unknown in
 the netlist where the RTL held it at 1. At the end of the run all 226 were
-known in both. Why ``s1_bad`` differs has not been traced.
+known in both. A trace of the netlist leads from ``s1_bad`` back to an entry of
+the executor's header queue (``u_cmd.u_exec.u_records.header_q``) not yet
+written since reset. In the RTL the flag is set by ``!id_ok`` alone, as
+``id_ok`` is a known 0, while the gates that synthesis built for the same
+expression let the unknown header bits through, which is pessimism of the
+netlist. The flag is read only at ``check_done``.
 
 8 Coverage
 ==========

@@ -192,11 +192,14 @@ counted apart (see `dv/known_failures`).
   missed on core_clk by 1,437.5 ps and hold on the scan clock, TCK and 33 tile
   clocks without timing repair, and the runs with repair were ended by a lack
   of memory on the shared machine.
-* The gate-level reset check counts the layout check pipeline of the executor
-  as data registers, because the registers that qualify them are known. In
-  one_lane_e2e one of its flags (`s1_bad`) is unknown in the netlist where the
-  RTL holds it at 1, for a reason not yet traced. The other data registers of
-  the check are traced in section 7.2 of the verification plan.
+* The gate-level reset check counts the registers of `dv/gls/data_registers`
+  as data. Those of the RX buffer, the executor and the scan extractor are
+  traced to data arrays without reset in section 7.2 of the verification plan.
+  In one_lane_e2e one flag of the executor's layout check (`s1_bad`) is unknown
+  in the netlist where the RTL holds it at 1, because the gates of its
+  expression let unknown header bits through where the RTL does not. It is read
+  only when the check is done, but the netlist runs do not show that it can
+  never reach behaviour.
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
