@@ -194,7 +194,7 @@ counted apart (see `dv/known_failures`).
   of memory on the shared machine.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data. Those of the RX buffer, the executor and the scan extractor are
-  traced to data arrays without reset in section 7.2 of the verification plan.
+  compared with the RTL in section 7.2 of the verification plan.
   In one_lane_e2e one flag of the executor's layout check (`s1_bad`) is unknown
   in the netlist where the RTL holds it at 1, because the gates of its
   expression let unknown header bits through where the RTL does not. It is read
