@@ -969,7 +969,9 @@ again with four threads and a 4 GB budget, it was proved in 134 s with a peak
 of 2.5 GB.
 
 The table below gives the result of every unit of both builds, with the cells
-of its netlist and the wall time of its proof.
+of its netlist and the wall time of its proof. The transmit unit was proved
+again after the IDLE spacing of its own responses was shortened to 504 blocks,
+and its row gives that run. No other unit changed with it.
 
 ==================== ======= ================ ======= ================
 Unit                 Default Default result   Lean    Lean result
@@ -985,7 +987,7 @@ Unit                 Default Default result   Lean    Lean result
 ``ppr_bridge``         8,823 proved, 61 s       8,823 proved, 33 s
 ``ppr_framer``         7,672 proved, 21 s       7,672 proved, 18 s
 ``ppr_forward``        4,304 proved, 22 s       6,239 proved, 12 s
-``ppr_tx``            17,901 proved, 92 s      16,713 proved, 98 s
+``ppr_tx``            17,936 proved, 49 s      16,756 proved, 44 s
 ``ppr_lane_rx``        5,298 proved, 15 s       5,226 proved, 16 s
 ``ppr_rx_buffer``     48,080 proved, 59 s      48,080 proved, 159 s
 ``ppr_cmd``           21,639 proved, 34 s      21,352 proved, 53 s
@@ -996,8 +998,9 @@ Unit                 Default Default result   Lean    Lean result
 ==================== ======= ================ ======= ================
 
 The flat netlist of the whole block, the one that ``make synth`` writes and the
-layout starts from, has not been proved. It now holds 351,956 cells in the
-default build and 319,280 cells in the lean build. Two earlier runs of its
+layout starts from, has not been proved. Before the shorter response IDLE
+spacing it held 351,956 cells in the default build and 319,280 cells in the
+lean build. Two earlier runs of its
 proof against the RTL (348,986 cells) gave no answer. In the first the checker
 gave up the guide of the synthesis stages after its process was killed for
 lack of memory and ran out of its 1,800 s. In the second it gave up the guide
@@ -1013,18 +1016,18 @@ The routed netlist is proved against the netlist that the layout started from.
 ``make eqcheck`` does so only where that netlist is byte for byte the flat
 netlist written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
 netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
-layout. The one routed netlist written on the final RTL (default build) comes
-from a layout run whose constraints give the scan outputs and ``tdo`` new port
-budgets, so its input netlist differs from the flat netlist here and ``make
-eqcheck`` reports no answer for the pair. The proof of the routed netlist
-against that input netlist was run by hand with the same command
-(``EQUIV_CMD``), and it was proved in 34 s with four threads and a 3 GB budget.
-Every one of its 237,438 compare points (1,354 outputs, 229,016 register inputs
-and 7,068 others) was found in both netlists and compared. As a check, one AND
-gate of the routed netlist was changed to an OR gate, and that proof ended
-without a pass after 260 s, on a register that differed under a pairing the
-checker had guessed. The input netlist of that layout is not proved against the
-RTL, and no lean netlist has been laid out.
+layout. The one routed netlist written so far (default build, RTL before the
+shorter response IDLE spacing) comes from a layout run whose constraints give
+the scan outputs and ``tdo`` new port budgets, so its input netlist differs
+from the flat netlist here and ``make eqcheck`` reports no answer for the pair.
+The proof of the routed netlist against that input netlist was run by hand with
+the same command (``EQUIV_CMD``), and it was proved in 34 s with four threads
+and a 3 GB budget. Every one of its 237,438 compare points (1,354 outputs,
+229,016 register inputs and 7,068 others) was found in both netlists and
+compared. As a check, one AND gate of the routed netlist was changed to an OR
+gate, and that proof ended without a pass after 260 s, on a register that
+differed under a pairing the checker had guessed. The input netlist of that
+layout is not proved against the RTL, and no lean netlist has been laid out.
 
 7.2 Gate-level tests
 --------------------
@@ -1054,7 +1057,8 @@ control flops go to the log and to a file beside it. The test itself runs with
 all its own checks.
 
 The runs were made on the netlists written by ``make eqcheck``, which are
-those of ``make synth``. The default netlist holds 351,956 cells and 90,751
+those of ``make synth``, from the RTL before the IDLE spacing of own responses
+was shortened to 504 blocks (a constant of the transmit arbiter). The default netlist holds 351,956 cells and 90,751
 flops, of which 21,345 are control flops, and the lean netlist 319,280 cells
 and 84,026 flops, of which 16,734 are control flops. An earlier netlist with the
 reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a check
