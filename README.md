@@ -130,11 +130,13 @@ in-range array reads and the whole passing of over-length forwarded packets
 were merged, from one run of each build. The layout figures are of the RTL
 before the second round of pipelining. The test and mutant figures come from
 one local run of `.ci/run` on the final RTL, on six cores of a machine shared
-with other work. The unit proofs are of the final RTL, and the gate-level runs
-and the routed netlist proof of the RTL before the IDLE spacing of own
-responses was shortened to 504 blocks, from one run of each on a shared
-machine (see section 7 of the [verification plan](doc/verification.rst)). The RX buffer level is not visible
-at the ports and is inferred by the testbench.
+with other work. The RX buffer level is not visible at the ports and is
+inferred by the testbench.
+
+The unit proofs are of the final RTL, and the gate-level runs and the proof of
+the routed netlist are of the RTL before the IDLE spacing of own responses was
+shortened to 504 blocks, from one run of each on a shared machine (see section
+7 of the [verification plan](doc/verification.rst)).
 
 ## Not built
 
