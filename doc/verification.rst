@@ -1058,7 +1058,9 @@ all its own checks.
 
 The runs were made on the netlists written by ``make eqcheck``, which are
 those of ``make synth``, from the RTL before the IDLE spacing of own responses
-was shortened to 504 blocks (a constant of the transmit arbiter). The default netlist holds 351,956 cells and 90,751
+was shortened to 504 blocks (a constant of the transmit arbiter). The two
+default tests were run again on the netlist of the final RTL (351,161 cells,
+with the same 21,345 control flops), marked "final RTL" in the table. The default netlist holds 351,956 cells and 90,751
 flops, of which 21,345 are control flops, and the lean netlist 319,280 cells
 and 84,026 flops, of which 16,734 are control flops. An earlier netlist with the
 reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a check
@@ -1075,6 +1077,12 @@ one_lane_e2e seed 1      default    pass, 21,345 control flops known    143 s, 1
                          synthesis  at each of 12 checks
 raw_clear seed 2         default    pass, 21,345 control flops known    518 s, 242 s
 (x4, 64 blocks of skew)  synthesis  at each of 32 checks
+one_lane_e2e seed 1      default    pass, 21,345 control flops known    44 s, 77 s
+                         synthesis, at each of 12 checks
+                         final RTL
+raw_clear seed 2         default    pass, 21,345 control flops known    90 s, 132 s
+(x4, 64 blocks of skew)  synthesis, at each of 32 checks
+                         final RTL
 one_lane_e2e seed 1      lean       pass, 16,734 control flops known    69 s, 74 s
                          synthesis  at each of 12 checks
 random_traffic seed 5    lean       pass, 16,734 control flops known    1,147 s, 594 s
