@@ -1000,7 +1000,7 @@ Unit                 Default Default result   Lean    Lean result
 The flat netlist of the whole block, the one that ``make synth`` writes and the
 layout starts from, has not been proved. Before the shorter response IDLE
 spacing it held 351,956 cells in the default build and 319,280 cells in the
-lean build. Two earlier runs of its
+lean build, and after it 351,161 and 320,730 cells. Two earlier runs of its
 proof against the RTL (348,986 cells) gave no answer. In the first the checker
 gave up the guide of the synthesis stages after its process was killed for
 lack of memory and ran out of its 1,800 s. In the second it gave up the guide
@@ -1056,15 +1056,16 @@ run. A device that never reaches the check fails, and the names of unknown
 control flops go to the log and to a file beside it. The test itself runs with
 all its own checks.
 
-The runs were made on the netlists written by ``make eqcheck``, which are
-those of ``make synth``, from the RTL before the IDLE spacing of own responses
-was shortened to 504 blocks (a constant of the transmit arbiter). The two
-default tests were run again on the netlist of the final RTL (351,161 cells,
-with the same 21,345 control flops), marked "final RTL" in the table. The default netlist holds 351,956 cells and 90,751
-flops, of which 21,345 are control flops, and the lean netlist 319,280 cells
-and 84,026 flops, of which 16,734 are control flops. An earlier netlist with the
-reset of one counter (``u_regs.snap_count_q[0]``) tied off was run as a check
-of the check, and it failed on the counter and the flag behind it.
+The runs were made on the netlists written by ``make eqcheck``, which are those
+of ``make synth``, from the RTL before the IDLE spacing of own responses was
+shortened to 504 blocks (a constant of the transmit arbiter). That default
+netlist holds 351,956 cells and 90,751 flops, of which 21,345 are control
+flops, and the lean netlist 319,280 cells and 84,026 flops, of which 16,734 are
+control flops. The same four tests were run again on the netlists of the final
+RTL (351,161 and 320,730 cells, with the same control flops), marked "final
+RTL" in the table. An earlier netlist with the reset of one counter
+(``u_regs.snap_count_q[0]``) tied off was run as a check of the check, and it
+failed on the counter and the flag behind it.
 
 The table below gives every run with its wall and processor time, on a machine
 shared with other jobs. Every run passed its own checks, found every control
@@ -1088,6 +1089,12 @@ one_lane_e2e seed 1      lean       pass, 16,734 control flops known    69 s, 74
 random_traffic seed 5    lean       pass, 16,734 control flops known    1,147 s, 594 s
 (x4, 80 commands, bit    synthesis  at each of 110 checks
 errors)
+one_lane_e2e seed 1      lean       pass, 16,734 control flops known    47 s, 68 s
+                         synthesis, at each of 12 checks
+                         final RTL
+random_traffic seed 5    lean       pass, 16,734 control flops known    427 s, 450 s
+                         synthesis, at each of 110 checks
+                         final RTL
 ======================== ========== =================================== =============
 
 The routed netlist of the default build described in section 7.1 was run with

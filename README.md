@@ -133,8 +133,9 @@ one local run of `.ci/run` on the final RTL, on six cores of a machine shared
 with other work. The RX buffer level is not visible at the ports and is
 inferred by the testbench.
 
-The unit proofs and the default gate-level runs on the synthesized netlist are
-of the final RTL. The lean gate-level runs and the routed netlist are of the
+Only the transmit unit changed in the final RTL, and it was proved again, so
+the unit proofs hold for it. The gate-level runs on the synthesized netlists
+were repeated on the final RTL with the same results. The routed netlist is of the
 RTL before the IDLE spacing of own responses was shortened to 504 blocks. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
