@@ -158,6 +158,7 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
 
   virtual task body();
     ppr_tile_clocks clocks = tiles();
+    int unsigned    spacings[4] = '{1, 2, 17, 63};
     clocks.keep_trains = 1'b1;
     ppr_log::note($sformatf(
                   "functional periods: tile %0d %0d ps, tile %0d %0d ps",
@@ -172,12 +173,17 @@ class ppr_test_capture_trains extends ppr_test_capture_base;
     send(chsel(0, TILE_B + 1, '{16'h4002}));
     quiet();
 
-    one_setting(1, 1);
-    one_setting(2, 1);
-    one_setting(3, 2);
-    one_setting(4, 3);
-    one_setting(2, 0);
-    one_setting(4, 63);
+    // +EVERY_TRAIN crosses every length with spacings 1, 2, 17 and 63
+    if ($test$plusargs("EVERY_TRAIN")) begin
+      foreach (spacings[k]) for (int unsigned p = 1; p <= 4; p++) one_setting(p, spacings[k]);
+    end else begin
+      one_setting(1, 1);
+      one_setting(2, 1);
+      one_setting(3, 2);
+      one_setting(4, 3);
+      one_setting(2, 0);
+      one_setting(4, 63);
+    end
     ppr_log::check(env.models[0].holds == 0, "error hold without an error");
   endtask
 endclass

@@ -973,6 +973,153 @@ class ppr_test_status_timeout extends ppr_test_status_counters;
 endclass
 
 // -----------------------------------------------------------------------------
+// Every interleave with natural, exact, padded and too small round sizes
+// -----------------------------------------------------------------------------
+class ppr_test_layout_sweep extends ppr_test_tap_base;
+  function new(string name);
+    super.new(name);
+    min_checks = 100;
+  endfunction
+
+  // A round below N x I is a layout error, which holds the device until CLEAR
+  task one_layout(int unsigned ilv_log2, int unsigned round, int unsigned cycles);
+    ppr_ref_device model = env.models[0];
+    int unsigned   count = responses(0);
+    int unsigned   holds = model.holds;
+    int unsigned   scans = model.scans_executed;
+    bit            ok;
+    string         what;
+    ppr_pkt_scan   pkt;
+
+    pin_write(0, IR_SCAN, {13'd0, 13'(round), 2'(ilv_log2), 4'd2});
+    quiet();
+    ok   = model.layout_ok(1);
+    what = $sformatf("interleave %0d round %0d", model.ilv(), round);
+    pkt  = ppr_pkt_scan::make(1, 4'b0111, cycles, model.frames_for(1, 1'b1, cycles));
+    send(pkt);
+    quiet();
+    ppr_log::check(model.scans_executed == scans + ok && model.holds == holds + !ok, $sformatf(
+                   "%s: the model executed %0d and held %0d",
+                   what,
+                   model.scans_executed - scans,
+                   model.holds - holds
+                   ));
+    ppr_log::check(responses(0) == count + ok, $sformatf(
+                   "%s: %0d responses, expected %0d", what, responses(0) - count, ok));
+    if (!ok) begin
+      env.ate.send_link(LINK_CLEAR);
+      quiet();
+    end
+  endtask
+
+  virtual task body();
+    int unsigned n = 3;
+    send(chsel(0, 1, '{16'h0085}));
+    quiet();
+    for (int unsigned l = 0; l < 4; l++) begin
+      int unsigned i = 1 << l;
+      one_layout(l, 0, 5 + 3 * l);
+      one_layout(l, n * i, 9 + l);
+      one_layout(l, n * i + 5, 6 + 2 * l);
+      one_layout(l, n * i - 1, 7);
+    end
+    pin_write(0, IR_SCAN, {13'd0, 13'd0, 2'd0, 4'd2});
+    quiet();
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
+// Framing errors one by one, each failing an acted-on packet
+// -----------------------------------------------------------------------------
+class ppr_test_framing_errors extends ppr_test_status_counters;
+  function new(string name);
+    super.new(name);
+    min_checks = 60;
+  endfunction
+
+  // Columns of a packet from S to its CRC, without the T
+  function void body_cols(ppr_pkt pkt, ref col_t cols[$]);
+    pkt.link_columns(cols);
+    void'(cols.pop_back());
+  endfunction
+
+  // The columns start at column 0 of a word, so that an even index opens a block
+  function void send_cols(col_t cols[$]);
+    ppr_tx_item item = new(TX_PACKET);
+    item.raw       = cols;
+    item.start_col = 0;
+    env.ate.send_item(item);
+  endfunction
+
+  // One failed packet: error hold, one ERROR word, one more FORMAT_ERRORS.
+  // The error table does not say which counter takes a P inside a packet, so
+  // for it either counter may go up, by one in all.
+  task one_case(string what, col_t cols[$], bit either_counter = 1'b0);
+    int unsigned holds = env.models[0].holds;
+    int unsigned words = env.mons[1].error_words;
+    int unsigned count = responses(0);
+    bit [63:0] status;
+    send_cols(cols);
+    quiet();
+    format_errors++;
+    hold = 1'b1;
+    if (either_counter) begin
+      read_status(0, status);
+      if (status[15:8] == saturated(crc_errors + 1)) begin
+        format_errors--;
+        crc_errors++;
+        ppr_log::note($sformatf("%s: counted in CRC_ERRORS", what));
+      end
+    end
+    ppr_log::check(env.models[0].holds == holds + 1, $sformatf(
+                   "%s: the model did not enter error hold", what));
+    ppr_log::check(env.mons[1].error_words == words + 1, $sformatf(
+                   "%s: %0d ERROR words", what, env.mons[1].error_words - words));
+    ppr_log::check(responses(0) == count, $sformatf("%s: a response left in error hold", what));
+    check_status(what);
+    clear();
+
+    // CLEAR ends the hold
+    send(scan(0, 1, 4'b0111, 6));
+    quiet();
+    ppr_log::check(responses(0) == count + 1, $sformatf("%s: no SCANR after CLEAR", what));
+    check_status({what, " and CLEAR"});
+  endtask
+
+  virtual task body();
+    col_t cols [$];
+    col_t inner[$];
+    code_base = env.mons[0].code_errors;
+    send(chsel(0, 1, '{16'h0003}));
+    quiet();
+    check_status("after reset");
+
+    // P in place of payload column 5, the second column of its block
+    body_cols(scan(0, 1, 4'b0010, 200), cols);
+    cols[5] = make_col(COL_P, COL_DATA_P);
+    one_case("P inside packet", cols, 1'b1);
+
+    // A second S 2 columns after the first is rejected, and the packet runs on
+    body_cols(scan(0, 1, 4'b0010, 200), cols);
+    body_cols(reset_pkt(RESET_TYPE_TMS), inner);
+    cols[2] = inner[0];
+    one_case("S too close", cols);
+
+    // An accepted S ends the open packet without a T, and the packet that
+    // it starts arrives in error hold
+    body_cols(scan(0, 1, 4'b0010, 200), cols);
+    cols = cols[0:9];
+    body_cols(scan(0, 1, 4'b0011, 64), inner);
+    cols = {cols, inner};
+    one_case("S inside packet", cols);
+
+    // 1,100 columns from S to T
+    body_cols(ppr_pkt_scan::make(1, 4'b0010, 64, 1095), cols);
+    one_case("too long", cols);
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // RX buffer overflow: the ATE ignores XOFF while the device holds its responses
 // -----------------------------------------------------------------------------
 class ppr_test_status_overflow extends ppr_test_status_counters;

@@ -62,6 +62,8 @@ package ppr_top_tests_pkg;
       ppr_test_reg_bridge            reg_bridge;
       ppr_test_write_tck_stopped     write_tck_stopped;
       ppr_test_status_counters       status_counters;
+      ppr_test_framing_errors        framing_errors;
+      ppr_test_layout_sweep          layout_sweep;
       ppr_test_tap_trst              tap_trst;
       ppr_test_tap_after_reset       tap_after_reset;
       ppr_test_tap_idcode            tap_idcode;
@@ -243,6 +245,14 @@ package ppr_top_tests_pkg;
         "reg_bridge": begin
           reg_bridge = new(name);
           return reg_bridge;
+        end
+        "layout_sweep": begin
+          layout_sweep = new(name);
+          return layout_sweep;
+        end
+        "framing_errors": begin
+          framing_errors = new(name);
+          return framing_errors;
         end
         "status_timeout": begin
           status_timeout = new(name);
