@@ -189,31 +189,22 @@ gls: $(DPI_LIB).so
 # -----------------------------------------------------------------------------
 # Line and branch coverage under Verilator (outside CI)
 # -----------------------------------------------------------------------------
-# Top-level runs as NAME/SEED of a line of the test list, or all. The long
-# forwarding, level and duty runs are left out for their run time.
+# Top-level runs as NAME/SEED of a line of the test list or its long list.
+# Each runs about six times as long as in the simulator, so the lists keep a
+# representative set: x1, x2 and x4 links, the ring, capture, compare, RAW,
+# the TAP and the functional bins that only some runs reach.
 COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
-COV_TOP     ?= one_lane_e2e/1 one_lane_e2e/4 interleave_examples/1 crc_last_frame/1 \
-               crc_last_frame/2 target_two_packets_one_word/1 target_two_packets_one_word/2 \
-               xoff_mid_packet/1 xoff_mid_packet/2 reset_core/1 reset_lane/1 \
-               xoff_level_single/1 back_to_back/1 target_rule_broken/1 \
-               random_traffic/1 random_traffic/2 random_traffic/6 random_traffic/7 \
-               random_traffic/8 random_traffic/9 reset_tck/1 tap_idcode/1 interleave_regs/1 \
-               reg_scan_in_flight/1 tap_trst/1 tap_after_reset/1 status_counters/1 \
-               status_overflow/1 bridge_reset_tms/1 reg_bridge/1 reg_same_cycle/1 \
-               write_tck_stopped/1 status_timeout/1 bond_idle_deletion/1 bond_idle_damage/1 \
-               bond_lane_repeat/1 bond_skew_past/1 bond_lock_loss/1 bond_lane_reset/1 \
-               scan_duty_csu/1 hold_deselected/1 bcast_compare/1 capture_timeout/1 \
-               capture_trains/1 capture_many_tiles/1 capture_stopped_clock/1 \
-               capture_func_reset/1 raw_count/1 raw_count/3 raw_clear/2 raw_trst/2 \
-               raw_count/5 raw_clear/3 raw_trst/3 raw_count/7 raw_clear/4 raw_trst/4 \
-               trst_pin_bonded/1 trst_packet_bonded/1 raw_trst_mid/1 \
-               status_align_saturation/1 status_overflow_saturation/1 deselect_no_xoff/1 \
-               deselect_flow/1
-COV_TOP_LEAN ?= one_lane_e2e/1 one_lane_e2e/4 lean_capture/1 random_traffic/1 random_traffic/5 \
-               crc_last_frame/1 xoff_mid_packet/1 reset_core/1 back_to_back/1 capture_timeout/1 \
-               interleave_regs/1 tap_trst/1 reg_bridge/1 status_counters/1 bond_lane_reset/1 \
-               trst_packet_bonded/1 status_overflow_saturation/1 deselect_flow/1
-JOBS        ?= 6
+COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 xoff_mid_packet/1 random_traffic/1 one_lane_e2e/5 \
+               raw_count/7 raw_count/3 raw_clear/2 raw_trst/2 random_traffic/10 bond_lock_loss/1 \
+               bond_skew_past/1 crc_last_frame/2 raw_count/5 xoff_mid_packet/2 capture_trains/2 \
+               capture_many_tiles/1 capture_stopped_clock/1 capture_func_reset/1 \
+               scan_duty_csu/1 hold_deselected/1 bcast_compare/1 raw_clear/1 raw_trst/1 \
+               tap_idcode/1 interleave_regs/1 bridge_reset_tms/1 status_counters/1 \
+               status_timeout/1 reg_scan_in_flight/1 framing_errors/1 layout_sweep/1
+COV_TOP_LEAN ?= one_lane_e2e/1 one_lane_e2e/4 lean_capture/1 random_traffic/5 crc_last_frame/1 \
+               bridge_reset_tms/1 interleave_regs/1 status_timeout/1 capture_timeout/1 \
+               tap_idcode/1 bond_lane_reset/1 status_counters/1 framing_errors/1
+JOBS        ?= 3
 coverage: $(DPI_LIB).so
 	@COV_JOBS=$(JOBS) dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
 	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)"
