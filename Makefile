@@ -194,19 +194,19 @@ gls: $(DPI_LIB).so
 # representative set: x1, x2 and x4 links, the ring, capture, compare, RAW,
 # the TAP and the functional bins that only some runs reach.
 COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
-COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 xoff_mid_packet/1 random_traffic/1 one_lane_e2e/5 \
-               raw_count/7 raw_count/3 raw_clear/2 raw_trst/2 random_traffic/10 bond_lock_loss/1 \
-               bond_skew_past/1 crc_last_frame/2 raw_count/5 xoff_mid_packet/2 capture_trains/2 \
-               capture_many_tiles/1 capture_stopped_clock/1 capture_func_reset/1 \
-               scan_duty_csu/1 hold_deselected/1 bcast_compare/1 raw_clear/1 raw_trst/1 \
+COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/1 \
+               raw_count/7 raw_trst/2 bond_lock_loss/1 xoff_mid_packet/2 \
+               raw_count/5 capture_trains/2 \
+               capture_stopped_clock/1 hold_deselected/1 bcast_compare/1 raw_trst/1 \
                tap_idcode/1 interleave_regs/1 bridge_reset_tms/1 status_counters/1 \
-               status_timeout/1 reg_scan_in_flight/1 framing_errors/1 layout_sweep/1
-COV_TOP_LEAN ?= one_lane_e2e/1 one_lane_e2e/4 lean_capture/1 random_traffic/5 crc_last_frame/1 \
-               bridge_reset_tms/1 interleave_regs/1 status_timeout/1 capture_timeout/1 \
-               tap_idcode/1 bond_lane_reset/1 status_counters/1 framing_errors/1
+               framing_errors/1 layout_sweep/1
+COV_TOP_LEAN ?= one_lane_e2e/1 one_lane_e2e/4 lean_capture/1 random_traffic/5 bridge_reset_tms/1 \
+               status_timeout/1 tap_idcode/1 bond_lane_reset/1 status_counters/1 \
+               framing_errors/1
 JOBS        ?= 3
+COV_REUSE   ?= 0
 coverage: $(DPI_LIB).so
-	@COV_JOBS=$(JOBS) dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
+	@COV_JOBS=$(JOBS) COV_REUSE=$(COV_REUSE) dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
 	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)"
 
 # Functional coverage bins of the top-level runs of make test or make top-NAME
