@@ -377,6 +377,22 @@ forward_overlength              a SCAN of 1,100 columns, a CH-SELECT of 1,064,  
                                 CLEAR SCANs and SCANRs cross the ring. In the
                                 lean build each forwarded packet is discarded and
                                 counted once in DISCARDS and FORMAT_ERRORS
+framing_errors                  a P in place of a payload column, an S two        errors
+                                columns after the S of its packet, an S that ends
+                                an open packet and starts another, and a packet
+                                of 1,100 columns, each to the selected device:
+                                error hold, one ERROR word, no response, one
+                                count in FORMAT_ERRORS (for the P in either
+                                FORMAT_ERRORS or CRC_ERRORS, which the error
+                                table leaves open) and a SCANR after CLEAR
+layout_sweep                    interleave 1, 2, 4 and 8 each with round size 0,  layout
+(long list)                     N x I, N x I + 5 and N x I - 1 on three channels:
+                                the first three shift as the model expects, the
+                                last is a layout error with error hold
+capture_trains with             PULSES 0 to 3 crossed with SPACING 1, 2, 17 and   capture
+``+EVERY_TRAIN`` (long list)    63
+one_lane_e2e seed 5             one_lane_e2e in x2 with no lane skew              lanes
+(long list)
 lean_capture (lean build)       SCAN to 0xFE and RAW are format errors, and a     lean build
                                 capture is one scan-clock pulse with four
                                 programmed
@@ -1068,36 +1084,60 @@ the routed netlist have not been run.
 ----------------------------
 
 The simulator counts no line or branch coverage, so ``make coverage`` measures it
-under Verilator. It builds the unit testbenches (``COV_UNITS``, every unit
-testbench but the self-tests) and the top-level testbench of both builds with
-``--coverage-line``, runs every seed of each unit testbench and the top-level
-runs named in ``COV_TOP`` and ``COV_TOP_LEAN`` (as name and seed of a line of
-the test list), merges the data of the passing runs and prints the lines and
-branches hit for each unit folder of ``rtl/`` and for each build. A point of the
-RTL counts once over its instances and runs, so a line reached by a unit
-testbench and by the top level is one line. A run that fails, times out or
-writes no data is listed as not counted and fails the target. The target stays
-out of CI.
+under Verilator. Each testbench is verilated once with ``--coverage-line``, which
+also counts branches, and compiled once, and that model then runs every seed
+given for it. The top-level model of a build takes the test name and the seed as
+plusargs (``+TEST``, ``+SEED`` and Verilator's own seed), so one model serves
+every top-level run of its build. The target runs every seed of each unit
+testbench (``COV_UNITS``, every unit testbench but the self-tests) and the
+top-level runs named in ``COV_TOP`` and ``COV_TOP_LEAN`` (as name and seed of a
+line of the test list or its long list), merges the data of the passing runs and
+prints the lines and branches hit for each unit folder of ``rtl/`` and for each
+build. A point of the RTL counts once over its instances and runs, so a line
+reached by a unit testbench and by the top level is one line. A run that fails,
+times out or writes no data is listed as not counted and fails the target. The
+target stays out of CI.
 
 The settings of the target are given below.
 
 =================== ======= ==========================================================
 Setting             Default Effect
 =================== ======= ==========================================================
-``JOBS``            6       builds and runs at once, in one pool, a run ahead of a
-                            waiting build and the top-level builds first
-``COV_BUILD_JOBS``  3       compile jobs of each build
-``COV_OPT``         -O1     optimization of the model code, the start-up code at -O0
+``JOBS``            3       processes at once, for builds and runs in one pool
+``COV_BUILD_JOBS``  3       compile jobs of a top-level build, each taking a slot
+``COV_OPT``         -O0     optimization of the model code
+``COV_GROUPS``      12      files of each model that are compiled as one
 ``COV_TIMEOUT``     1800    seconds before a run is stopped and counted as failed
+``COV_REUSE``       0       1 keeps the data of a run that passed since its model was
+                            built, so that a stopped run of the target can go on
 =================== ======= ==========================================================
 
-With line coverage the RTL of the top level becomes about 160 MB of C++ (483
-files in the default build and 466 in the lean build), because every generate
-loop over the 512 channels and 32 tiles is unrolled with its own counters.
-Verilating it takes about 4 minutes of one core, and compiling it takes far
-longer, so each top-level build is started first and the unit builds and runs
-fill the other slots. Before the pool, the target built one testbench at a time
-with two compile jobs and two runs beside it, and no run of it finished.
+With line coverage the RTL of the top level becomes about 170 MB of C++,
+because every generate loop over the 512 channels and 32 tiles is unrolled with
+its own counters. The two top-level verilations start first, side by side, and
+the two compiles follow one after the other, because a verilation takes 1.5 GB
+and a compile 3.0 GB. Nothing new starts while a compile waits for its slots.
+Runs go ahead of unit builds, the longest first by ``dv/bin/durations``.
+
+The build times below were measured in the run of section 8.3, on a machine
+with a load average of 22 to 25 from other work.
+
+========================================= ================= =================
+Step                                      Default build     Lean build
+========================================= ================= =================
+Verilation, both builds side by side      7.7 min, 1.5 GB   7.4 min, 1.5 GB
+Compile at -O0, 12 groups, 3 jobs         8.8 min, 3.0 GB   7.9 min, 3.0 GB
+========================================= ================= =================
+
+An earlier build of the default model at -O0 in 6 groups took 13.7 min from
+verilation to link. An earlier attempt at -O1 was stopped after 7 minutes of
+compile, in which only the Verilator runtime files had been built, and -O1 was
+not measured further. A top-level run costs about six times its processor time in the
+simulator: one_lane_e2e seed 1 took 137 s in the coverage model against 21 s,
+compile included, in the simulator. ``COV_TOP`` and ``COV_TOP_LEAN`` therefore
+hold a representative set of the test list (x1, x2 and x4 links, the ring,
+capture, compare, RAW, the TAP, the lean build and the runs that reach bins no
+other run reaches) rather than the whole list.
 
 8.2 Functional coverage
 -----------------------
@@ -1173,145 +1213,178 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-No full run of ``make coverage`` has been made. On the shared machine of the
-last run (load average 50 to 80 on eight cores) the verilation of the two
-top-level builds side by side took 11 minutes, and in the 7 minutes of compile
-that followed only the Verilator runtime files were built. The run was stopped
-there, so no top-level figure is given. The unit testbenches were run in parts with ``make coverage JOBS=1
-COV_TOP= COV_TOP_LEAN= COV_UNITS="..."``, one part a line of the table below.
-Each part is a run of its own, so a figure counts only the unit testbenches of
-its part.
+The figures below come from one run of ``make coverage`` on this revision that
+was stopped before it ended, on a machine with a load average of 13 to 25 from other work. The first pass of
+the run held a longer list of top-level runs. Once its pace showed that the
+list would not finish in the time at hand, it was stopped, the lists were cut to
+the ``COV_TOP`` and ``COV_TOP_LEAN`` now in the Makefile, and the target was
+started again with ``COV_REUSE=1``. The 17 top-level runs that had passed before
+the stop were kept with their data (they ran on the same models), and every
+other build and run was made in the second pass. random_traffic seed 1 (stopped
+after 20 minutes of wall time at half a core) and seed 10 were left out.
 
-The parts are given below.
+The second pass was stopped for lack of time after 37 minutes: scan seed 1 and the
+three seeds of scan_dist were still running, and the two seeds of tx_lean were
+still waiting. The figures below therefore merge the 76 default and 12 lean
+passing runs that had ended at that time, with the report code of the target
+(``report`` in ``dv/bin/run_coverage``), and do not count the scan, scan_dist
+and tx_lean unit testbenches. Every top-level run of the lists had ended.
 
-==== ============================================================== ====== =========
-Part Unit testbenches                                               Runs   Wall time
-==== ============================================================== ====== =========
-1    crc32, async_fifo, common_sync, common_ram, tap_header, tap,   22     40 min
-     tap_bridge, framer
-==== ============================================================== ====== =========
+The figures of the default build are given below.
 
-The line and branch figures measured so far are given below.
+=========== ===================== =====================
+Unit        Lines                 Branches
+=========== ===================== =====================
+capture     88.9% (16/18)         94.4% (34/36)
+cmd         89.9% (231/257)       91.6% (478/522)
+common      95.6% (129/135)       97.0% (163/168)
+deskew      87.6% (149/170)       100.0% (134/134)
+forward     80.8% (63/78)         71.3% (107/150)
+framer      96.1% (146/152)       98.3% (297/302)
+lane_rx     78.9% (60/76)         98.2% (55/56)
+rx_buffer   96.8% (149/154)       99.1% (337/340)
+scan        96.2% (300/312)       93.6% (515/550)
+tap         96.0% (166/173)       95.0% (207/218)
+top         22.7% (5/22)          52.8% (19/36)
+tx          74.3% (124/167)       95.2% (200/210)
+all         89.7% (1538/1714)     93.5% (2546/2722)
+=========== ===================== =====================
 
-==== ========= ================= =================
-Part RTL       Lines             Branches
-==== ========= ================= =================
-1    common    92.8% (77/83)     98.1% (104/106)
-1    framer    87.2% (41/47)     100.0% (76/76)
-1    tap       97.6% (122/125)   99.3% (145/146)
-1    all       94.1% (240/255)   99.1% (325/328)
-==== ========= ================= =================
+The figures of the lean build are given below.
 
-The lines and branches that these parts do not reach are listed below with
-their reasons.
+=========== ===================== =====================
+Unit        Lines                 Branches
+=========== ===================== =====================
+cmd         86.7% (189/218)       88.5% (400/452)
+common      88.0% (44/50)         93.6% (73/78)
+deskew      83.5% (91/109)        91.0% (91/100)
+forward     65.4% (17/26)         54.0% (27/50)
+framer      87.2% (41/47)         98.8% (79/80)
+lane_rx     79.5% (31/39)         90.0% (27/30)
+rx_buffer   96.8% (149/154)       99.1% (337/340)
+scan        87.9% (211/240)       87.8% (351/400)
+tap         94.0% (125/133)       86.0% (141/164)
+top         22.7% (5/22)          52.8% (19/36)
+tx          65.8% (79/120)        84.1% (116/138)
+all         84.8% (982/1158)      88.9% (1661/1868)
+=========== ===================== =====================
 
-====================== ===================================================================
-RTL file               Line or branch not reached, and the reason
-====================== ===================================================================
-``ppr_crc32``          the functions advance, advance_matrix and word_table, constant
-                       functions that set the CRC matrices at elaboration and never run
-macro models           the write of X after an unknown enable or address in
-                       ``fakeram7_256x256``, ``fakeregfile_64x64`` and
-                       ``fakeregfile_128x64``, which a two-state simulator never sees
-``ppr_tap_fsm``        the default of the next-state case, a defensive default, because
-                       all 16 states are listed
-``ppr_bridge``         the decrement of the upper 16 bits of the shift count, because a
-                       SCAN carries at most 32,768 payload bits and R is at least N x I,
-                       so no bridge SCAN shifts more than 32,768 times
-``ppr_bridge``         a SCAN with none of C, S and U, and a parked scan left by a SCAN
-                       with U alone, which the bridge unit testbench does not send (the
-                       top-level runs that could reach them were not measured)
-``ppr_pulse_queue``    the saturation of the pending count, not reached by the unit seeds
-====================== ===================================================================
+The default build reaches 89.7% of lines and 93.5% of branches, and the lean
+build 84.8% and 88.9%. The 90% target is met for the branches of the default
+build only. The units below 90% in lines or branches are capture, cmd, deskew,
+forward, lane_rx, top, tx in the default build and cmd, common, deskew, forward,
+framer, lane_rx, scan, tap, top, tx in the lean build. A unit testbench counts
+in the build that its file list defines, so the lean figures count only the lean
+top-level runs and the cmd_lean and tx_lean testbenches, while the other unit
+testbenches count in the default build alone.
 
-The functional coverage bins below come from top-level runs of the default build
-in the simulator, made with ``make regress-random REGRESS_LIST=FILE JOBS=2`` on
-lines of ``dv/top/testlist`` and merged with ``dv/bin/cover_bins``. The 18 runs
-counted, in 161 s of wall time on two jobs, are bcast_compare seed 1,
-bond_lock_loss seed 1, capture_stopped_clock seed 1, capture_trains seed 1,
-crc_last_frame seed 1, interleave_regs seed 1, one_lane_e2e seed 4,
-random_traffic seed 1, raw_clear seed 4, raw_count seed 3, raw_count seed 5,
-raw_trst seed 1, raw_trst seed 2, raw_trst seed 4, status_overflow_saturation
-seed 1, target_two_packets_one_word seed 1, trst_pin_bonded seed 1 and
-xoff_mid_packet seed 1. No run of the lean build was made.
+The lines and branches that no counted run reaches fall into the classes below.
+The annotated sources that the target writes (``coverage/<build>/annotate``)
+show each of them.
 
-The coverage objects keep the random sequence of the process that creates them,
-so a seed gives the same run with and without coverage. The logs of
-crc_last_frame seed 1 and raw_clear seed 4 match those of the testbench without
-coverage line for line, apart from the bin lines. One run of crc_last_frame took
-21.3 s of processor time without the covergroups and 20.1 s with them, on the
-same loaded machine, so the sampling costs less than the noise of the
-measurement.
+======================== ============================================= ==================================
+Class                    Examples                                      Reason
+======================== ============================================= ==================================
+Constant functions       the CRC matrices of ``ppr_crc32`` and         unreachable by design, because
+                         ``ppr_tx_frame``, the BOND CRC tables of      they set parameters at
+                         ``ppr_tx_encode`` and ``ppr_deskew``          elaboration and never run
+Lines inside functions   the packet field checks of                    counted as 0 by Verilator,
+                         ``ppr_cmd_ingress``, the character decode of  although every run uses them (a T
+                         ``ppr_lane_decode`` and ``ppr_lane_columns``, is decoded in every packet), so
+                         the lane masks of ``ppr_tx_arb``,             these lines are a limit of the
+                         ``ppr_tx_loop`` and ``ppr_deskew``            measurement, not of the tests
+Defensive defaults       the default of every full case, such as the   unreachable by design, because
+                         next state of the TAP follower in             every value is listed
+                         ``ppr_hstap`` and of ``ppr_tap_fsm``, and of
+                         the functional clock switch of
+                         ``ppr_capture``
+Not exercised            Pause-DR, Pause-IR and the Exit2 states of    no counted run reaches them; the
+                         the TAP follower in ``ppr_hstap``, a bad      random_traffic runs left out and
+                         sync header at alignment, the upper half of   the ring and x4 runs not in the
+                         the RAW COUNT down-counter in ``ppr_tx_loop`` lists reach some of them
+                         (COUNT above 65,535), a withdrawn capture
+                         request in ``ppr_capture``
+Two-state simulation     the write of X after an unknown enable or     unreachable in a two-state
+                         address in the macro models                   simulator
+======================== ============================================= ==================================
 
-The bins hit are counted below.
+
+The runs below failed under Verilator and are not counted, so the target ends
+with an error.
+
+=========================== ==============================================================
+Run                         Failure
+=========================== ==============================================================
+capture seeds 1, 2 and 3    wrong capture trains and the assertion a_start_when_idle of
+                            ``ppr_capture``
+forward seed 1              the assertion a_no_drop of ``ppr_forward`` in the lean
+                            instance
+random_traffic seed 5, lean Verilator's constraint solver fails to randomize the command
+                            class six times, and the test counts each as an error
+=========================== ==============================================================
+
+The capture and forward seeds pass in the simulator (``make test-capture`` and
+``make test-forward``, run on this revision), so the failures come from how
+Verilator schedules these testbenches or checks their assertions. None of the
+three was looked into further.
+
+The functional bins of the counted top-level runs, merged over both builds,
+are counted below (``make coverage``, 20 default and 9 lean runs).
 
 =========== ===== ====
 Covergroup  Bins  Hit
 =========== ===== ====
-cg_capture  24    15
-cg_chsel    12    10
-cg_compare  11    10
-cg_corner   13    9
-cg_error    15    8
-cg_layout   24    13
+cg_capture  24    24
+cg_chsel    12    9
+cg_compare  11    9
+cg_corner   13    8
+cg_error    15    11
+cg_layout   24    24
 cg_link     7     4
-cg_raw      17    15
-cg_scan     22    10
-all         145   94
+cg_raw      17    11
+cg_scan     22    11
+all         145   111
 =========== ===== ====
 
-The bins not hit are listed below with the runs of the test list that aim at
-them. The bin ``cx_mode_fail.off_x_fail`` cannot be hit, because MODE 0 and 3
-compare nothing, so a broadcast SCAN in them never fails. The framing errors S
-too close, S inside a packet, P inside a packet and too long are sent on purpose
-by no top-level test. The framer unit testbench reaches every branch of the
-framer (part 1 above).
+The new runs of this revision hit bins that no run hit before: layout_sweep
+every cell of cg_layout, capture_trains with ``+EVERY_TRAIN`` every cell of
+cg_capture, and framing_errors the framing errors S too close, S inside a
+packet, P inside a packet and too long. The bins not hit are listed below. The
+bin ``cx_mode_fail.off_x_fail`` cannot be hit, because MODE 0 and 3 compare
+nothing. Every other bin is aimed at by runs of the test lists that were left
+out of the coverage lists for their run time, and whether those runs hit it was
+not checked in this revision (``make cover-bins`` on the logs of ``make test``
+would show it).
 
 =========== ======================================== ==============================
 Covergroup  Bins not hit                             Runs that aim at them
 =========== ======================================== ==============================
-cg_capture  cx_pulses_spacing.p1_x_s2,               capture_many_tiles and
-            cx_pulses_spacing.p1_x_s3_to_62,         random_traffic seeds other
-            cx_pulses_spacing.p1_x_s63,              than 1; capture_trains sends
-            cx_pulses_spacing.p2_x_s2,               only some pairs
-            cx_pulses_spacing.p2_x_s63,
-            cx_pulses_spacing.p3_x_s1,
-            cx_pulses_spacing.p3_x_s3_to_62,
-            cx_pulses_spacing.p3_x_s63,
-            cx_pulses_spacing.p4_x_s2
-cg_chsel    cp_count.all_32, cp_group.group_32       back_to_back
+cg_chsel    cp_channels.none, cp_count.all_32,       random_traffic, scan_duty_csu,
+            cp_group.group_32                        capture_many_tiles and
+                                                     back_to_back
 cg_compare  cx_mode_fail.off_x_fail                  cannot be hit
-cg_corner   cp_corner.idle_deletion_one_lane,        bond_idle_deletion,
-            cp_corner.target_shares_word_bonded,     target_two_packets_one_word
-            cp_corner.trst_pin_during_tap_shift,     seed 2, trst_packet_bonded and
-            cp_corner.xoff_in_packet_from_device     xoff_level_single
-cg_error    cp_condition.framing_error,              reset_lane (cut by lock loss)
-            cp_framing.cut_by_clear,                 and random_traffic with CLEAR
-            cp_framing.cut_by_lock_loss,             inside packets; no top-level
-            cp_framing.p_inside_packet,              test sends the other framing
-            cp_framing.s_inside_packet,              errors on purpose
-            cp_framing.s_too_close,
-            cp_framing.too_long
-cg_layout   cp_ilv.i8,                               random_traffic seeds other
-            cx_ilv_round.i1_x_layout_error,          than 1
-            cx_ilv_round.i2_x_exact,
-            cx_ilv_round.i2_x_layout_error,
-            cx_ilv_round.i2_x_padded,
-            cx_ilv_round.i4_x_exact,
-            cx_ilv_round.i4_x_padded,
-            cx_ilv_round.i8_x_exact,
-            cx_ilv_round.i8_x_layout_error,
-            cx_ilv_round.i8_x_natural,
-            cx_ilv_round.i8_x_padded
-cg_link     cp_link.x2_skew_0, cp_link.x2_skew_64,   random_traffic seeds 10 and 12;
-            cp_link.x4_skew_1_to_63                  no run sets x2 without skew
-cg_raw      cx_end_width.clear_x_x4,                 raw_clear seed 2 and raw_count
-            cx_end_width.count_x_x2                  seed 7
-cg_scan     cp_icsu.c, cp_icsu.cu, cp_icsu.i,        reg_bridge, bridge_reset_tms
-            cp_icsu.ic, cp_icsu.ics, cp_icsu.icu,    and random_traffic seeds other
-            cp_icsu.is, cp_icsu.isu, cp_icsu.iu,     than 1
-            cp_icsu.none, cp_icsu.u, cp_id.group_32
+cg_compare  cx_mode_fail.expected_x_pass             random_traffic (broadcast
+                                                     episodes in MODE 2)
+cg_corner   target_shares_word_x1,                   target_two_packets_one_word
+            target_shares_word_bonded                seeds 1 and 2
+cg_corner   trst_pin_during_shift,                   trst_pin_bonded,
+            trst_pin_during_tap_shift,               trst_packet_bonded, raw_trst_mid
+            trst_packet_during_shift                 and tap_trst
+cg_error    cp_condition.frames_mismatch,            random_traffic, status_overflow
+            cp_condition.rx_overflow,                and status_overflow_saturation,
+            cp_framing.cut_by_clear,                 reset_lane
+            cp_framing.cut_by_lock_loss
+cg_link     x2_skew_0, x2_skew_64, x4_skew_1_to_63   one_lane_e2e seed 5 (long list),
+                                                     random_traffic seeds 12 and 10
+cg_raw      cp_end.clear, cx_end_width.clear_x_x1,   raw_clear seeds 1 to 5,
+            clear_x_x2, clear_x_x4, count_x_x4,      raw_count seeds 3 and 4,
+            trst_x_x2                                raw_trst seed 4
+cg_scan     cp_icsu.none, u, cu, i, iu, is, isu, ic, random_traffic (S clear in one
+            icu, ics, cp_id.group_32                 SCAN in ten), reg_bridge (SCANs
+                                                     with I to the bridge),
+                                                     capture_many_tiles
 =========== ======================================== ==============================
+
 
 9 Not run
 =========

@@ -120,8 +120,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Equivalence of the synthesized netlist with the RTL | every unit proved | 15 of 17 units proved in each build; the command unit gave no answer in both, the RX buffer none in the default build and was not run in the lean one; the flat netlist gave no answer | `make eqcheck` |
 | Gate-level runs on the synthesized default netlist from unknown values | pass, every control flop known after reset | one_lane_e2e passes with all 20,284 control flops known at each of 12 checks; raw_clear (x4) passes its own checks but 4 flops stay unknown at 9 of 32 checks | `make gls` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | unit testbenches of common, framer and TAP only: 94.1% of lines and 99.1% of branches of those units; no whole-build figure | `make coverage` (partial run) |
-| Functional coverage bins | every bin hit or listed with its reason | 94 of 145 bins hit over 18 default-build runs, every other bin listed in the verification plan | `make coverage` (partial run) |
+| Line and branch coverage | 90% of lines and branches of each build | default build 89.7% of lines and 93.5% of branches, lean build 84.8% and 88.9%, over 76 default and 12 lean passing runs of a run stopped before its end (the scan, scan_dist and tx_lean unit testbenches not yet counted); 5 runs fail under Verilator and are not counted (see the verification plan, section 8.3) | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
 The synthesis figures are of the RTL after the second round of pipelining
@@ -153,10 +153,14 @@ The features and checks below are not built or not run.
   FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
   their order properties and the two checks that a failed record fires no Update
   or Capture are bounded (depths 7 to 18, `make formal-long`).
-* Coverage figures of the whole block. `make coverage` has not finished a full
-  run, so line and branch figures exist only for the common, framer and TAP
-  unit testbenches, and the 90% target is not shown for either build. The
-  functional bins were merged over 18 default-build runs only.
+* Coverage of the whole test list. A top-level run costs about six times as
+  much under Verilator with coverage as in the simulator, so `make coverage`
+  runs every unit testbench but only 20 default and 10 lean top-level runs.
+  Neither build reaches 90% of lines, and the lean build misses 90% of
+  branches too (figures of a run stopped before its end, see the table). 34 of the
+  145 functional bins are not hit by those runs, and the capture unit
+  testbench, forward seed 1 and the lean random_traffic seed 5 fail under
+  Verilator.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
