@@ -105,18 +105,19 @@ set_false_path -to [all_registers -async_pins]
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Inputs take 40% of the period outside the block at most and 5% at least,
-# outputs leave 40% and 5% to the receiver.
-proc port_delays {clock period inputs outputs {edge ""}} {
-  set max [expr {0.40 * $period}]
-  set min [expr {0.05 * $period}]
+# Inputs take 40% of the window outside the block at most and 5% at least,
+# outputs leave 40% and 5% to the receiver. The window is the clock period,
+# unless a port has only part of it.
+proc port_delays {clock window inputs outputs} {
+  set max [expr {0.40 * $window}]
+  set min [expr {0.05 * $window}]
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max $max {*}$edge $inputs
-    set_input_delay -clock $clock -min $min {*}$edge $inputs
+    set_input_delay -clock $clock -max $max $inputs
+    set_input_delay -clock $clock -min $min $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max $max {*}$edge $outputs
-    set_output_delay -clock $clock -min [expr {-$min}] {*}$edge $outputs
+    set_output_delay -clock $clock -max $max $outputs
+    set_output_delay -clock $clock -min [expr {-$min}] $outputs
   }
 }
 
@@ -135,15 +136,28 @@ for {set group 0} {$group < $num_groups} {incr group} {
   port_delays func_clk$group $func_period [get_ports "func_rst_n\[$group\]"] {}
 }
 
-port_delays scan_clk [expr {$scan_divider * $core_period}] \
-  [get_ports chan_scan_out*] \
-  [get_ports {chan_scan_in* tile_scan_en* tile_scan_update*}]
+# Scan ports
+# The sequencer changes the scan outputs on the core edge at the falling scan
+# edge, so they reach the tiles half a scan cycle before the rising edge. Their
+# budget is set against that half cycle.
+set scan_period  [expr {$scan_divider * $core_period}]
+set scan_outputs [get_ports {chan_scan_in* tile_scan_en* tile_scan_update*}]
+port_delays scan_clk $scan_period [get_ports chan_scan_out*] {}
+port_delays scan_clk [expr {$scan_period / 2}] {} $scan_outputs
 
-# TMS and TDI are sampled on the rising edge of TCK, and TDO leaves on the
-# falling edge. trst_n gets no TCK delay, because it is asynchronous to TCK and
-# reaches only reset pins, reset synchronizers and the gate of tdo_en. With a
-# TCK delay on it, the layout estimate of synthesis timed trst_n to tdo_en
-# against a budget of a few tens of picoseconds, although the false path above
-# covers it, and the default build reported that miss at the 1,667 ps period.
+# The default hold check launches the scan outputs on the core edge at the
+# rising scan edge, where the sequencer never changes them. Move the hold
+# launch one core cycle on, to the falling scan edge after the capture.
+set_multicycle_path -hold 1 -from [get_clocks core_clk] -to $scan_outputs
+
+# TMS and TDI are sampled on the rising edge of TCK. TDO and its enable leave
+# on the falling edge and are sampled on the next rising edge, so their delays
+# are given at the rising edge over half a TCK period.
+#
+# trst_n gets no TCK delay, because it is asynchronous to TCK and reaches only
+# reset pins, reset synchronizers and the gate of tdo_en. With a TCK delay on
+# it, the layout estimate of synthesis timed trst_n to tdo_en against a budget
+# of a few tens of picoseconds, although the false path above covers it, and
+# the default build reported that miss at the 1,667 ps period.
 port_delays tck $tck_period [get_ports {tms tdi}] {}
-port_delays tck $tck_period {} [get_ports {tdo tdo_en}] {-clock_fall}
+port_delays tck [expr {$tck_period / 2}] {} [get_ports {tdo tdo_en}]
