@@ -35,7 +35,10 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
-export MACRO_PLACE_HALO   = 2 2
+# Macro pins sit on M4 at the macro edges. With 2 um between macros the router
+# left some 1,700 M4 spacing faults at those edges, so the platform's 10 um
+# halo is kept for the pin escapes.
+export MACRO_PLACE_HALO   = 10 10
 
 # Timing-driven global placement re-times the whole block at each weighting
 # step, and its first step ran over four minutes at this size on a shared
