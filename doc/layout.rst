@@ -21,7 +21,7 @@ Setting              Value          Reason
 CORE_UTILIZATION     40 %           room for 42 macros, repair buffers and hold cells
 PLACE_DENSITY        0.55           room for repair buffers and routing between cells
 CORE_MARGIN          2 um           space between the die edge and the rows, for the pins
-MACRO_PLACE_HALO     2 um x 2 um    keeps rows next to a macro routable
+MACRO_PLACE_HALO     10 um x 10 um  channels for the macro pins on M4 (platform default)
 GPL_TIMING_DRIVEN    0              global placement by wire length and routability,
                                     as the timing-driven steps take too long at this size
 SKIP_LAST_GASP       1              no last repair pass, for run time
@@ -44,8 +44,31 @@ Forward FIFO                                  fakeregfile_128x64     10
 Scan collector sample FIFO                    fakeregfile_128x64     8
 ============================================= ====================== =====
 
-2 Reset timing
-==============
+2 Port timing
+=============
+
+Every port delay is a share of the window that the port has. An input takes
+40 % of the window outside the block at most and 5 % at least, and an output
+leaves 40 % and 5 % of it to the receiver. The window is the period of the
+port's clock, except at the ports listed below.
+
+============================================ ============== ========= =========== ===========
+Ports                                        Reference edge Window    Max delay   Min delay
+============================================ ============== ========= =========== ===========
+chan_scan_in, tile_scan_en, tile_scan_update scan_clk rise  2,560 ps  1,024 ps    -128 ps
+tdo, tdo_en                                  tck rise       10,000 ps 4,000 ps    -500 ps
+============================================ ============== ========= =========== ===========
+
+The shift sequencer changes the scan outputs on the core edge at the falling
+edge of the scan clock, which leaves them half a scan cycle to reach the tiles.
+The default hold check launches them instead at the core edge of the rising
+scan edge, where they never change, so a hold multicycle of one core cycle
+from ``core_clk`` moves that launch to the next falling scan edge. TDO and its
+enable leave on the falling edge of TCK and are sampled on the next rising
+edge, so their delays refer to the rising edge.
+
+3 Reset timing
+===============
 
 Every reset port is released through a reset synchronizer in its own domain,
 and the synchronizer outputs drive the asynchronous pins of the domain's
@@ -57,7 +80,7 @@ recovery is timed with setup and removal with hold, the repair after the clock
 tree fixes both, and the final report gives them at both corners. The paths
 from the reset ports into the first synchronizer stage stay false paths.
 
-3 Report
+4 Report
 ========
 
 The hook at the end of the flow (``syn/layout_report.tcl``) times the routed
@@ -86,7 +109,7 @@ The script fails on a missing report or section, on a line that it cannot
 read, on a clock that clocks registers but has no timed path, on a reset check
 without a timed path, on a negative slack and on a routing DRC violation.
 
-4 Runs
+5 Runs
 ======
 
 The default build has been placed and routed once, on six cores of a shared
