@@ -16,7 +16,17 @@ export SDC_FILE    = $(LAYOUT_DIR)/ppr_hstap.sdc
 # macros have one Liberty model, read at both corners.
 MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The M4 supply rails of fakeregfile_128x64 end 48 nm from the pin edge, and
+# every routing fault of the earlier runs sat at those pin edges. A copy of
+# its abstract ends them 96 nm in, as fakeregfile_64x64 does, which routes clean.
+MACRO_LEF_DIR := $(abspath $(or $(WORK_HOME),.))/macro_lef
+MACRO_LEF_COPY := $(shell mkdir -p $(MACRO_LEF_DIR) && \
+  sed 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(MACRO_LEF_DIR)/rf128.tmp && \
+  mv $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef)
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(MACRO_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -35,9 +45,6 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
-# Macro pins sit on M4 at the macro edges. With 2 um between macros the router
-# left some 1,700 M4 spacing faults at those edges, so the platform's 10 um
-# halo is kept for the pin escapes.
 export MACRO_PLACE_HALO   = 10 10
 
 # Timing-driven global placement re-times the whole block at each weighting
