@@ -19,11 +19,14 @@ MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 # The M4 supply rails of fakeregfile_128x64 end 48 nm from the pin edge, and
 # every routing fault of the earlier runs sat at those pin edges. A copy of
 # its abstract ends them 96 nm in, as fakeregfile_64x64 does, which routes clean.
+# The copy is rewritten only when it changes, so that it does not restart the flow.
 MACRO_LEF_DIR := $(abspath $(or $(WORK_HOME),.))/macro_lef
 MACRO_LEF_COPY := $(shell mkdir -p $(MACRO_LEF_DIR) && \
   sed 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
   $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(MACRO_LEF_DIR)/rf128.tmp && \
-  mv $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef)
+  { cmp -s $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef || \
+    mv $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef; } && \
+  rm -f $(MACRO_LEF_DIR)/rf128.tmp)
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(MACRO_LEF_DIR)/fakeregfile_128x64.lef

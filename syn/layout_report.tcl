@@ -69,10 +69,11 @@ foreach corner {WC BC} {
 # -----------------------------------------------------------------------------
 # Cells and area
 # -----------------------------------------------------------------------------
-# Fill, decap and tap cells are counted apart from the logic.
+# Fill, decap and tap cells are counted apart from the logic. They are known
+# by their LEF class, since the final step does not get the fill cell list.
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
-set physical [concat $::env(FILL_CELLS) $::env(TAP_CELL_NAME)]
+set physical {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST}
 set cells 0
 set cell_area 0.0
 set macros 0
@@ -84,7 +85,7 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + $area}]
-  } elseif {[lsearch -exact $physical [$master getName]] >= 0} {
+  } elseif {[lsearch -exact $physical [$master getType]] >= 0} {
     incr others
   } else {
     incr cells
