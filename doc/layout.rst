@@ -21,7 +21,6 @@ Setting              Value          Reason
 CORE_UTILIZATION     40 %           room for 42 macros, repair buffers and hold cells
 PLACE_DENSITY        0.55           room for repair buffers and routing between cells
 CORE_MARGIN          2 um           space between the die edge and the rows, for the pins
-MACRO_PLACE_HALO     10 um x 10 um  channels for the macro pins on M4 (platform default)
 GPL_TIMING_DRIVEN    0              global placement by wire length and routability,
                                     as the timing-driven steps take too long at this size
 SKIP_LAST_GASP       1              no last repair pass, for run time
@@ -43,6 +42,15 @@ Deskew lane FIFOs (four lanes, two banks)     fakeregfile_64x64      16
 Forward FIFO                                  fakeregfile_128x64     10
 Scan collector sample FIFO                    fakeregfile_128x64     8
 ============================================= ====================== =====
+
+The macro halo is the platform's 10 um, which the earlier setting of 2 um had
+narrowed. Every routing fault of the earlier runs lay at the pin edge of a
+fakeregfile_128x64 macro, whose M4 supply rails in the platform's abstract end
+48 nm from the pins. The fakeregfile_64x64 abstract ends them 96 nm in, and no
+fault was found at its pins. The flow therefore reads a copy of the 128x64
+abstract, written by ``syn/config.mk`` below the run's folder, with the 88
+rails set back to 96 nm from both edges. The Liberty model and the pins are
+unchanged, and the macros have no layout in the GDS either way.
 
 2 Port timing
 =============
@@ -112,66 +120,63 @@ without a timed path, on a negative slack and on a routing DRC violation.
 5 Runs
 ======
 
-The default build has been placed and routed once, on six cores of a shared
+The default build was laid out twice in this round, on four cores of a shared
 machine, with the timing repair after the clock tree and after global routing
-left out. Earlier runs with that repair in place were stopped by the machine's
-memory limit. The final step then refused to extract the wires, because of 80
-faults where the metal of two nets touches, so no GDS and no final report were
-written. The lean build has not been run. The figures below are from those
-runs, and none of them meets its target yet.
+in place and only the last repair pass (SKIP_LAST_GASP) left out. Each run
+stayed under 5.7 GB. The lean build has not been laid out.
+
+The first run was ``make pnr`` with the platform's macro abstracts. Timing
+repair closed hold, but detailed routing ended with 1,713 violations and one
+open net, so the flow stopped there. Of those violations, 1,700 lay at the
+pin edges of the fakeregfile_128x64 macros and none at the other macros, which
+led to the abstract copy of section 1.
+
+The second run took the layout step of ``make pnr`` by hand, with the same
+command and settings, on the netlist of the first run, to save the 1,258 s of
+synthesis. It routed without a violation. The report hook then failed on a
+fill cell list that the final step does not get, and once it had been fixed,
+the final report and the GDS merge were run alone on the routed design. The
+GDS (``6_final.gds``) was written. The figures of the second run are given
+below, as ``syn/layout_summary.sh`` prints them.
 
 ============================================ ===================================================
-Figure                                       Default build
+Figure                                       Default build, second run
 ============================================ ===================================================
-Cells in the synthesis netlist               348,986, area 80,490 um2 with the macros
-Core area at 40 % utilization                202,387 um2
-Setup after the clock tree, before repair    -1,437.5 ps worst (recovery at the compare fail
-                                             flags), 1,810 failing endpoints
-Setup after the repair                       -316.4 ps worst, TNS -300,047 ps, 1,024 failing
-                                             endpoints (compare data registers and sample
-                                             FIFO write registers of the scan collector)
-Hold after the clock tree, before repair     -896.3 ps worst at ``tile_scan_en``, 2,740 failing
-                                             endpoints, not closed by the repair
-Routing DRC violations                       1,758, of which 1,598 on M4, 1,702 within 3 um
-                                             of a macro and 1,043 against a supply wire
-Peak memory of the router                    4.6 GB in the clock tree repair, 5.1 GB in
-                                             detailed routing
+Cells in the synthesis netlist               351,881, area 81,004 um2 with the macros
+Standard cells after layout                  397,665, area 55,338.0 um2
+Macros                                       42, area 31,145.4 um2
+Core area, utilization                       203,627.5 um2, 42.5 %
+Setup at WC                                  missed on core_clk by 176.0 ps, TNS -155,964.8 ps,
+                                             1,024 failing endpoints, every other clock met
+Hold at BC                                   met on every clock, worst +12.0 ps (core_clk)
+Recovery, removal                            +440.8 ps and +81.4 ps at WC, +821.8 ps and
+                                             +34.1 ps at BC
+Routing DRC violations                       0
+Run time                                     1,258 s of synthesis (first run), 1,756 s of
+                                             layout, both on four cores
 ============================================ ===================================================
 
-The routed layout of that run was timed by the report hook with wires
-estimated from placement, as extraction was refused. Its figures are given
-below in ps, setup at WC and hold at BC.
+The layout time holds 1,505 s of the flow up to the failed report step, 152 s
+of the final report and 99 s of the GDS merge. The worst slack of each group
+of clocks is given below in ps, setup at WC and hold at BC.
 
 ==================== =========== ============ ========= =========
 Clocks               Setup       TNS          Failing   Hold
 ==================== =========== ============ ========= =========
-core_clk             -1,437.5    -701,475.4   1,810     -2.2
-rx_clk0 to rx_clk3   +1,031.0    0            0         +27.0
-func_clk0 to 31      +647.8      0            0         +21.5
-tile clocks (64)     +1,481.8    0            0         -265.4
-scan_clk             +602.3      0            0         -581.2
-tck                  +1,931.2    0            0         -722.8
+core_clk             -176.0      -155,964.8   1,024     +12.0
+rx_clk0 to rx_clk3   +1,082.1    0            0         +31.6
+func_clk0 to 31      +607.6      0            0         +25.5
+tile clocks (64)     +1,280.2    0            0         +30.3
+scan_clk             +1,404.7    0            0         +2,211.1
+tck                  +5,587.9    0            0         +25.8
 ==================== =========== ============ ========= =========
 
-Each row gives the worst of its clocks. The worst setup path of the core clock
-is the recovery check from the core reset synchronizer to the compare fail
-flags, which the repair after the clock tree brought above -316.4 ps in the
-earlier run. The tile clock hold failures are at the enable pins of the
-channel clock gates. The ``tck`` failure is at ``tdo``, whose
-minimum output delay of 5 % of the TCK period asks for 1,000 ps of hold after
-the falling edge. The layout of this run holds 378,086 cells of 52,679 um2 and
-42 macros of 31,145 um2, 41.4 % of the core. Its steps took 2,526 s in all
-on six cores, and synthesis 490 s.
+The setup miss is left to the RTL. The repair after global routing ended at
+-201.4 ps on the same 1,024 endpoints, the compare data registers of the scan
+collector (``one_data_q``) and the write data registers of its sample FIFO
+(``hold_data``), and the repair could not shorten these paths further. The
+report counts 45,882 asynchronous pins, of which 22,778 have a timed path.
 
-The router stopped after five rounds, as the count no longer fell. The
-violations sit at the edges of the macros, whose pins are on M4, and most of
-them pair a signal wire with a supply shape there. Wider spacing between the
-macros is the next setting to try.
-
-The hold failures at the scan ports come from the constraints rather than the
-layout. The shift sequencer changes every scan output at the core edge that
-opens phase 0 of a scan cycle, and ``chan_clk`` rises one core cycle later, so
-a tile sees each output held for at least one core cycle after its clock edge.
-The hold check against the generated scan clock assumes instead a launch at the
-core edge on which ``chan_clk`` rises. That check needs an exception with this
-reason before the repair can close hold on the other endpoints.
+The following were not run: ``make pnr`` from end to end with the committed
+settings in one go, the lean build, the last repair pass, and any check of
+the GDS outside the router (DRC by KLayout, LVS).

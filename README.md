@@ -112,11 +112,11 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 2,046, 3,069 and 5,115 blocks, IDLE sets and re-sends 780, 580 and 380 ppm, measured before this round's pipelining (fails, see Known issues) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 55 ps and names no clock, 350,553 cells, 90,467 registers, 80,892 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 53 ps and names core_clk and rx_clk2, 351,881 cells, 90,751 registers, 81,004 um2 | `make synth` (default build alone) |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | the layout estimate misses the scan clock by 56 ps and meets the others, 320,007 cells, 83,741 registers, 73,834 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -227 ps, scan_clk +388 ps, rx_clk -135 to +508 ps, func_clk +266 to +599 ps, tck +8,636 ps | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -258 ps, scan_clk +1,409 ps, rx_clk -152 to +493 ps, func_clk +324 to +595 ps, tck +5,832 ps | `make synth` (default build alone) |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold, best run (no timing repair after the clock tree) | every net routed, no DRC violation, no negative slack | routed with 1,758 DRC violations and no GDS; setup core_clk -1,437.5 ps (TNS -701,475 ps, 1,810 endpoints), every other clock met; hold scan_clk -581 ps, TCK -723 ps, 33 tile clocks down to -265 ps; 378,086 cells, 52,679 um2 of cells and 31,145 um2 of 42 macros, 41.4% of the core; 2,526 s of layout on 6 cores | `make pnr` (run step by step) |
+| Layout of the default build, ASAP7, WC setup and BC hold, second run of the last round (layout step run by hand on the netlist of the first) | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -176.0 ps (TNS -155,965 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +12.0 ps; 397,665 cells, 55,338 um2 of cells and 31,145 um2 of 42 macros, 42.5% of the core; 1,756 s of layout on 4 cores | `make pnr` (layout step, see `doc/layout.rst`) |
 | Equivalence of the synthesized netlist with the RTL | every unit proved | 15 of 17 units proved in each build; the command unit gave no answer in both, the RX buffer none in the default build and was not run in the lean one; the flat netlist gave no answer | `make eqcheck` |
 | Gate-level runs on the synthesized default netlist from unknown values | pass, every control flop known after reset | one_lane_e2e passes with all 20,284 control flops known at each of 12 checks; raw_clear (x4) passes its own checks but 4 flops stay unknown at 9 of 32 checks | `make gls` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
@@ -124,11 +124,13 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Functional coverage bins | every bin hit or listed with its reason | 94 of 145 bins hit over 18 default-build runs, every other bin listed in the verification plan | `make coverage` (partial run) |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
-The synthesis figures are of the RTL after the second round of pipelining
-(ingress field check, RX buffer writer, transmit encoder) and before the
-in-range array reads and the whole passing of over-length forwarded packets
-were merged, from one run of each build. The layout figures are of the RTL
-before the second round of pipelining. The test and mutant figures come from
+The synthesis figures of the default build and the layout figures are of the
+final RTL, with the port budgets of the scan outputs and TDO set against the
+half cycles that they have (see `doc/layout.rst`). The lean build's synthesis
+figures are of the RTL after the second round of pipelining (ingress field
+check, RX buffer writer, transmit encoder) and before the in-range array reads
+and the whole passing of over-length forwarded packets were merged, with the
+earlier port budgets. The test and mutant figures come from
 one local run of `.ci/run` on the final RTL, on six cores of a machine shared
 with other work. The RX buffer level is not visible at the ports and is
 inferred by the testbench.
@@ -137,10 +139,10 @@ inferred by the testbench.
 
 The features and checks below are not built or not run.
 
-* A layout that reaches GDS. `make pnr` places and routes the default build on
-  ASAP7, but the best run stopped after detailed routing with 1,758 DRC
-  violations and negative setup and hold slack, and the committed settings have
-  not completed a run (see Known issues). The lean build was not laid out.
+* A layout that meets timing. The default build reaches GDS with no routing
+  DRC violation and hold met at the BC corner, but setup at the WC corner is
+  missed on core_clk (see Known issues). `make pnr` has not run from end to end
+  in one go with the committed settings, and the lean build was not laid out.
 * A complete equivalence proof. `make eqcheck` proves 15 of the 17 units of each
   build, synthesized one by one. The flat netlist of the whole block, the
   command unit of both builds and the RX buffer (no answer in the default
@@ -171,23 +173,14 @@ counted apart (see `dv/known_failures`).
   record, the deskew partial set and lane FIFO count, the executor's bridge
   job, the prefetch into the reader window, the bridge head data and the lane
   alignment offset on the receive clocks.
-* The scan outputs (`chan_scan_in`, `tile_scan_en`, `tile_scan_update`) change
-  at the core edge halfway through a scan cycle, while their output delay is
-  40% of the whole scan period, so about 105 ps are left after the clock tree
-  and no logic change can meet it. The port budget of these outputs needs to be
-  set against the half scan cycle that they really have. Their hold check
-  assumes a launch on the rising scan clock edge, which never happens, and
-  `tdo`'s minimum output delay asks for 1 ns of hold after the falling TCK edge.
-  Both hold checks need an exception with its reason before the layout's hold
-  repair can converge.
 * `trst_n` has no input delay on TCK, so that the estimate of synthesis does not
   time its asynchronous path to `tdo_en`, and its release is therefore not
   timed against TCK in the layout either.
-* The layout of the default build routed with 1,758 DRC violations, nearly all
-  on M4 within 3 um of a macro, and the final step refused extraction. Setup
-  missed on core_clk by 1,437.5 ps and hold on the scan clock, TCK and 33 tile
-  clocks without timing repair, and the runs with repair were ended by a lack
-  of memory on the shared machine.
+* The layout of the default build misses setup on core_clk at the WC corner by
+  176.0 ps at 1,024 endpoints after timing repair, the compare data registers
+  and the sample FIFO write data registers of the scan collector. It routes
+  clean only with a copy of the fakeregfile_128x64 abstract whose M4 supply
+  rails are set back from the pins (see `doc/layout.rst`).
 * The gate-level run of raw_clear on the synthesized netlist passes its own
   checks but leaves four flops of the scan extractor (`head_q.last` and
   `ptr_q[7:5]`) unknown at 9 of 32 checks, where the RTL run holds them known.
