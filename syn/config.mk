@@ -17,8 +17,9 @@ export SDC_FILE    = $(LAYOUT_DIR)/ppr_hstap.sdc
 MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 
 # The M4 supply rails of fakeregfile_128x64 end 48 nm from the pin edge, and
-# every routing fault of the earlier runs sat at those pin edges. A copy of
-# its abstract ends them 96 nm in, as fakeregfile_64x64 does, which routes clean.
+# 1,700 of the 1,713 routing faults of a run on the platform's abstracts sat at
+# those pin edges. A copy of the abstract ends them 96 nm in, as the abstract
+# of fakeregfile_64x64 does, whose pins had none.
 # The copy is rewritten only when it changes, so that it does not restart the flow.
 MACRO_LEF_DIR := $(abspath $(or $(WORK_HOME),.))/macro_lef
 MACRO_LEF_COPY := $(shell mkdir -p $(MACRO_LEF_DIR) && \
