@@ -176,6 +176,9 @@ The setup miss is left to the RTL. The repair after global routing ended at
 collector (``one_data_q``) and the write data registers of its sample FIFO
 (``hold_data``), and the repair could not shorten these paths further. The
 report counts 45,882 asynchronous pins, of which 22,778 have a timed path.
+Half of the pins (22,941) are tied off. The other 163 pins without a timed
+path were not traced, and the reset ports, which stay false paths, are their
+likely source.
 
 The following were not run: ``make pnr`` from end to end with the committed
 settings in one go, the lean build, the last repair pass, and any check of
