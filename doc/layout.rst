@@ -174,7 +174,12 @@ tck                  +5,587.9    0            0         +25.8
 The setup miss is left to the RTL. The repair after global routing ended at
 -201.4 ps on the same 1,024 endpoints, the compare data registers of the scan
 collector (``one_data_q``) and the write data registers of its sample FIFO
-(``hold_data``), and the repair could not shorten these paths further. The
+(``hold_data``), and the repair could not shorten these paths further. A
+separate timing of the routed netlist in OpenSTA, with the same WC libraries,
+the final constraints and the extracted SPEF, found the compare data registers
+as the worst endpoints of core_clk too, but at +55.7 ps, so it shows no miss.
+The 232 ps between the two timings have not been traced, and the figure of
+the flow's own report is the one recorded. The
 report counts 45,882 asynchronous pins, of which 22,778 have a timed path.
 Half of the pins (22,941) are tied off. The other 163 pins without a timed
 path were not traced, and the reset ports, which stay false paths, are their
