@@ -120,27 +120,27 @@ without a timed path, on a negative slack and on a routing DRC violation.
 5 Runs
 ======
 
-The default build was laid out twice in this round, on four cores of a shared
-machine, with the timing repair after the clock tree and after global routing
-in place and only the last repair pass (SKIP_LAST_GASP) left out. Each run
-stayed under 5.7 GB. The lean build has not been laid out.
+The default build was laid out three times in this round, on four cores of a
+shared machine, with the timing repair after the clock tree and after global
+routing in place and only the last repair pass (SKIP_LAST_GASP) left out.
+Each run stayed under 5.7 GB. The lean build has not been laid out.
 
 The first run was ``make pnr`` with the platform's macro abstracts. Timing
 repair closed hold, but detailed routing ended with 1,713 violations and one
 open net, so the flow stopped there. Of those violations, 1,700 lay at the
 pin edges of the fakeregfile_128x64 macros and none at the other macros, which
-led to the abstract copy of section 1.
+led to the abstract copy of section 1. The second run took the layout step by
+hand on the netlist of the first, with the copy. It routed without a
+violation, but the report hook failed on a fill cell list that the final step
+does not get, and the hook was fixed.
 
-The second run took the layout step of ``make pnr`` by hand, with the same
-command and settings, on the netlist of the first run, to save the 1,258 s of
-synthesis. It routed without a violation. The report hook then failed on a
-fill cell list that the final step does not get, and once it had been fixed,
-the final report and the GDS merge were run alone on the routed design. The
-GDS (``6_final.gds``) was written. The figures of the second run are given
-below, as ``syn/layout_summary.sh`` prints them.
+The third run was ``make pnr`` from end to end with the committed settings. It
+wrote the GDS (``6_final.gds``) and the report, and then stopped on the setup
+miss below, before the lean build. Its figures, as ``syn/layout_summary.sh``
+prints them, are the same as those of the second run.
 
 ============================================ ===================================================
-Figure                                       Default build, second run
+Figure                                       Default build, third run
 ============================================ ===================================================
 Cells in the synthesis netlist               351,881, area 81,004 um2 with the macros
 Standard cells after layout                  397,665, area 55,338.0 um2
@@ -152,12 +152,11 @@ Hold at BC                                   met on every clock, worst +12.0 ps 
 Recovery, removal                            +440.8 ps and +81.4 ps at WC, +821.8 ps and
                                              +34.1 ps at BC
 Routing DRC violations                       0
-Run time                                     1,258 s of synthesis (first run), 1,756 s of
-                                             layout, both on four cores
+Run time                                     550 s of synthesis and 1,368 s of layout, on four
+                                             cores
 ============================================ ===================================================
 
-The layout time holds 1,505 s of the flow up to the failed report step, 152 s
-of the final report and 99 s of the GDS merge. The worst slack of each group
+The worst slack of each group
 of clocks is given below in ps, setup at WC and hold at BC.
 
 ==================== =========== ============ ========= =========
@@ -185,6 +184,5 @@ Half of the pins (22,941) are tied off. The other 163 pins without a timed
 path were not traced, and the reset ports, which stay false paths, are their
 likely source.
 
-The following were not run: ``make pnr`` from end to end with the committed
-settings in one go, the lean build, the last repair pass, and any check of
-the GDS outside the router (DRC by KLayout, LVS).
+The following were not run: the lean build, the last repair pass, and any
+check of the GDS outside the router (DRC by KLayout, LVS).

@@ -116,7 +116,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | the layout estimate misses the scan clock by 56 ps and meets the others, 320,007 cells, 83,741 registers, 73,834 um2 | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -258 ps, scan_clk +1,409 ps, rx_clk -152 to +493 ps, func_clk +324 to +595 ps, tck +5,832 ps | `make synth` (default build alone) |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold, second run of the last round (layout step run by hand on the netlist of the first) | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -176.0 ps (TNS -155,965 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +12.0 ps; 397,665 cells, 55,338 um2 of cells and 31,145 um2 of 42 macros, 42.5% of the core; 1,756 s of layout on 4 cores | `make pnr` (layout step, see `doc/layout.rst`) |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -176.0 ps (TNS -155,965 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +12.0 ps; 397,665 cells, 55,338 um2 of cells and 31,145 um2 of 42 macros, 42.5% of the core; 550 s of synthesis and 1,368 s of layout on 4 cores | `make pnr` (default build; stops there on the setup miss) |
 | Equivalence of the synthesized netlist with the RTL | every unit proved | 15 of 17 units proved in each build; the command unit gave no answer in both, the RX buffer none in the default build and was not run in the lean one; the flat netlist gave no answer | `make eqcheck` |
 | Gate-level runs on the synthesized default netlist from unknown values | pass, every control flop known after reset | one_lane_e2e passes with all 20,284 control flops known at each of 12 checks; raw_clear (x4) passes its own checks but 4 flops stay unknown at 9 of 32 checks | `make gls` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
@@ -141,8 +141,8 @@ The features and checks below are not built or not run.
 
 * A layout that meets timing. The default build reaches GDS with no routing
   DRC violation and hold met at the BC corner, but setup at the WC corner is
-  missed on core_clk (see Known issues). `make pnr` has not run from end to end
-  in one go with the committed settings, and the lean build was not laid out.
+  missed on core_clk (see Known issues). `make pnr` stops on that miss after
+  the default build, so the lean build was not laid out.
 * A complete equivalence proof. `make eqcheck` proves 15 of the 17 units of each
   build, synthesized one by one. The flat netlist of the whole block, the
   command unit of both builds and the RX buffer (no answer in the default
