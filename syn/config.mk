@@ -16,7 +16,21 @@ export SDC_FILE    = $(LAYOUT_DIR)/ppr_hstap.sdc
 # macros have one Liberty model, read at both corners.
 MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
 
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+# The M4 supply rails of fakeregfile_128x64 end 48 nm from the pin edge, and
+# 1,700 of the 1,713 routing faults of a run on the platform's abstracts sat at
+# those pin edges. A copy of the abstract ends them 96 nm in, as the abstract
+# of fakeregfile_64x64 does, whose pins had none.
+# The copy is rewritten only when it changes, so that it does not restart the flow.
+MACRO_LEF_DIR := $(abspath $(or $(WORK_HOME),.))/macro_lef
+MACRO_LEF_COPY := $(shell mkdir -p $(MACRO_LEF_DIR) && \
+  sed 's/RECT 0\.048 \([0-9.]*\) 8\.312 /RECT 0.096 \1 8.264 /' \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef > $(MACRO_LEF_DIR)/rf128.tmp && \
+  { cmp -s $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef || \
+    mv $(MACRO_LEF_DIR)/rf128.tmp $(MACRO_LEF_DIR)/fakeregfile_128x64.lef; } && \
+  rm -f $(MACRO_LEF_DIR)/rf128.tmp)
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef $(MACRO_LEF_DIR)/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
@@ -35,7 +49,7 @@ export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
-export MACRO_PLACE_HALO   = 2 2
+export MACRO_PLACE_HALO   = 10 10
 
 # Timing-driven global placement re-times the whole block at each weighting
 # step, and its first step ran over four minutes at this size on a shared
