@@ -673,10 +673,15 @@ before a waiting mutant.
 
 ``make regress`` runs the seeds kept out of ``make test`` for their run time,
 from ``dv/top/testlist_long``, ``dv/top/testlist_lean_long`` and the
-``seeds_long`` file of a unit testbench, in the same way. Each test named there
-keeps at least one seed in ``make test``. raw_count in the x4 ring (seed 8) is
+``seeds_long`` file of a unit testbench, in the same way. Most tests named there
+keep at least one seed in ``make test``. raw_count in the x4 ring (seed 8) is
 one of them, and raw_clear and raw_trst still run RAW in the x4 ring in ``make
-test``.
+test``. idle_rate keeps seed 2 (every hop 200 ppm slower than the one before
+it) in ``make test`` and runs seed 1 (clocks alternating at +100 and -100 ppm)
+in ``make regress``. Two tests run in ``make regress`` alone: idle_gap_ring,
+whose three-device x4 ring at full load took 140 to 185 s of processor time,
+and layout_sweep, which walks every interleave against four round sizes for
+the functional bins.
 
 The plusargs are listed below.
 
@@ -943,9 +948,20 @@ total                75
 Rows m010 and m018 left the table, because the lines they were drawn on are
 gone: the framer no longer closes a packet at the length limit, and the
 ingress checks its fields one stage later. In CI the mutants share the
-simulator slots with ``make test``. The rows m042 to m083 add about 1,680 s of
-processor time to the step, of which 1,059 s are equivalence proofs and 958 s
-belong to the reset proofs of the collector and the packer.
+simulator slots with ``make test``.
+
+A proof of a surviving row is a function of the files that it reads, so
+``dv/mutants/proved`` records every proof of ``dv/mutants/equivalent`` with a
+key of its inputs: the row, the method, the package, every RTL file of the
+unit and of ``rtl/common``, the models and stubs of the proof, the proof
+scripts and the version lines of both provers. ``make mutants`` keeps a proof
+whose key is recorded and reports the row as ``survived, proved equivalent
+(kept proof)``, and runs the proof again when any of those inputs differ.
+``make mutant-proofs`` runs every proof afresh and writes the file, and it
+fails when a row is not proved. On two loaded cores the proofs had taken up to
+989 s each (m057), about 25 minutes of processor time in all, which CI no
+longer spends while the units are unchanged. The file was last written on the
+final RTL, where all nine rows were proved.
 
 7 Netlists
 ==========
