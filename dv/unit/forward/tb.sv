@@ -329,10 +329,14 @@ module tb;
     run(20000, 700);
     drain();
 
-    // A long stall fills the FIFO, then it drains through gaps
+    // A long stall fills the FIFO, then it drains through gaps. Only the
+    // default build stalls. The lean ready is set here because a drain that
+    // finds nothing to wait for leaves it at its last random value, and the
+    // eight-word lean FIFO would overflow with link events.
     $display("phase: stall");
     src.gap_permille = 20;
     out_ready        = 1'b0;
+    lean_ready       = 1'b1;
     while (src.expected.size() < FIFO_WORDS - 8) begin
       step();
       out_ready = 1'b0;
