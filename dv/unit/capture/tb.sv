@@ -263,6 +263,10 @@ module tb;
     seen       = scan_seen[tile];
     busy[tile] = 1'b0;
     repeat (20) @(posedge core_clk);
+
+    // The window stays open until a pulse is asked, because its ten scan
+    // cycles ask for none once in 1024 windows.
+    while (scan_asked[tile] == asked) @(posedge core_clk);
     busy[tile] = 1'b1;
     repeat (3) @(posedge core_clk);
     check(scan_asked[tile] - asked == scan_seen[tile] - seen && scan_asked[tile] != asked,
