@@ -420,6 +420,31 @@ module tb;
     normal_capture(tile, 3, 1);
   endtask
 
+  // Every tile at once
+  // Each tile runs from a process of its own, not from a fork in a loop. The
+  // coverage model keeps one copy of a task variable that a wait or an event
+  // control reads for each place the task is called from, so tiles forked
+  // from one call would share their tile number there.
+  event             start_trains;
+  event             start_corners;
+  bit   [TILES-1:0] trains_done;
+  bit   [TILES-1:0] corners_done;
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_sequence
+    initial begin
+      @(start_trains);
+      all_trains(tile);
+      trains_done[tile] = 1'b1;
+
+      @(start_corners);
+      stopped_clock(tile);
+      stale_enable(tile);
+      late_acknowledge(tile);
+      reset_mid_train(tile);
+      corners_done[tile] = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -458,27 +483,12 @@ module tb;
     all_trains(0);
     $display("every train on tile 0 done, %0d checks", checks);
 
-    for (int tile = 0; tile < TILES; tile++) begin
-      automatic int t = tile;
-      fork
-        all_trains(t);
-      join_none
-    end
-    wait fork;
+    ->start_trains;
+    wait (&trains_done);
     $display("every train on all tiles at once done, %0d checks", checks);
 
-    for (int tile = 0; tile < TILES; tile++) begin
-      automatic int t = tile;
-      fork
-        begin
-          stopped_clock(t);
-          stale_enable(t);
-          late_acknowledge(t);
-          reset_mid_train(t);
-        end
-      join_none
-    end
-    wait fork;
+    ->start_corners;
+    wait (&corners_done);
     $display("stopped clocks, late acknowledges and resets done, %0d checks", checks);
 
     if (errors == 0 && checks >= MIN_CHECKS) begin
