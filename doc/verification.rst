@@ -1426,9 +1426,28 @@ random_traffic seed 5, lean Verilator's constraint solver fails to randomize the
 =========================== ==============================================================
 
 The capture and forward seeds pass in the simulator (``make test-capture`` and
-``make test-forward``, run on this revision), so the failures come from how
-Verilator schedules these testbenches or checks their assertions. None of the
-three was looked into further.
+``make test-forward``, run on this revision). Neither failure is a fault of the
+design, and both testbenches were corrected after the run above.
+
+The capture failures are a limit of Verilator. It inlines a task at each call,
+and a task variable that a wait or an event control reads becomes a single
+module variable for that call. The capture testbench forked its four tiles from
+one call in a loop, so after their first wait all four requests used the tile
+number of the last tile to enter the task. Only tile 3 was started, all four
+requests took its acknowledge, and the next start came while the capture
+controller of tile 3 was still busy. Each tile now runs from a
+process of its own in a generate loop, which gives it its own copy under
+Verilator. Any testbench that calls such a task from concurrent processes at one
+place in the source is exposed in the same way.
+
+The forward failure is a hole in the stimulus. A drain that finds nothing left
+to wait for does not set the ready signals, so the stall phase of seed 1 under
+Verilator began with the lean ready held low. The eight-word lean FIFO then
+filled with link events. The stall phase now sets the lean ready itself.
+
+Seeds 1 to 3 of both testbenches pass in the coverage build when the two are
+run alone (``dv/bin/run_coverage`` with ``--units "capture forward"``). Their
+data is not merged into the figures above.
 
 The functional bins of the counted top-level runs, merged over both builds,
 are counted below (``make coverage``, 20 default and 9 lean runs).
