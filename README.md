@@ -107,8 +107,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 356 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 1,016 blocks | `make test` (top: forward_latency) |
-| The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make test` (top: idle_gap_ring) |
-| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make test` (top: idle_rate seed 1) |
+| The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make regress` (top: idle_gap_ring) |
+| Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make regress` (top: idle_rate seed 1) |
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make test` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
@@ -214,6 +214,12 @@ counted apart (see `dv/known_failures`).
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
+* The capture unit testbench fails on some seeds that are not in its seeds
+  file. Seeds 7, 14 and 18 (of 4 to 20) report a reset in the middle of a
+  train as one train of six pulses, which suggests that the monitor joins the
+  cut train of two and the restarted train of four when the restart comes
+  exactly nine functional periods later. This has not been confirmed, and the
+  seeds of `make test` (1 to 3) pass.
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
@@ -245,6 +251,7 @@ counted apart (see `dv/known_failures`).
 | `make top-NAME`     | one top-level test (`SEED=n`, `LEAN=1`, `ARGS="+RING=1 ..."`) |
 | `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets, reads past an array end and functions that read module signals |
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
+| `make mutant-proofs` | every equivalence proof of a surviving mutant run afresh, recorded in `dv/mutants/proved` (outside CI) |
 | `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
 | `make regress`      | the long seeds kept out of `make test` and the random_traffic runs of `dv/top/regress_seeds`, over more seeds and settings (outside CI, `JOBS=n`) |
