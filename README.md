@@ -237,10 +237,9 @@ counted apart (see `dv/known_failures`).
   duty is 84.76% with the tile clocks running free.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
-* CI took 78 minutes on two cores of a loaded machine (see Running), more than
-  the hour aimed at, and its time on eight cores has not been measured since
-  the top-level compile was kept. `make test` took 104 of its 151 processor
-  minutes and is bound by processor time rather than by its longest job.
+* CI took 59 min 35 s on two cores (see Running), under the hour aimed at by
+  less than half a minute. `make test` is bound by processor time rather than
+  by its longest job.
 
 ## Running
 
@@ -270,17 +269,28 @@ slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
 The last local run of `.ci/run` was made from a fresh clone with an empty home
-folder and held to two cores (`JOBS=2 taskset -c 0,1`), while other work loaded
-the other six cores of the machine. It took 78 minutes in all, 151 minutes of
-processor time. Lint, elab and formal took about 4 minutes, and `make test` and
-`make mutants` side by side then ended after 4,477 s, `make test` itself after
-4,272 s. The 200 jobs of `make test` took 104 minutes of processor time, the longest (idle_rate seed 1) 418 s,
-and 199 passed with idle_rate seed 2 counted apart. CI therefore needs more
-than the hour aimed at on two cores. The ring runs took about twice the
-processor time that a quieter two-core run had given them (xoff_level_ring
-seed 1 225 s against 102 s), while the short runs took less than before
-because they no longer compile the design. At 60 minutes, 59 of the 200 test
-jobs had ended. No run on all eight cores has been timed since these changes.
+folder and held to two cores (`JOBS=2 taskset -c 0,1`), while a coverage run
+held two other cores and single test runs a third. It passed in 59 min 35 s,
+with 115 minutes of processor time. Lint, elab and formal took about 4 minutes,
+and `make test` and `make mutants` side by side then ended after 3,415 s.
+`make test` alone took 3,197 s on the two slots and 94.5 minutes of processor
+time, and all 200 jobs passed, the longest (idle_rate seed 2) at 349 s. The
+mutants gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. The
+margin to the hour is small, so a test added to `make test` must be weighed
+against it.
+
+Three changes brought the two-core time from 78 minutes to under the hour. The
+nine mutant proofs are kept while their inputs are unchanged (see
+`dv/mutants/README.rst`), which saves about 25 minutes of processor time that
+they had spent on every run. idle_rate seed 1 and idle_gap_ring, about 560 s of
+processor time, moved to `make regress`, and idle_rate seed 2, the harder case
+of 200 ppm on every hop, stays in `make test`. The rest of the cut came from a
+quieter machine than in the 78-minute run. The x1 ring run of xoff_level_ring
+took 128 s of processor time on the RTL and testbench of an earlier day and 175
+to 181 s on today's, on a single free core with both, and the cause of that
+growth has not been traced. The testbench fixes of the capture and forward unit
+testbenches were merged after this run. No run on all eight cores has been
+timed since the top-level compile was kept.
 
 The top-level jobs of `make test` and `make top-NAME` start from a compiled
 design that is kept in `build/test/cache` for each build, which saved about
