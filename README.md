@@ -174,9 +174,13 @@ The features and checks below are not built or not run.
   runs every unit testbench but only 20 default and 10 lean top-level runs.
   Neither build reaches 90% of lines, and the lean build misses 90% of
   branches too (figures of a run stopped before its end, see the table). 34 of the
-  145 functional bins are not hit by those runs, and the capture unit
-  testbench, forward seed 1 and the lean random_traffic seed 5 fail under
-  Verilator.
+  145 functional bins are not hit by those runs. In that run the capture unit
+  testbench, forward seed 1 and the lean random_traffic seed 5 failed under
+  Verilator. The capture and forward testbenches were then fixed (a task
+  variable that Verilator shares between calls, and a stall phase that left
+  an output not ready) and pass under Verilator, but they were not counted in
+  the figures. The scan and scan_dist unit testbenches passed the 1,800 s
+  limit of a run under Verilator.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
