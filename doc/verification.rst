@@ -1325,12 +1325,15 @@ the stop were kept with their data (they ran on the same models), and every
 other build and run was made in the second pass. random_traffic seed 1 (stopped
 after 20 minutes of wall time at half a core) and seed 10 were left out.
 
-The second pass was stopped for lack of time after 37 minutes: scan seed 1 and the
-three seeds of scan_dist were still running, and the two seeds of tx_lean were
-still waiting. The figures below therefore merge the 76 default and 12 lean
-passing runs that had ended at that time, with the report code of the target
-(``report`` in ``dv/bin/run_coverage``), and do not count the scan, scan_dist
-and tx_lean unit testbenches. Every top-level run of the lists had ended.
+The second pass was stopped for lack of time after 37 minutes, and a third pass
+with ``COV_REUSE=1`` then ran the unit testbenches still missing on the same
+models, two runs at a time. scan_dist seeds 1 and 2 passed after 1,432 s and
+1,418 s, and scan seed 1 and scan_dist seed 3 ran past the 1,800 s limit of a
+run and are not counted. The capture seeds, forward seed 1 and the lean
+random_traffic seed 5 failed as in the first pass (section 8.3). The figures
+below merge the 78 default and 14 lean runs that passed, with the report code
+of the target (``report`` in ``dv/bin/run_coverage``). The target ended with
+an error, because 7 runs were not counted.
 
 The figures of the default build are given below.
 
@@ -1339,17 +1342,17 @@ Unit        Lines                 Branches
 =========== ===================== =====================
 capture     88.9% (16/18)         94.4% (34/36)
 cmd         89.9% (231/257)       91.6% (478/522)
-common      95.6% (129/135)       97.0% (163/168)
+common      95.7% (133/139)       97.2% (171/176)
 deskew      87.6% (149/170)       100.0% (134/134)
 forward     80.8% (63/78)         71.3% (107/150)
 framer      96.1% (146/152)       98.3% (297/302)
 lane_rx     78.9% (60/76)         98.2% (55/56)
 rx_buffer   96.8% (149/154)       99.1% (337/340)
-scan        96.2% (300/312)       93.6% (515/550)
+scan        96.4% (351/364)       94.0% (600/638)
 tap         96.0% (166/173)       95.0% (207/218)
 top         22.7% (5/22)          52.8% (19/36)
 tx          74.3% (124/167)       95.2% (200/210)
-all         89.7% (1538/1714)     93.5% (2546/2722)
+all         90.0% (1593/1770)     93.6% (2639/2818)
 =========== ===================== =====================
 
 The figures of the lean build are given below.
@@ -1358,27 +1361,29 @@ The figures of the lean build are given below.
 Unit        Lines                 Branches
 =========== ===================== =====================
 cmd         86.7% (189/218)       88.5% (400/452)
-common      88.0% (44/50)         93.6% (73/78)
+common      88.0% (44/50)         96.2% (75/78)
 deskew      83.5% (91/109)        91.0% (91/100)
-forward     65.4% (17/26)         54.0% (27/50)
+forward     67.3% (35/52)         58.0% (58/100)
 framer      87.2% (41/47)         98.8% (79/80)
 lane_rx     79.5% (31/39)         90.0% (27/30)
 rx_buffer   96.8% (149/154)       99.1% (337/340)
 scan        87.9% (211/240)       87.8% (351/400)
 tap         94.0% (125/133)       86.0% (141/164)
 top         22.7% (5/22)          52.8% (19/36)
-tx          65.8% (79/120)        84.1% (116/138)
-all         84.8% (982/1158)      88.9% (1661/1868)
+tx          68.4% (108/158)       84.3% (167/198)
+all         84.2% (1029/1222)     88.2% (1745/1978)
 =========== ===================== =====================
 
-The default build reaches 89.7% of lines and 93.5% of branches, and the lean
-build 84.8% and 88.9%. The 90% target is met for the branches of the default
-build only. The units below 90% in lines or branches are capture, cmd, deskew,
+The default build reaches 90.0% of lines and 93.6% of branches, which meets the
+90% target, and the lean build 84.2% and 88.2%, which misses it in both. The
+units below 90% in lines or branches are capture, cmd, deskew,
 forward, lane_rx, top, tx in the default build and cmd, common, deskew, forward,
 framer, lane_rx, scan, tap, top, tx in the lean build. A unit testbench counts
 in the build that its file list defines, so the lean figures count only the lean
 top-level runs and the cmd_lean and tx_lean testbenches, while the other unit
-testbenches count in the default build alone.
+testbenches count in the default build alone. The capture and forward unit
+testbenches were fixed after this run and pass under Verilator, but their data
+is not in these figures.
 
 The lines and branches that no counted run reaches fall into the classes below.
 The annotated sources that the target writes (``coverage/<build>/annotate``)

@@ -120,7 +120,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed default netlist of a layout run with changed port budgets proved equal to that run's input netlist in 34 s (run by hand, as the input differs from the flat netlist) | `make eqcheck` |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both default tests also pass on the routed default netlist | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | default build 89.7% of lines and 93.5% of branches, lean build 84.8% and 88.9%, over 76 default and 12 lean passing runs of a run stopped before its end (the scan, scan_dist and tx_lean unit testbenches not yet counted); 5 runs fail under Verilator and are not counted (see the verification plan, section 8.3) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met), lean build 84.2% and 88.2% (missed), over 78 default and 14 lean passing runs; 7 runs not counted, 5 failing under Verilator and scan seed 1 and scan_dist seed 3 over the 1,800 s limit (see the verification plan, section 8.3) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
@@ -172,15 +172,15 @@ The features and checks below are not built or not run.
 * Coverage of the whole test list. A top-level run costs about six times as
   much under Verilator with coverage as in the simulator, so `make coverage`
   runs every unit testbench but only 20 default and 10 lean top-level runs.
-  Neither build reaches 90% of lines, and the lean build misses 90% of
-  branches too (figures of a run stopped before its end, see the table). 34 of the
+  The lean build misses 90% of lines and of branches (84.2% and 88.2%), and
+  the default build meets both (90.0% and 93.6%). 34 of the
   145 functional bins are not hit by those runs. In that run the capture unit
   testbench, forward seed 1 and the lean random_traffic seed 5 failed under
   Verilator. The capture and forward testbenches were then fixed (a task
   variable that Verilator shares between calls, and a stall phase that left
   an output not ready) and pass under Verilator, but they were not counted in
-  the figures. The scan and scan_dist unit testbenches passed the 1,800 s
-  limit of a run under Verilator.
+  the figures. scan seed 1 and scan_dist seed 3 ran past the 1,800 s limit of
+  a run under Verilator and were not counted either.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
@@ -309,14 +309,17 @@ same measured values and check counts. Each ring and four-lane run holds about
 2.2 GB.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
-in `dv/top/testlist_long` and `dv/unit/*/seeds_long`. They are random_traffic
-seeds 2 (three-device ring, 80 commands) and 8, raw_count seed 8 (x4 ring,
-COUNT 1,000) and seeds 2 and 3 of the scan unit testbench. Each of these tests
-keeps other seeds in `make test`, and raw_clear and raw_trst still run RAW in
-the x4 ring there. The last run of `make regress`, on the final RTL with
-`JOBS=5` and before raw_count seed 8 was moved, passed all 4 long seeds in 204 s
-(14 processor minutes) and all 24 random_traffic runs of `dv/top/regress_seeds`
-in 1,022 s (109 processor minutes).
+in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
+`dv/unit/*/seeds_long`. They are random_traffic seeds 2 (three-device ring, 80
+commands) and 8, raw_count seed 8 (x4 ring, COUNT 1,000), idle_rate seed 1,
+idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
+one_lane_e2e in x2 without skew, and seeds 2 and 3 of the scan unit testbench.
+idle_gap_ring and layout_sweep run only there, and every other test keeps a
+seed in `make test`. The last run of the long seeds (`make regress-long`), on
+the final RTL with `JOBS=5`, passed all 11 in 209 s (16.3 processor minutes).
+The 24 random_traffic runs of `dv/top/regress_seeds` last passed in 1,022 s
+(109 processor minutes) on the RTL of the day before, at the earlier ATE IDLE
+rate, and were not run again.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
