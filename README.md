@@ -318,7 +318,7 @@ idle_gap_ring and layout_sweep run only there, and every other test keeps a
 seed in `make test`. The last run of the long seeds (`make regress-long`), on
 the final RTL with `JOBS=5`, passed all 11 in 209 s (16.3 processor minutes).
 The 24 random_traffic runs of `dv/top/regress_seeds` last passed in 1,022 s
-(109 processor minutes) on the RTL of the day before, at the earlier ATE IDLE
+(109 processor minutes) on the RTL before this round, at the earlier ATE IDLE
 rate, and were not run again.
 
 The commands of the simulator and the synthesis tool are kept in
