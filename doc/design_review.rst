@@ -347,6 +347,16 @@ built block.
        device's output), which failed at the old rate, and the tx unit test
        (IDLE spacing inside own responses below 512 blocks), which failed on
        the earlier transmitter at 1,018 blocks.
+   * - DR-31
+     - The error table named a P column inside a packet as a framing error
+       but gave its counter only for an E column, so a P column could be read
+       as a FORMAT_ERRORS case while the framer counted it in CRC_ERRORS.
+     - low
+     - The specification (section 8.1 and the STATUS register) counts an E
+       or a P column inside a packet in CRC_ERRORS, since both stand in place
+       of payload, and every other framing error in FORMAT_ERRORS.
+     - top-level framing_errors, which now requires CRC_ERRORS to rise for a
+       P column inside a packet.
 
 3 Changes from the second reading
 =================================

@@ -762,7 +762,9 @@ CAPTURE timeout                                     sticky status naming the til
                                                     returned to the scan clock, late acknowledge discarded by tag
 ================================================== ==============================================================
 
-Framing errors are found by the framer, and each counts once.
+Framing errors are found by the framer, and each counts once. An E or a P
+column inside a packet counts in CRC_ERRORS, because it stands in place of
+payload, and every other framing error counts in FORMAT_ERRORS.
 
 * An S column at least eight columns after the previous accepted S is accepted.
   If a packet is still open, that packet ends there as failed, without a T.
@@ -950,7 +952,7 @@ core reset.
 Register  Bits        Field             Description
 ========= =========== ================= ======================================================
 STATUS    7:0         CODE_ERRORS       code errors on the active lanes
-STATUS    15:8        CRC_ERRORS        packets failed by CRC or by an E column
+STATUS    15:8        CRC_ERRORS        packets failed by CRC or by an E or P column
 STATUS    23:16       FORMAT_ERRORS     framing and format errors, layout errors
 STATUS    31:24       DISCARDS          packets discarded by a build without forwarding
 STATUS    39:32       ALIGN_LOSSES      losses of alignment

@@ -384,9 +384,8 @@ framing_errors                  a P in place of a payload column, an S two      
                                 an open packet and starts another, and a packet
                                 of 1,100 columns, each to the selected device:
                                 error hold, one ERROR word, no response, one
-                                count in FORMAT_ERRORS (for the P in either
-                                FORMAT_ERRORS or CRC_ERRORS, which the error
-                                table leaves open) and a SCANR after CLEAR
+                                count in FORMAT_ERRORS (for the P in
+                                CRC_ERRORS) and a SCANR after CLEAR
 layout_sweep                    interleave 1, 2, 4 and 8 each with round size 0,  layout
 (long list)                     N x I, N x I + 5 and N x I - 1 on three channels:
                                 the first three shift as the model expects, the

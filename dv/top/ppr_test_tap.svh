@@ -1055,26 +1055,17 @@ class ppr_test_framing_errors extends ppr_test_status_counters;
     env.ate.send_item(item);
   endfunction
 
-  // One failed packet: error hold, one ERROR word, one more FORMAT_ERRORS.
-  // The error table does not say which counter takes a P inside a packet, so
-  // for it either counter may go up, by one in all.
-  task one_case(string what, col_t cols[$], bit either_counter = 1'b0);
+  // One failed packet: error hold, one ERROR word, and one more FORMAT_ERRORS,
+  // or CRC_ERRORS for a column that stands in place of payload
+  task one_case(string what, col_t cols[$], bit payload_column = 1'b0);
     int unsigned holds = env.models[0].holds;
     int unsigned words = env.mons[1].error_words;
     int unsigned count = responses(0);
-    bit [63:0] status;
     send_cols(cols);
     quiet();
-    format_errors++;
+    if (payload_column) crc_errors++;
+    else format_errors++;
     hold = 1'b1;
-    if (either_counter) begin
-      read_status(0, status);
-      if (status[15:8] == saturated(crc_errors + 1)) begin
-        format_errors--;
-        crc_errors++;
-        ppr_log::note($sformatf("%s: counted in CRC_ERRORS", what));
-      end
-    end
     ppr_log::check(env.models[0].holds == holds + 1, $sformatf(
                    "%s: the model did not enter error hold", what));
     ppr_log::check(env.mons[1].error_words == words + 1, $sformatf(

@@ -239,10 +239,6 @@ counted apart (see `dv/known_failures`).
   the first shift takes the 2 scan cycles of the scan-enable settle in both
   cases. The testbench's stop of idle tile clocks is not the cause, since the
   duty is 84.76% with the tile clocks running free.
-* A P column inside a packet fails the packet and is counted in CRC_ERRORS.
-  The error table of the specification (section 8.1) says that it fails the
-  packet but not which counter it enters, so framing_errors accepts either
-  counter as long as the total rises by exactly one.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
 * CI took 59 min 35 s on two cores (see Running), under the hour aimed at by
