@@ -117,17 +117,22 @@ module tb;
   // Tile clock monitor
   // ---------------------------------------------------------------------------
   // Inside a capture window every pulse is a whole functional high phase and
-  // consecutive pulses of a train are SPACING functional periods apart. A gap
-  // longer than that starts a new train. Outside a window every pulse is a
-  // whole core high phase. No phase is shorter than the shorter of the two
-  // half periods.
-  bit      window     [TILES];
-  bit      cut_allowed[TILES];
-  realtime rise_time  [TILES];
-  realtime fall_time  [TILES];
-  int      train_len  [TILES];
-  int      trains     [TILES] [$];
-  longint  scan_seen  [TILES];
+  // consecutive pulses of a train are SPACING functional periods apart.
+  // Outside a window every pulse is a whole core high phase. No phase is
+  // shorter than the shorter of the two half periods.
+  //
+  // A train ends only with its window or at a functional reset, and no pulse
+  // may rise while that reset is asserted. Train boundaries are never taken
+  // from the gap between pulses, because a restarted train can begin exactly
+  // SPACING periods after the last pulse of the cut one.
+  bit      window         [TILES];
+  bit      cut_allowed    [TILES];
+  realtime rise_time      [TILES];
+  realtime fall_time      [TILES];
+  int      train_len      [TILES];
+  int      trains         [TILES] [$];
+  longint  scan_seen      [TILES];
+  bit      restart_pending[TILES];
 
   function automatic realtime min_phase(int tile);
     return func_period[tile] / 2 < CORE_PERIOD / 2 ? func_period[tile] / 2 : CORE_PERIOD / 2;
@@ -149,22 +154,22 @@ module tb;
         check(fall_time[tile] < 0 || now - fall_time[tile] > min_phase(tile) - TOLERANCE, $sformatf(
               "tile %0d: low phase of %0.3f ns", tile, now - fall_time[tile]));
         if (window[tile]) begin
+          check(func_rst_n[tile], $sformatf("tile %0d: pulse during a functional reset", tile));
           if (train_len[tile] != 0) begin
-            automatic realtime gap = now - rise_time[tile];
-            if (gap > spacing_eff(tile) * func_period[tile] + TOLERANCE) begin
-              close_train(tile);
-            end else begin
-              check(near(gap, spacing_eff(tile) * func_period[tile]), $sformatf(
-                    "tile %0d: pulses %0.3f ns apart, want %0d x %0.3f ns",
-                    tile,
-                    gap,
-                    spacing_eff(
-                        tile
-                    ),
-                    func_period[tile]
-                    ));
-            end
+            check(near(now - rise_time[tile], spacing_eff(tile) * func_period[tile]), $sformatf(
+                  "tile %0d: pulses %0.3f ns apart, want %0d x %0.3f ns",
+                  tile,
+                  now - rise_time[tile],
+                  spacing_eff(
+                      tile
+                  ),
+                  func_period[tile]
+                  ));
+          end else if (restart_pending[tile]) begin
+            $display("%0t: tile %0d: train restarted %0.2f functional periods after the cut",
+                     $realtime, tile, (now - rise_time[tile]) / func_period[tile]);
           end
+          restart_pending[tile] = 1'b0;
           train_len[tile]++;
         end else begin
           scan_seen[tile]++;
@@ -183,6 +188,14 @@ module tb;
       end
       fall_time[tile] = now;
     end
+
+    // Functional reset cuts the train
+    always @(negedge func_rst_n[tile]) begin
+      if (window[tile]) begin
+        restart_pending[tile] = train_len[tile] != 0;
+        close_train(tile);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -195,8 +208,9 @@ module tb;
     busy[tile] = 1'b1;
     repeat (3) @(posedge core_clk);
     check(idle[tile], $sformatf("tile %0d: not idle before a request", tile));
-    window[tile]    = 1'b1;
-    train_len[tile] = 0;
+    window[tile]          = 1'b1;
+    train_len[tile]       = 0;
+    restart_pending[tile] = 1'b0;
     trains[tile].delete();
     start[tile] <= 1'b1;
     @(posedge core_clk);
@@ -356,8 +370,9 @@ module tb;
     spacing[tile] = 6'd3;
     busy[tile]    = 1'b1;
     repeat (3) @(posedge core_clk);
-    window[tile]    = 1'b1;
-    train_len[tile] = 0;
+    window[tile]          = 1'b1;
+    train_len[tile]       = 0;
+    restart_pending[tile] = 1'b0;
     trains[tile].delete();
     start[tile] <= 1'b1;
     @(posedge core_clk);
@@ -397,10 +412,8 @@ module tb;
       end
       request(tile, TIMEOUT_CYCLES, ok);
     join
-    check(
-        ok && trains[tile].size() == 2 && trains[tile][0] >= 2 && trains[tile][0] <= 3
-          && trains[tile][1] == 4,
-        $sformatf("tile %0d: reset mid-train gave %p, acknowledged %0b", tile, trains[tile], ok));
+    check(ok && trains[tile].size() == 2 && trains[tile][0] == 2 && trains[tile][1] == 4, $sformatf(
+          "tile %0d: reset mid-train gave %p, acknowledged %0b", tile, trains[tile], ok));
     scan_pulses_flow(tile);
 
     fork
@@ -411,7 +424,7 @@ module tb;
       end
       request(tile, 150, ok);
     join
-    check(!ok && trains[tile].size() == 1 && trains[tile][0] <= 2, $sformatf(
+    check(!ok && trains[tile].size() == 1 && trains[tile][0] == 1, $sformatf(
           "tile %0d: reset held gave %p, acknowledged %0b", tile, trains[tile], ok));
     scan_pulses_flow(tile);
     #($urandom_range(0, 3000) * 1ps);
@@ -462,13 +475,14 @@ module tb;
     pulses        = '0;
     spacing       = '{default: 6'd1};
     for (int tile = 0; tile < TILES; tile++) begin
-      window[tile]      = 1'b0;
-      cut_allowed[tile] = 1'b0;
-      rise_time[tile]   = -1;
-      fall_time[tile]   = -1;
-      train_len[tile]   = 0;
-      scan_seen[tile]   = 0;
-      scan_asked[tile]  = 0;
+      window[tile]          = 1'b0;
+      cut_allowed[tile]     = 1'b0;
+      rise_time[tile]       = -1;
+      fall_time[tile]       = -1;
+      train_len[tile]       = 0;
+      scan_seen[tile]       = 0;
+      scan_asked[tile]      = 0;
+      restart_pending[tile] = 1'b0;
     end
     #1ps;
     for (int tile = 0; tile < TILES; tile++) begin

@@ -218,12 +218,6 @@ counted apart (see `dv/known_failures`).
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
-* The capture unit testbench fails on some seeds that are not in its seeds
-  file. Seeds 7, 14 and 18 (of 4 to 20) report a reset in the middle of a
-  train as one train of six pulses, which suggests that the monitor joins the
-  cut train of two and the restarted train of four when the restart comes
-  exactly nine functional periods later. This has not been confirmed, and the
-  seeds of `make test` (1 to 3) pass.
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
