@@ -466,9 +466,10 @@ idle_gap_ring                   three-device ring in x4, 1,024-column packets   
                                 SCAN for the target now and then, D0 targeted
                                 for about 16,000 words, then D1 and D2: at most
                                 4,095 blocks between IDLE sets on every output
-random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 and             resets
-from a random start state       one_lane_e2e with seed 3, all state of
-                                ``ppr_hstap`` at random values at time zero
+random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 (4 in          resets
+from a random start state       ``make regress``) and one_lane_e2e with seed 3,
+                                all state of ``ppr_hstap`` at random values at
+                                time zero
 =============================== ================================================= ============
 
 2.2 Self-tests
@@ -654,7 +655,7 @@ self-tests run with ``make test-tb_selftest`` and ``make test-tb_ring_selftest``
 
 ``make regress`` runs the lines of ``dv/top/regress_seeds`` on the default build,
 a longer sweep of random_traffic seeds and settings outside CI, with the same
-runner, so ``JOBS`` sets the number of parallel runs. ``make test`` holds eleven
+runner, so ``JOBS`` sets the number of parallel runs. ``make test`` holds ten
 random_traffic lines on the default build and two on the lean build, spread over
 x1, x2 and x4, one device and the ring, skew, ATE lane offsets, bit errors and
 two random start states. Each stops issuing commands after 60 us of simulated

@@ -105,7 +105,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
 | Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 356 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
-| RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single, xoff_level_ring) |
+| RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single), `make regress` (top: xoff_level_ring seed 1) |
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 1,016 blocks | `make test` (top: forward_latency) |
 | The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make regress` (top: idle_gap_ring) |
 | Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make regress` (top: idle_rate seed 1) |
@@ -301,8 +301,8 @@ same measured values and check counts. Each ring and four-lane run holds about
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
 `dv/unit/*/seeds_long`. They are random_traffic seeds 2 (three-device ring, 80
-commands) and 8, raw_count seed 8 (x4 ring, COUNT 1,000), idle_rate seed 1,
-idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
+commands), 4 (random start state) and 8, raw_count seed 8 (x4 ring, COUNT
+1,000), idle_rate seed 1, xoff_level_ring seed 1 (x1 ring), idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
 one_lane_e2e in x2 without skew, and seeds 2 and 3 of the scan unit testbench.
 idle_gap_ring and layout_sweep run only there, and every other test keeps a
 seed in `make test`. The last run of the long seeds (`make regress-long`), on
