@@ -7,7 +7,8 @@ flow scripts, from the netlist that synthesis writes at the slow corner. Both
 builds use one configuration (``syn/config.mk``) and the constraints of
 synthesis (``syn/ppr_hstap.sdc``). The flow runs to GDS, with the RAM macros as
 abstracts, and ``make pnr`` runs it for the default build and then the lean
-build. It is not part of CI.
+build. It stops at the first build whose summary fails, and it is not part of
+CI.
 
 1 Settings
 ==========
@@ -120,10 +121,14 @@ without a timed path, on a negative slack and on a routing DRC violation.
 5 Runs
 ======
 
-The default build was laid out three times in this round, on four cores of a
-shared machine, with the timing repair after the clock tree and after global
-routing in place and only the last repair pass (SKIP_LAST_GASP) left out.
-Each run stayed under 5.7 GB. The lean build has not been laid out.
+Every run below was made on four cores of a shared machine, with the timing
+repair after the clock tree and after global routing in place and only the
+last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 5.7 GB.
+
+5.1 Default build
+-----------------
+
+The default build was laid out four times in this round.
 
 The first run was ``make pnr`` with the platform's macro abstracts. Timing
 repair closed hold, but detailed routing ended with 1,713 violations and one
@@ -137,52 +142,161 @@ does not get, and the hook was fixed.
 The third run was ``make pnr`` from end to end with the committed settings. It
 wrote the GDS (``6_final.gds``) and the report, and then stopped on the setup
 miss below, before the lean build. Its figures, as ``syn/layout_summary.sh``
-prints them, are the same as those of the second run.
+prints them, are the same as those of the second run. Its outputs were not
+kept.
+
+The fourth run was the default step of ``make pnr`` again, on the same RTL and
+settings. It also wrote the GDS and stopped on the setup miss, and it peaked at
+5,348 MB in detailed routing. Its synthesis netlist is smaller than the one that
+the record of the third run gives, and the layout figures differ too, as listed
+below. The third run's netlist was not kept, so the step at which the two runs
+part was not traced. The outputs of the fourth run are the ones that the
+netlist checks of the verification plan (section 7) and section 5.4 use.
+
+============================================ ========================== ==========================
+Figure                                       Third run                  Fourth run
+============================================ ========================== ==========================
+Cells in the synthesis netlist               351,881                    350,032
+Area of the synthesis netlist with macros    81,004 um2                 80,931 um2
+Standard cells after layout                  397,665                    401,000
+Standard cell area                           55,338.0 um2               55,740.2 um2
+Macros                                       42, 31,145.4 um2           42, 31,145.4 um2
+Core area                                    203,627.5 um2              203,408.2 um2
+Utilization                                  42.5 %                     42.7 %
+Setup at WC, core_clk                        -176.0 ps                  -263.0 ps
+TNS at WC, core_clk                          -155,964.8 ps              -240,971.8 ps
+Failing endpoints at WC, core_clk            1,024                      1,024
+Setup at WC, every other clock               met                        met
+Hold at BC                                   met, worst +12.0 ps        met, worst +6.3 ps
+Recovery at WC and BC                        +440.8 ps, +821.8 ps       +432.6 ps, +821.7 ps
+Removal at WC and BC                         +81.4 ps, +34.1 ps         +73.9 ps, +28.7 ps
+Routing DRC violations                       0                          0
+Synthesis run time, four cores               550 s                      562 s
+Layout run time, four cores                  1,368 s                    1,229 s
+============================================ ========================== ==========================
+
+The worst slack of each group of clocks is given below in ps, setup at WC and
+hold at BC. Every failing endpoint is on core_clk.
+
+==================== =========== =========== ============ ============ ========= =========
+Clocks               Setup,      Setup,      TNS,         TNS,         Hold,     Hold,
+                     third       fourth      third        fourth       third     fourth
+==================== =========== =========== ============ ============ ========= =========
+core_clk             -176.0      -263.0      -155,964.8   -240,971.8   +12.0     +6.3
+rx_clk0 to rx_clk3   +1,082.1    +1,160.5    0            0            +31.6     +28.0
+func_clk0 to 31      +607.6      +662.6      0            0            +25.5     +20.1
+tile clocks (64)     +1,280.2    +1,341.3    0            0            +30.3     +33.6
+scan_clk             +1,404.7    +1,379.5    0            0            +2,211.1  +2,182.8
+tck                  +5,587.9    +5,581.5    0            0            +25.8     +22.2
+==================== =========== =========== ============ ============ ========= =========
+
+Both reports count 45,882 asynchronous pins, of which 22,778 have a timed
+path. In the third run half of the pins (22,941) were found tied off. The
+other 163 pins without a timed path were not traced, and the reset ports,
+which stay false paths, are their likely source.
+
+5.2 Lean build
+--------------
+
+The lean build was laid out once, by the lean step of ``make pnr`` run alone,
+because ``make pnr`` stops on the setup miss of the default build before it
+reaches the lean one. The run wrote the GDS and the report, peaked at 5,055 MB
+in detailed routing, and stopped on the setup miss below. Its figures, as
+``syn/layout_summary.sh`` prints them, are listed below.
 
 ============================================ ===================================================
-Figure                                       Default build, third run
+Figure                                       Lean build
 ============================================ ===================================================
-Cells in the synthesis netlist               351,881, area 81,004 um2 with the macros
-Standard cells after layout                  397,665, area 55,338.0 um2
-Macros                                       42, area 31,145.4 um2
-Core area, utilization                       203,627.5 um2, 42.5 %
-Setup at WC                                  missed on core_clk by 176.0 ps, TNS -155,964.8 ps,
-                                             1,024 failing endpoints, every other clock met
-Hold at BC                                   met on every clock, worst +12.0 ps (core_clk)
-Recovery, removal                            +440.8 ps and +81.4 ps at WC, +821.8 ps and
-                                             +34.1 ps at BC
+Cells in the synthesis netlist               321,183, area 74,029 um2 with the macros
+Standard cells after layout                  359,440, area 50,273.0 um2
+Macros                                       32, area 28,336.4 um2
+Core area, utilization                       186,018.0 um2, 42.3 %
+Setup at WC                                  missed on core_clk by 222.4 ps, TNS -104,609.5 ps,
+                                             512 failing endpoints, every other clock met
+Hold at BC                                   met on every clock, worst +16.1 ps (core_clk)
+Recovery, removal                            +1,131.1 ps and +73.0 ps at WC, +1,880.3 ps and
+                                             +31.7 ps at BC
 Routing DRC violations                       0
-Run time                                     550 s of synthesis and 1,368 s of layout, on four
+Run time                                     286 s of synthesis and 987 s of layout, on four
                                              cores
 ============================================ ===================================================
 
-The worst slack of each group
-of clocks is given below in ps, setup at WC and hold at BC.
+The worst slack of each group of clocks is given below in ps, setup at WC and
+hold at BC. The lean build has no capture controllers, so it has no tile
+clocks, and the functional clocks reach no register and have no timed path.
 
 ==================== =========== ============ ========= =========
 Clocks               Setup       TNS          Failing   Hold
 ==================== =========== ============ ========= =========
-core_clk             -176.0      -155,964.8   1,024     +12.0
-rx_clk0 to rx_clk3   +1,082.1    0            0         +31.6
-func_clk0 to 31      +607.6      0            0         +25.5
-tile clocks (64)     +1,280.2    0            0         +30.3
-scan_clk             +1,404.7    0            0         +2,211.1
-tck                  +5,587.9    0            0         +25.8
+core_clk             -222.4      -104,609.5   512       +16.1
+rx_clk0 to rx_clk3   +1,153.9    0            0         +28.2
+scan_clk             +1,501.7    0            0         +2,160.7
+tck                  +5,625.0    0            0         +25.7
 ==================== =========== ============ ========= =========
 
-The setup miss is left to the RTL. The repair after global routing ended at
--201.4 ps on the same 1,024 endpoints, the compare data registers of the scan
-collector (``one_data_q``) and the write data registers of its sample FIFO
-(``hold_data``), and the repair could not shorten these paths further. A
-separate timing of the routed netlist in OpenSTA, with the same WC libraries,
-the final constraints and the extracted SPEF, found the compare data registers
-as the worst endpoints of core_clk too, but at +55.7 ps, so it shows no miss.
-The 232 ps between the two timings have not been traced, and the figure of
-the flow's own report is the one recorded. The
-report counts 45,882 asynchronous pins, of which 22,778 have a timed path.
-Half of the pins (22,941) are tied off. The other 163 pins without a timed
-path were not traced, and the reset ports, which stay false paths, are their
-likely source.
+The report counts 36,126 asynchronous pins, of which 18,028 have a timed path.
+The pins without a timed path were not broken down.
 
-The following were not run: the lean build, the last repair pass, and any
-check of the GDS outside the router (DRC by KLayout, LVS).
+5.3 Setup miss
+--------------
+
+The setup miss is left open. In both builds every failing path starts at a
+``chan_scan_out`` input and ends at a register of the scan collector. The
+default build fails at its 512 compare data registers (``one_data_q``) and the
+512 write data registers of its sample FIFO (``hold_data``), and the lean
+build, which has no compare, at the 512 write data registers alone. The
+worst path passes only the input buffer in the lean build, and the input
+buffer and two gates in the default build, so the repair has little to
+shorten. The repair after global routing ended at -334.4 ps in the fourth
+default run and at -237.8 ps in the lean run, on the same endpoints.
+
+The arrival of such a path is the latency of scan_clk at the ``chan_clk``
+ports, which is the delay of the clock tree and the channel clock gates from
+``core_clk``, plus the input delay of 2,048 ps (40 % of the scan period). It is
+captured at the next edge of core_clk, 2,560 ps after the rising scan edge.
+
+5.4 Timing outside the flow
+---------------------------
+
+The routed netlist of each build was timed again in OpenSTA 3.1.0 (``sta``).
+The script read the WC Liberty files of the flow without corners (the SS
+libraries of the standard cells and the three macro models), the routed
+netlist ``6_final.v``, the final constraints ``6_final.sdc`` (the same file,
+byte for byte, as the ``6_1_fill.sdc`` that the final report reads) and the
+SPEF that the final step extracted (``6_final.spef``), and then reported the
+worst paths, WNS and TNS of core_clk and the arrival at each ``chan_clk``
+port. It gave -97.1 ps (TNS -71,142.5 ps) in the fourth default run and
+-50.5 ps (TNS -16,555.1 ps) in the lean run, on the same 1,024 and 512
+endpoints, where the flow's report gives -263.0 ps and -222.4 ps. The
+router's own timer, loaded by hand with both corners, the final database, the
+same constraints and the same SPEF, gave the figures of the flow's report to
+the hundredth of a picosecond. The libraries, the parasitics and the
+constraints are therefore not the cause.
+
+The cause is the launch of the ``chan_scan_out`` inputs. Their input delay
+refers to scan_clk, which the constraints declare as one generated clock on
+all 512 ``chan_clk`` ports, and with propagated clocks an input delay starts
+from the latency of its clock. That latency differs from port to port, from
+767.8 to 1,063.0 ps in the default build and from 776.2 to 1,116.7 ps in the
+lean build (latest rising edge at WC). The router's timer takes the latest
+port, ``chan_clk[491]`` and ``chan_clk[244]``. OpenSTA takes the latency at
+``chan_clk[511]``, 901.2 ps and 944.9 ps, for every input, and the two TNS
+figures differ by that amount on each failing endpoint. This accounts for
+161.8 ps of the difference in the default build and 171.8 ps in the lean
+build. The other 4.1 ps of the default build is the clock reconvergence
+pessimism that OpenSTA removes on the branch that ``chan_clk[511]`` shares
+with the capturing register, and the flow's report removes none on its path.
+The rest, under 0.2 ps, comes from the delay calculation. Neither timer uses
+the latency of the input's own channel port, since one clock stands for all
+channels.
+
+The flow's report is not wrong, since it gives the bound over every channel
+port, and its figure is the one recorded. The separate timing of the third
+run (+55.7 ps against -176.0 ps) could not be repeated, because that run's
+outputs were not kept.
+
+5.5 Not run
+-----------
+
+The last repair pass and any check of the GDS outside the router (DRC by
+KLayout, LVS) were not run.

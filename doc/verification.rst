@@ -1053,18 +1053,40 @@ The routed netlist is proved against the netlist that the layout started from.
 ``make eqcheck`` does so only where that netlist is byte for byte the flat
 netlist written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
 netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
-layout. The one routed netlist written so far (default build, RTL before the
-shorter response IDLE spacing) comes from a layout run whose constraints give
-the scan outputs and ``tdo`` new port budgets, so its input netlist differs
-from the flat netlist here and ``make eqcheck`` reports no answer for the pair.
-The proof of the routed netlist against that input netlist was run by hand with
-the same command (``EQUIV_CMD``), and it was proved in 34 s with four threads
-and a 3 GB budget. Every one of its 237,438 compare points (1,354 outputs,
-229,016 register inputs and 7,068 others) was found in both netlists and
-compared. As a check, one AND gate of the routed netlist was changed to an OR
-gate, and that proof ended without a pass after 260 s, on a register that
-differed under a pairing the checker had guessed. The input netlist of that
-layout is not proved against the RTL, and no lean netlist has been laid out.
+layout. The first routed netlist (default build, RTL before the shorter
+response IDLE spacing) came from a layout run whose constraints gave the scan
+outputs and ``tdo`` new port budgets. Its proof against its own input netlist
+was run by hand with the same command (``EQUIV_CMD``), and it was proved in
+34 s with four threads and a 3 GB budget. As a check, one AND gate of that
+routed netlist was changed to an OR gate, and that proof ended without a pass
+after 260 s, on a register that differed under a pairing the checker had
+guessed.
+
+The routed netlists of the latest layout run of each build (final RTL, see
+section 5 of ``doc/layout.rst``) were then proved against the netlists that
+those runs started from, by the routed step of ``make eqcheck`` alone
+(``EQUIV_CMD`` on the two netlists, four threads, a 3 GB budget). The flat
+netlists of ``make eqcheck`` were not written for this, so the comparison of
+the input with them was not made. The results are listed below.
+
+======= ===================================== ===================================== ============
+Build   Compare points, input netlist         Compare points, routed netlist        Result
+======= ===================================== ===================================== ============
+default 237,438 (1,354 outputs, 229,016       the same                              proved, 28 s
+        register inputs, 7,068 others)
+lean    212,679 (1,354 outputs, 205,717       212,645 (205,683 register inputs)     proved, 25 s
+        register inputs, 5,608 others)
+======= ===================================== ===================================== ============
+
+Each proof peaked under 1 GB. The routed lean netlist holds 17 flops fewer
+(84,009 against 84,026), because the floorplan step of the layout removes the
+60 instances that drive no load, 17 of them flops of the scan distributor
+(``ctx_q[*][24]``, ``ext_head_q`` and ``stage_q[16]``). As a check, one AND
+gate of the routed lean netlist was changed to an OR gate, and that proof
+ended without a pass after 205 s, on a register
+(``u_scan_dist.u_expand.data_q[1024]``) that differed under a pairing the
+checker had guessed. The input netlists are proved against the RTL only unit
+by unit, as above.
 
 7.2 Gate-level tests
 --------------------
@@ -1132,15 +1154,29 @@ one_lane_e2e seed 1      lean       pass, 16,734 control flops known    47 s, 68
 random_traffic seed 5    lean       pass, 16,734 control flops known    427 s, 450 s
                          synthesis, at each of 110 checks
                          final RTL
+one_lane_e2e seed 1      default    pass, 21,345 control flops known    44 s, 89 s
+                         routed,    at each of 12 checks
+                         final RTL
+raw_clear seed 2         default    pass, 21,345 control flops known    164 s, 219 s
+                         routed,    at each of 32 checks
+                         final RTL
+one_lane_e2e seed 1      lean       pass, 16,734 control flops known    40 s, 64 s
+                         routed,    at each of 12 checks
+                         final RTL
+random_traffic seed 5    lean       pass, 16,734 control flops known    519 s, 522 s
+                         routed,    at each of 110 checks
+                         final RTL
 ======================== ========== =================================== =============
 
-The routed netlist of the default build described in section 7.1 was run with
-the same tests by ``dv/bin/run_gls``, as ``make gls`` runs it. Both passed, with
-the 21,345 control flops known at each of 12 and 32 checks (one_lane_e2e in
-46 s, raw_clear in 144 s of wall time). The routed netlist runs without its
-delays, as the synthesized one does. No lean netlist has been laid out, so
-``make gls GLS_BUILD=lean`` fails on the missing routed input (``no netlist``)
-after its runs on the synthesized netlist.
+The first routed netlist of the default build described in section 7.1 was
+run with the same tests by ``dv/bin/run_gls``, as ``make gls`` runs it. Both
+passed, with the 21,345 control flops known at each of 12 and 32 checks
+(one_lane_e2e in 46 s, raw_clear in 144 s of wall time). The routed netlists
+of the latest layout runs, marked "routed, final RTL" in the table, were run
+by the routed step of ``make gls`` and ``make gls GLS_BUILD=lean`` alone, with
+the same settings. The routed default netlist holds 90,751 flops, as the
+synthesized one, and the routed lean netlist 84,009. A routed netlist runs
+without its delays, as the synthesized one does.
 
 Before the last two entries of ``dv/gls/data_registers`` were added, raw_clear
 left four flops of the scan extractor (``u_scan_dist.u_extract``) unknown at 9
@@ -1529,7 +1565,6 @@ proof of the flat netlist           no answer within 1,800 s (section 7.1), so t
                                     apart
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
                                     machine, so the netlist runs as one device
-lean routed netlist                 the lean build has not been laid out
 =================================== ==================================================================
 
 forward_latency, target_rule_broken and the ring variants are left out of the

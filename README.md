@@ -116,9 +116,10 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | the layout estimate misses the scan clock by 56 ps and meets the others, 320,007 cells, 83,741 registers, 73,834 um2 | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -258 ps, scan_clk +1,409 ps, rx_clk -152 to +493 ps, func_clk +324 to +595 ps, tck +5,832 ps | `make synth` (default build alone) |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -176.0 ps (TNS -155,965 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +12.0 ps; 397,665 cells, 55,338 um2 of cells and 31,145 um2 of 42 macros, 42.5% of the core; 550 s of synthesis and 1,368 s of layout on 4 cores | `make pnr` (default build; stops there on the setup miss) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed default netlist of a layout run with changed port budgets proved equal to that run's input netlist in 34 s (run by hand, as the input differs from the flat netlist) | `make eqcheck` |
-| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both default tests also pass on the routed default netlist | `make gls`, `make gls GLS_BUILD=lean` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -263.0 ps (TNS -240,972 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +6.3 ps; 401,000 cells, 55,740 um2 of cells and 31,145 um2 of 42 macros, 42.7% of the core; 562 s of synthesis and 1,229 s of layout on 4 cores (fourth run; the third run on the same RTL and settings gave -176.0 ps, TNS -155,965 ps and hold +12.0 ps) | `make pnr` (default build; stops there on the setup miss) |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -222.4 ps (TNS -104,610 ps, 512 endpoints), every other clock met; hold met on every clock, worst +16.1 ps; 359,440 cells, 50,273 um2 of cells and 28,336 um2 of 32 macros, 42.3% of the core; 286 s of synthesis and 987 s of layout on 4 cores | `make pnr` (its lean step, run alone) |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed netlists of both builds proved equal to the netlists their layouts started from, default in 28 s and lean in 25 s (the routed step of `make eqcheck` run alone) | `make eqcheck` |
+| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met), lean build 84.2% and 88.2% (missed), over 78 default and 14 lean passing runs; 7 runs not counted, 5 failing under Verilator and scan seed 1 and scan_dist seed 3 over the 1,800 s limit (see the verification plan, section 8.3) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
@@ -142,8 +143,8 @@ testbench.
 
 Only the transmit unit changed in the final RTL, and it was proved again, so
 the unit proofs hold for it. The gate-level runs on the synthesized netlists
-were repeated on the final RTL with the same results. The routed netlist is of the
-RTL before the IDLE spacing of own responses was shortened to 504 blocks. Each
+were repeated on the final RTL with the same results. The routed netlists are
+of the final RTL. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
@@ -151,20 +152,18 @@ figure comes from one run on a shared machine (see section 7 of the
 
 The features and checks below are not built or not run.
 
-* A layout that meets timing. The default build reaches GDS with no routing
-  DRC violation and hold met at the BC corner, but setup at the WC corner is
+* A layout that meets timing. Both builds reach GDS with no routing DRC
+  violation and hold met at the BC corner, but setup at the WC corner is
   missed on core_clk (see Known issues). `make pnr` stops on that miss after
-  the default build, so the lean build was not laid out.
+  the default build, so its lean step was run alone.
 * A proof of the flat netlist. `make eqcheck` proves every unit of both
   builds, synthesized one by one, but the flat netlist of the whole block gave
-  no answer in two earlier runs and was not run again. The routed default
-  netlist is proved equal to the netlist its layout started from, but that
-  netlist was synthesized with changed port budgets and is not proved against
-  the RTL.
-* Gate-level runs of the ring and of a routed lean netlist. `make gls` passes
-  on the synthesized netlists of both builds and on the routed default netlist,
-  but the netlist runs as one device without the ring, and the lean build has
-  not been laid out.
+  no answer in two earlier runs and was not run again. The routed netlist of
+  each build is proved equal to the netlist its layout started from, but that
+  netlist is proved against the RTL only unit by unit, as synthesized apart.
+* Gate-level runs of the ring. `make gls` passes on the synthesized and the
+  routed netlists of both builds, but the netlist runs as one device without
+  the ring.
 * Unbounded proofs of order. The forwarder's count and no-drop, the deskew lane
   FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
   their order properties and the two checks that a failed record fires no Update
@@ -199,10 +198,21 @@ counted apart (see `dv/known_failures`).
   time its asynchronous path to `tdo_en`, and its release is therefore not
   timed against TCK in the layout either.
 * The layout of the default build misses setup on core_clk at the WC corner by
-  176.0 ps at 1,024 endpoints after timing repair, the compare data registers
-  and the sample FIFO write data registers of the scan collector. It routes
-  clean only with a copy of the fakeregfile_128x64 abstract whose M4 supply
-  rails are set back from the pins (see `doc/layout.rst`).
+  263.0 ps (TNS -240,972 ps) at 1,024 endpoints after timing repair, the
+  compare data registers and the sample FIFO write data registers of the scan
+  collector, in its latest run. The run before it, on the same RTL and
+  settings, missed by 176.0 ps. It routes clean only with a copy of the
+  fakeregfile_128x64 abstract whose M4 supply rails are set back from the pins
+  (see `doc/layout.rst`).
+* The layout of the lean build misses setup on core_clk at the WC corner by
+  222.4 ps (TNS -104,610 ps) at 512 endpoints after timing repair, the sample
+  FIFO write data registers of the scan collector. Hold is met.
+* In both builds every failing path starts at a `chan_scan_out` input, whose
+  delay refers to scan_clk, one generated clock on all 512 `chan_clk` ports.
+  The flow's report starts these paths from the latest clock latency of those
+  ports. OpenSTA, given the same netlist, constraints, libraries and SPEF,
+  takes the latency of `chan_clk[511]` and reports -97.1 ps (default) and
+  -50.5 ps (lean) instead (see `doc/layout.rst`, section 5.4).
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data. Those of the RX buffer, the executor and the scan extractor are
   compared with the RTL in section 7.2 of the verification plan.
