@@ -288,7 +288,12 @@ pessimism that OpenSTA removes on the branch that ``chan_clk[511]`` shares
 with the capturing register, and the flow's report removes none on its path.
 The rest, under 0.2 ps, comes from the delay calculation. Neither timer uses
 the latency of the input's own channel port, since one clock stands for all
-channels.
+channels. As an estimate of that case, the slack of each failing endpoint in
+the flow's report was raised by the latest port latency less the latency of
+the ``chan_clk`` port of the same index. The worst slack then stays at
+-247.1 ps (default, 991 endpoints below zero) and -201.3 ps (lean, 403), so
+the miss does not come from the single clock alone. No timing with a clock
+per channel was run.
 
 The flow's report is not wrong, since it gives the bound over every channel
 port, and its figure is the one recorded. The separate timing of the third
