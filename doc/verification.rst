@@ -655,7 +655,7 @@ self-tests run with ``make test-tb_selftest`` and ``make test-tb_ring_selftest``
 
 ``make regress`` runs the lines of ``dv/top/regress_seeds`` on the default build,
 a longer sweep of random_traffic seeds and settings outside CI, with the same
-runner, so ``JOBS`` sets the number of parallel runs. ``make test`` holds ten
+runner, so ``JOBS`` sets the number of parallel runs. ``make test`` holds nine
 random_traffic lines on the default build and two on the lean build, spread over
 x1, x2 and x4, one device and the ring, skew, ATE lane offsets, bit errors and
 two random start states. Each stops issuing commands after 60 us of simulated

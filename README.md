@@ -103,13 +103,13 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Scan-clock duty with C, S and U in every SCAN, same stream | reported against 97% | 84.95% default build (capture controller trains, tile clocks of 300 to 600 MHz), 93.12% lean build (one-pulse capture) | `make test` (top: scan_duty) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, capture controllers | reported against 97% | 89.04% on each of three seeds | `make test` (unit: scan_dist) |
 | Scan-clock duty with C, S and U in every 64-shift SCAN, 512 channels, four lanes, capture trains checked on every tile | reported against 97% | 86.49% | `make test` (top: scan_duty_csu) |
-| Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall) |
+| Scan clock at 256 channels, 40 SCANs, ATE obeying XOFF and XON at 1.2 us | never stalls | no stall, no gap over 1 scan cycle, both builds | `make test` (top: scan_no_stall), `make regress` (lean build) |
 | RX buffer peak, three-device ring, x4, 64 blocks of skew per hop, each device targeted | no overflow | 356 words from the XOFF level (523 by the balance of words in and out), OVERFLOWS 0 | `make test` (top: xoff_level_ring seed 2) |
 | RX buffer peak, x1, single device and ring | no overflow | 315 (single) and 359 (ring) words from the XOFF level, OVERFLOWS 0 | `make test` (top: xoff_level_single), `make regress` (top: xoff_level_ring seed 1) |
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 1,016 blocks | `make test` (top: forward_latency) |
 | The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make regress` (top: idle_gap_ring) |
 | Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make regress` (top: idle_rate seed 1) |
-| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make test` (top: idle_rate seed 2) |
+| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 53 ps and names core_clk and rx_clk2, 351,881 cells, 90,751 registers, 81,004 um2 | `make synth` (default build alone) |
@@ -311,11 +311,14 @@ same measured values and check counts. Each ring and four-lane run holds about
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
 `dv/unit/*/seeds_long`. They are random_traffic seeds 2 (three-device ring, 80
-commands), 4 (random start state) and 8, raw_count seed 8 (x4 ring, COUNT
-1,000), idle_rate seed 1, xoff_level_ring seed 1 (x1 ring), idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
+commands), 4 (random start state), 8 and 9 (x2 ring), raw_count seed 8 (x4
+ring, COUNT 1,000), idle_rate seeds 1 and 2, xoff_level_ring seed 1 (x1 ring),
+target_two_packets_one_word seed 2 (x4 ring), scan_no_stall on the lean build,
+idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
 one_lane_e2e in x2 without skew, and seeds 2 and 3 of the scan unit testbench.
-idle_gap_ring and layout_sweep run only there, and every other test keeps a
-seed in `make test`. The last run of the long seeds (`make regress-long`), on
+idle_rate, idle_gap_ring and layout_sweep run only there, and every other test
+keeps a seed in `make test`. The tx unit testbench in `make test` checks the
+IDLE spacing of the device's own responses, which idle_rate relies on. The last run of the long seeds (`make regress-long`), on
 the final RTL with `JOBS=5`, passed all 11 in 209 s (16.3 processor minutes).
 The 24 random_traffic runs of `dv/top/regress_seeds` last passed in 1,022 s
 (109 processor minutes) on the RTL before this round, at the earlier ATE IDLE
