@@ -192,9 +192,13 @@ gls: $(DPI_LIB).so
 # Line and branch coverage under Verilator (outside CI)
 # -----------------------------------------------------------------------------
 # Top-level runs as NAME/SEED of a line of the test list or its long list.
-# Each runs about six times as long as in the simulator, so the lists keep a
-# representative set: x1, x2 and x4 links, the ring, capture, compare, RAW,
-# the TAP and the functional bins that only some runs reach.
+# Each runs about six times as long as in the simulator, so the default list
+# keeps a representative set: x1, x2 and x4 links, the ring, capture, compare,
+# RAW, the TAP and the functional bins that only some runs reach. The lean
+# list takes every lean line but random_traffic seeds 1, 6, 7 and 8, whose
+# command randomization Verilator's constraint solver fails in the lean build
+# as it does for seed 5. COV_UNITS_LONG adds the seeds_long seeds of the lean
+# unit testbenches as UNIT/SEED.
 COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
 COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/1 \
                raw_count/7 raw_trst/2 bond_lock_loss/1 xoff_mid_packet/2 \
@@ -202,14 +206,28 @@ COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/
                capture_stopped_clock/1 hold_deselected/1 bcast_compare/1 raw_trst/1 \
                tap_idcode/1 interleave_regs/1 bridge_reset_tms/1 status_counters/1 \
                framing_errors/1 layout_sweep/1
-COV_TOP_LEAN ?= one_lane_e2e/1 one_lane_e2e/4 lean_capture/1 random_traffic/5 bridge_reset_tms/1 \
-               status_timeout/1 tap_idcode/1 bond_lane_reset/1 status_counters/1 \
-               framing_errors/1
+COV_TOP_LEAN ?= one_lane_e2e/1 interleave_examples/1 crc_last_frame/1 \
+               target_two_packets_one_word/1 xoff_mid_packet/1 reset_core/1 \
+               reset_lane/1 xoff_level_single/1 xoff_level_ring/1 back_to_back/1 \
+               capture_timeout/1 reset_tck/1 tap_idcode/1 tap_walk/1 reg_pin/1 \
+               interleave_regs/1 reg_scan_in_flight/1 tap_trst/1 tap_after_reset/1 \
+               status_counters/1 status_timeout/1 status_overflow/1 \
+               bridge_reset_tms/1 reg_bridge/1 write_tck_stopped/1 scan_duty/1 \
+               scan_no_stall/1 one_lane_e2e/4 random_traffic/5 bond_lane_reset/1 \
+               lean_capture/1 trst_pin_bonded/1 trst_packet_bonded/1 \
+               status_align_saturation/1 status_overflow_saturation/1 \
+               deselect_no_xoff/1 deselect_flow/1 forward_overlength/1 \
+               framing_errors/1 hold_deselected/1 reg_same_cycle/1 layout_sweep/1 \
+               bond_idle_damage/1 bond_lane_repeat/1 bond_skew_past/1 \
+               bond_lock_loss/1 scan_duty_csu/1
+COV_UNITS_LONG ?= $(foreach unit,$(filter %_lean,$(COV_UNITS)),\
+                  $(addprefix $(unit)/,$(shell cat dv/unit/$(unit)/seeds_long 2>/dev/null)))
+COV_BUILDS  ?= default lean
 JOBS        ?= 3
 COV_REUSE   ?= 0
 coverage: $(DPI_LIB).so
-	@COV_JOBS=$(JOBS) COV_REUSE=$(COV_REUSE) dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS)" \
-	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)"
+	@COV_JOBS=$(JOBS) COV_REUSE=$(COV_REUSE) dv/bin/run_coverage $(BUILD)/coverage --units "$(COV_UNITS) $(COV_UNITS_LONG)" \
+	    --top "$(COV_TOP)" --top-lean "$(COV_TOP_LEAN)" --builds "$(COV_BUILDS)"
 
 # Functional coverage bins of the top-level runs of make test or make top-NAME
 cover-bins:
