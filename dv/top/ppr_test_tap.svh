@@ -213,6 +213,183 @@ class ppr_test_tap_base extends ppr_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Every arc of the pin TAP state diagram, and shifts through Pause
+// -----------------------------------------------------------------------------
+// The walk keeps TDI high, so every instruction it loads is IDCODE or BYPASS
+// and no Update-DR of the walk writes a register.
+class ppr_test_tap_walk extends ppr_test_tap_base;
+  localparam bit [3:0] WRITABLE_PAUSED[3] = '{IR_SCAN, IR_GROUP, IR_CAPTURE};
+
+  ppr_tb_jtag                jtag;
+  bit                        taken    [16][2];
+  bit                        walking;
+  logic        [IR_BITS-1:0] ir_shift;
+  logic        [IR_BITS-1:0] ir;
+  bit          [       31:0] dr_shift;
+  int unsigned               dr_bits;
+  int unsigned               shifts;
+  bit                        tdo;
+
+  function new(string name);
+    super.new(name);
+    min_checks = 80;
+  endfunction
+
+  // Instructions other than the registers select BYPASS
+  function bit modeled(logic [IR_BITS-1:0] code);
+    return !(code inside {[IR_LINK : IR_COMPARE]});
+  endfunction
+
+  // One TCK cycle against the IEEE 1149.1 model of IR, IDCODE and BYPASS
+  task step(bit tms, bit tdi = 1'b1);
+    jtag_state_e state = jtag.state;
+    jtag.clock(tms, tdi, tdo);
+    taken[int'(state)][tms] = 1'b1;
+    case (state)
+      JTAG_RESET:      ir = IR_IDCODE;
+      JTAG_CAPTURE_IR: ir_shift = 4'b0001;
+      JTAG_SHIFT_IR: begin
+        ppr_log::check(tdo === ir_shift[0], $sformatf(
+                       "Shift-IR gave TDO %b, expected %b", tdo, ir_shift[0]));
+        ir_shift = {tdi, ir_shift[IR_BITS-1:1]};
+        shifts++;
+      end
+      JTAG_UPDATE_IR:  ir = ir_shift;
+      JTAG_CAPTURE_DR: begin
+        dr_bits  = ir == IR_IDCODE ? 32 : 1;
+        dr_shift = ir == IR_IDCODE ? CFG_BUILD.idcode : '0;
+      end
+      JTAG_SHIFT_DR: begin
+        if (modeled(ir))
+          ppr_log::check(tdo === dr_shift[0], $sformatf(
+                         "Shift-DR with IR %h gave TDO %b, expected %b", ir, tdo, dr_shift[0]));
+        dr_shift            = dr_shift >> 1;
+        dr_shift[dr_bits-1] = tdi;
+        shifts++;
+      end
+      default:         ;
+    endcase
+    if (walking && jtag.state == JTAG_UPDATE_IR && !modeled(ir_shift))
+      ppr_log::error($sformatf("the walk would load instruction %h", ir_shift));
+  endtask
+
+  // Shortest TMS sequence from the current state to one with an arc not taken
+  function bit route(output bit path[$]);
+    bit          seen [16];
+    jtag_state_e queue[ $];
+    bit          trail[16] [$];
+    queue.push_back(jtag.state);
+    seen[int'(jtag.state)] = 1'b1;
+    while (queue.size() > 0) begin
+      jtag_state_e here = queue.pop_front();
+      if (!taken[int'(here)][0] || !taken[int'(here)][1]) begin
+        path = trail[int'(here)];
+        return 1'b1;
+      end
+      for (int tms = 0; tms < 2; tms++) begin
+        jtag_state_e there = jtag_next(here, tms);
+        if (seen[int'(there)]) continue;
+        seen[int'(there)]  = 1'b1;
+        trail[int'(there)] = trail[int'(here)];
+        trail[int'(there)].push_back(tms);
+        queue.push_back(there);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A scan from Run-Test/Idle that rests in Pause after bit pause_at and goes
+  // back through Exit2 to Shift. It ends through Exit1 to Update, or with
+  // exit2_update set through a second Pause and Exit2 to Update.
+  task paused_scan(bit dr, int unsigned width, jtag_data_t value, int unsigned pause_at,
+                   bit exit2_update, output jtag_data_t captured);
+    captured = '0;
+    step(1'b1);
+    if (!dr) step(1'b1);
+    step(1'b0);
+    step(1'b0);
+    for (int i = 0; i < width; i++) begin
+      bit last = i == width - 1;
+      step(last || i == pause_at, value[i]);
+      captured[i] = tdo;
+      if (i == pause_at && !last) begin
+        repeat (3) step(1'b0);
+        step(1'b1);
+        step(1'b0);
+      end
+    end
+    if (exit2_update) begin
+      step(1'b0);
+      step(1'b0);
+      step(1'b1);
+    end
+    step(1'b1);
+    step(1'b0);
+  endtask
+
+  virtual task body();
+    bit          path     [$];
+    int unsigned arcs;
+    jtag_data_t  captured;
+    jtag_data_t  value;
+    jtag = env.jtag[0];
+
+    // Arc walk from Test-Logic-Reset
+    jtag.trst();
+    ir      = IR_IDCODE;
+    walking = 1'b1;
+    while (route(
+        path
+    )) begin
+      foreach (path[i]) step(path[i]);
+      step(taken[int'(jtag.state)][0]);
+    end
+    walking = 1'b0;
+    foreach (taken[s, t]) arcs += taken[s][t];
+    ppr_log::check(arcs == 32, $sformatf("the walk took %0d of the 32 arcs", arcs));
+    ppr_log::check(shifts > 0, "the walk shifted no bit");
+    repeat (5) step(1'b1);
+    step(1'b0);
+
+    // IDCODE through Pause-DR, then BYPASS through Pause-IR and Pause-DR
+    paused_scan(1'b1, 40, '1, 13, 1'b0, captured);
+    ppr_log::check(captured[31:0] == CFG_BUILD.idcode && captured[39:32] == 8'hFF, $sformatf(
+                   "IDCODE shifted through Pause-DR as %h", captured[39:0]));
+    paused_scan(1'b0, IR_BITS, jtag_data_t'(IR_BYPASS), 1, 1'b1, captured);
+    ppr_log::check(captured[IR_BITS-1:0] == 4'b0001, $sformatf(
+                   "Capture-IR through Pause-IR loaded %b", captured[IR_BITS-1:0]));
+    paused_scan(1'b1, 9, jtag_data_t'(9'h0AA), 4, 1'b0, captured);
+    ppr_log::check(captured[8:0] == 9'h154, $sformatf(
+                   "BYPASS shifted 0AA through Pause-DR as %h", captured[8:0]));
+
+    // Registers written through Pause-DR and Exit2-DR to Update-DR
+    foreach (WRITABLE_PAUSED[i]) begin
+      bit [3:0] code = WRITABLE_PAUSED[i];
+      paused_scan(1'b0, IR_BITS, jtag_data_t'(code), 2, 1'b0, captured);
+      ppr_log::check(captured[IR_BITS-1:0] == 4'b0001, $sformatf(
+                     "Capture-IR before register %h loaded %b", code, captured[IR_BITS-1:0]));
+      jtag.ir = code;
+      value   = random_value(code);
+      paused_scan(1'b1, model(0).reg_width(code), value, 7, 1'b1, captured);
+      ppr_log::check(((captured ^ model(0).reg_value(code)) & model(0).reg_care(code)) == '0,
+                     $sformatf(
+                     "register %h captured %h through Pause-DR, expected %h",
+                     code,
+                     captured[31:0],
+                     model(
+                         0
+                     ).reg_value(
+                         code
+                     )
+                     ));
+      model(0).pin_write(code, value);
+      pin_check(0, code, "after a write through Pause-DR");
+    end
+    ppr_log::check(jtag.tdo_en_errors == 0, "tdo_en wrong during the walk");
+  endtask
+endclass
+
+// -----------------------------------------------------------------------------
 // IDCODE on the first edges after trst_n, then every instruction
 // -----------------------------------------------------------------------------
 class ppr_test_tap_idcode extends ppr_test_tap_base;

@@ -67,6 +67,7 @@ package ppr_top_tests_pkg;
       ppr_test_tap_trst              tap_trst;
       ppr_test_tap_after_reset       tap_after_reset;
       ppr_test_tap_idcode            tap_idcode;
+      ppr_test_tap_walk              tap_walk;
       ppr_test_reg_pin               reg_pin;
       ppr_test_reg_same_cycle        reg_same_cycle;
       ppr_test_reg_scan_in_flight    reg_scan_in_flight;
@@ -209,6 +210,10 @@ package ppr_top_tests_pkg;
         "tap_idcode": begin
           tap_idcode = new(name);
           return tap_idcode;
+        end
+        "tap_walk": begin
+          tap_walk = new(name);
+          return tap_walk;
         end
         "reg_pin": begin
           reg_pin = new(name);
