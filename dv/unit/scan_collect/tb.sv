@@ -887,8 +887,9 @@ module tb;
     reset_in_setup();
 
     for (int i = 0; i < SEEN_COUNT; i++) begin
-      if (seen_e'(i) != SEEN_BCAST || CFG.has_compare) begin
-        tb_stats::check(seen[i] != 0, $sformatf("no SCAN of kind %s", seen_e'(i)));
+      seen_e kind = seen_e'(i);
+      if (kind != SEEN_BCAST || CFG.has_compare) begin
+        tb_stats::check(seen[i] != 0, $sformatf("no SCAN of kind %s", kind.name()));
       end
     end
     $display("sample FIFO peak %0d", fifo_peak);
