@@ -1195,9 +1195,15 @@ testbench (``COV_UNITS``, every unit testbench but the self-tests) and the
 top-level runs named in ``COV_TOP`` and ``COV_TOP_LEAN`` (as name and seed of a
 line of the test list or its long list), merges the data of the passing runs and
 prints the lines and branches hit for each unit folder of ``rtl/`` and for each
-build. A point of the RTL counts once over its instances and runs, so a line
-reached by a unit testbench and by the top level is one line. A run that fails,
-times out or writes no data is listed as not counted and fails the target. The
+build. A point of the RTL counts once over its instances, parameter sets and
+runs, so a line reached by a unit testbench and by the top level is one line.
+Verilator names the module of each parameter set apart (``ppr_cmd__Cz3``), so
+the target drops that suffix as well as the hierarchy. A build counts only the
+points that its top-level model holds, and a unit testbench adds hits to those
+points but no point of its own. A unit testbench counts in the build that its
+file list defines, and the lean unit testbenches (``dv/unit/*_lean``) are the
+unit testbenches of that name built with ``PPR_LEAN``. A run that fails, times
+out or writes no data is listed as not counted and fails the target. The
 target stays out of CI.
 
 The settings of the target are given below.
@@ -1212,6 +1218,11 @@ Setting             Default Effect
 ``COV_TIMEOUT``     1800    seconds before a run is stopped and counted as failed
 ``COV_REUSE``       0       1 keeps the data of a run that passed since its model was
                             built, so that a stopped run of the target can go on
+``COV_BUILDS``      both    ``default``, ``lean`` or both, the builds whose testbenches
+                            are built and run
+``COV_UNITS_LONG``  lean    unit seeds as UNIT/SEED beyond the ``seeds`` files, by
+                            default the ``seeds_long`` seeds of the lean unit
+                            testbenches
 =================== ======= ==========================================================
 
 With line coverage the RTL of the top level becomes about 170 MB of C++,
@@ -1236,10 +1247,12 @@ verilation to link. An earlier attempt at -O1 was stopped after 7 minutes of
 compile, in which only the Verilator runtime files had been built, and -O1 was
 not measured further. A top-level run costs about six times its processor time in the
 simulator: one_lane_e2e seed 1 took 137 s in the coverage model against 21 s,
-compile included, in the simulator. ``COV_TOP`` and ``COV_TOP_LEAN`` therefore
-hold a representative set of the test list (x1, x2 and x4 links, the ring,
-capture, compare, RAW, the TAP, the lean build and the runs that reach bins no
-other run reaches) rather than the whole list.
+compile included, in the simulator. ``COV_TOP`` therefore holds a
+representative set of the test list (x1, x2 and x4 links, the ring, capture,
+compare, RAW, the TAP and the runs that reach bins no other run reaches) rather
+than the whole list. ``COV_TOP_LEAN`` holds every lean line but random_traffic
+seeds 1, 6, 7 and 8, because the lean list is shorter and its runs cost 2 to 18
+times their processor time in the simulator.
 
 8.2 Functional coverage
 -----------------------
@@ -1315,11 +1328,11 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-The figures below come from one run of ``make coverage`` on this revision that
-was stopped before it ended, on a machine with a load average of 13 to 25 from other work. The first pass of
+The default figures below come from one run of ``make coverage`` of both builds
+on the same RTL that was stopped before it ended, on a machine with a load average of 13 to 25 from other work. The first pass of
 the run held a longer list of top-level runs. Once its pace showed that the
 list would not finish in the time at hand, it was stopped, the lists were cut to
-the ``COV_TOP`` and ``COV_TOP_LEAN`` now in the Makefile, and the target was
+the ``COV_TOP`` now in the Makefile and a lean list of 10 runs, and the target was
 started again with ``COV_REUSE=1``. The 17 top-level runs that had passed before
 the stop were kept with their data (they ran on the same models), and every
 other build and run was made in the second pass. random_traffic seed 1 (stopped
@@ -1331,8 +1344,8 @@ models, two runs at a time. scan_dist seeds 1 and 2 passed after 1,432 s and
 1,418 s, and scan seed 1 and scan_dist seed 3 ran past the 1,800 s limit of a
 run and are not counted. The capture seeds, forward seed 1 and the lean
 random_traffic seed 5 failed as in the first pass (section 8.3). The figures
-below merge the 78 default and 14 lean runs that passed, with the report code
-of the target (``report`` in ``dv/bin/run_coverage``). The target ended with
+below merge the 78 default runs that passed, with the report code of the
+target of that time (``report`` in ``dv/bin/run_coverage``). The target ended with
 an error, because 7 runs were not counted.
 
 The figures of the default build are given below.
@@ -1355,39 +1368,77 @@ tx          74.3% (124/167)       95.2% (200/210)
 all         90.0% (1593/1770)     93.6% (2639/2818)
 =========== ===================== =====================
 
+The default build reaches 90.0% of lines and 93.6% of branches, which meets the
+90% target. The units below 90% in lines or branches are capture, cmd, deskew,
+forward, lane_rx, top and tx. The report of that run kept Verilator's suffix for
+each parameter set of a module (section 8.1), so a line counted once for each
+parameter set that reached it, and a unit testbench added its own copy of each
+line it built. The default figures have not been counted again under the
+present rule. The capture and forward unit testbenches were fixed after this
+run and pass under Verilator, but their data is not in these figures.
+
+The lean build was measured again by ``make coverage COV_BUILDS=lean`` with the
+lists now in the Makefile, on two cores (``JOBS=2 COV_BUILD_JOBS=2``) of a
+machine shared with other work. Its top-level model took 3.4 min to verilate and
+4.6 min to compile at -O0 (3.0 GB). The run holds every line of
+``dv/top/testlist_lean`` and its long list but random_traffic seeds 1, 6, 7 and
+8, whose command randomization Verilator's constraint solver fails as it does
+for seed 5, and every seed of the 15 lean unit testbenches. The run took 112 minutes of wall time.
+86 runs passed, 46 top-level and 40 unit runs, and random_traffic seed 5 and
+scan_collect_lean seeds 1 to 3 failed (below), so the target ended with an
+error.
 The figures of the lean build are given below.
 
 =========== ===================== =====================
 Unit        Lines                 Branches
 =========== ===================== =====================
-cmd         86.7% (189/218)       88.5% (400/452)
-common      88.0% (44/50)         96.2% (75/78)
-deskew      83.5% (91/109)        91.0% (91/100)
-forward     67.3% (35/52)         58.0% (58/100)
-framer      87.2% (41/47)         98.8% (79/80)
-lane_rx     79.5% (31/39)         90.0% (27/30)
-rx_buffer   96.8% (149/154)       99.1% (337/340)
-scan        87.9% (211/240)       87.8% (351/400)
-tap         94.0% (125/133)       86.0% (141/164)
-top         22.7% (5/22)          52.8% (19/36)
-tx          68.4% (108/158)       84.3% (167/198)
-all         84.2% (1029/1222)     88.2% (1745/1978)
+cmd         88.6% (101/114)       92.6% (224/242)
+common      80.6% (25/31)         97.9% (47/48)
+deskew      90.8% (99/109)        100.0% (100/100)
+forward     69.2% (18/26)         62.0% (31/50)
+framer      87.2% (41/47)         100.0% (80/80)
+lane_rx     79.5% (31/39)         100.0% (30/30)
+rx_buffer   97.4% (75/77)         100.0% (170/170)
+scan        91.2% (219/240)       93.5% (374/400)
+tap         97.7% (130/133)       97.0% (159/164)
+top         22.7% (5/22)          97.2% (35/36)
+tx          70.0% (84/120)        91.3% (126/138)
+all         86.4% (828/958)       94.4% (1376/1458)
 =========== ===================== =====================
 
-The default build reaches 90.0% of lines and 93.6% of branches, which meets the
-90% target, and the lean build 84.2% and 88.2%, which misses it in both. The
-units below 90% in lines or branches are capture, cmd, deskew,
-forward, lane_rx, top, tx in the default build and cmd, common, deskew, forward,
-framer, lane_rx, scan, tap, top, tx in the lean build. A unit testbench counts
-in the build that its file list defines, so the lean figures count only the lean
-top-level runs and the cmd_lean and tx_lean testbenches, while the other unit
-testbenches count in the default build alone. The capture and forward unit
-testbenches were fixed after this run and pass under Verilator, but their data
-is not in these figures.
+The lean build reaches 86.4% of lines and 94.4% of branches, so it meets the
+90% target in branches and misses it in lines. The units below 90% are cmd,
+common, forward, framer, lane_rx, top and tx in lines and forward in branches.
+The target left out 26 points of the common unit testbenches, in the clock
+multiplexer and pulse synchronizer that the lean build does not build. Counted as in the earlier run, with the parameter suffix kept,
+the same data gives 87.3% of lines (1,324 of 1,517) and 93.2% of branches
+(2,160 of 2,318). The earlier lean figures, 84.2% and 88.2%
+over 10 top-level runs and the cmd_lean and tx_lean testbenches, were counted
+that way.
 
-The lines and branches that no counted run reaches fall into the classes below.
-The annotated sources that the target writes (``coverage/<build>/annotate``)
-show each of them.
+Four changes raised the lean figures. The lean list runs every lean line that
+Verilator can run, 46 top-level runs against 10. Seven tests of the default list
+were found to pass on the lean build and were added to its lists:
+hold_deselected in ``dv/top/testlist_lean``, and reg_same_cycle, bond_idle_damage,
+bond_lane_repeat, bond_skew_past, bond_lock_loss and scan_duty_csu in its long
+list. The unit testbenches whose units the lean build builds in the same
+configuration got lean twins (``dv/unit/*_lean``): async_fifo, common_ram,
+common_sync, crc32, deskew, deskew_fifo, framer, lane_rx, rx_buffer,
+scan_collect, scan_dist, tap_bridge and tap_header. The tap_bridge testbench
+names the default configuration, from which the bridge takes only the IDCODE,
+the same in both builds. The capture, forward,
+length_limit, raw_loop, scan and tap testbenches got none, because they build
+their units with the default configuration by name, need a default-only unit
+or, for scan, ran past 1,800 s in the earlier run. Last, the new test tap_walk
+takes every one of the 32 arcs of the TAP state diagram against a model of the
+IR, IDCODE and BYPASS from the IEEE 1149.1 rules, and shifts IDCODE, BYPASS and
+three registers through Pause-IR and Pause-DR. It reaches the Pause and Exit2
+states of both TAP controllers and of the follower in ``ppr_hstap``, which no
+run had reached, and it runs in both lists.
+
+The lines and branches that no counted run of the default build reaches fall
+into the classes below. The annotated sources that the target writes
+(``coverage/<build>/annotate``) show each of them.
 
 ======================== ============================================= ==================================
 Class                    Examples                                      Reason
@@ -1415,9 +1466,65 @@ Two-state simulation     the write of X after an unknown enable or     unreachab
                          address in the macro models                   simulator
 ======================== ============================================= ==================================
 
+The lines and branches that no counted run of the lean build reaches are
+counted by class below, from ``coverage/lean/annotate``. Every one of them is
+in one of these classes.
+
+========================== ===== ======== ======================================= ===============================
+Class                      Lines Branches Points                                  Reason
+========================== ===== ======== ======================================= ===============================
+Constant functions         35    8        the CRC matrices of ``ppr_crc32`` and   unreachable by design, because
+                                          ``ppr_tx_frame``, the BOND CRC tables   they set parameters at
+                                          of ``ppr_tx_encode`` and                elaboration and never run
+                                          ``ppr_deskew``, the width helpers of
+                                          ``ppr_scan_expand_ctrl`` and
+                                          ``ppr_scan_compress_setup``
+Case items that return     46    4        the packet field checks of              counted as 0 by Verilator,
+                                          ``ppr_cmd_ingress``, the character      although the runs take them.
+                                          decode of ``ppr_lane_decode`` and       tap_walk takes every arc of the
+                                          ``ppr_lane_columns``, the character and TAP follower, and every branch
+                                          link encode of ``ppr_tx_encode``, the   of its next-state function is
+                                          lane masks of ``ppr_tx_arb`` and        counted while its 17 case lines
+                                          ``ppr_deskew``, the next state of the   stay at 0, so this is a limit
+                                          TAP follower in ``ppr_hstap``           of the measurement
+Tied off in the lean build 31    44       the forwarded-column walk and closes    unreachable in the lean build,
+                                          of ``ppr_forward``, RAW in              which has no forwarding,
+                                          ``ppr_cmd_exec``, ``ppr_tx_arb`` and    capture controllers, broadcast
+                                          ``ppr_tx_encode``, broadcast and the    compare or RAW
+                                          expected and mask rounds in the scan
+                                          units, the capture wait and abandon of
+                                          ``ppr_scan_shift_sequencer``, the S
+                                          after column 0 and the broken pairs
+                                          that only a forwarded packet gives in
+                                          ``ppr_tx_arb`` and ``ppr_tx_encode``
+Defensive defaults         4     3        the default of a full case in           unreachable by design
+                                          ``ppr_cmd_exec``, ``ppr_deskew_fifo``,
+                                          ``ppr_scan_collect`` and
+                                          ``ppr_tap_fsm``, and the failure
+                                          return of the sync header check that an
+                                          assertion of ``ppr_hstap`` calls
+Two-state simulation       6     0        the write of X after an unknown enable  unreachable in a two-state
+                                          or address in the macro models          simulator
+Not exercised              8     23       a bridge SCAN without C and U or with S no counted run reaches them
+                                          alone after a park, a kept record and a
+                                          CLEAR in one RX buffer write, a reused
+                                          collector setup, an IDLE due with
+                                          nothing else to send on TX, the release
+                                          of a deselected device's XOFF hold, pin
+                                          and bridge writes of read-only
+                                          registers, multi-beat records that the
+                                          executor drops, a wrap of the lean
+                                          event FIFO in ``ppr_forward``
+All                        130   82
+========================== ===== ======== ======================================= ===============================
+
+Every class but the last is out of reach of any test, and together they hold
+122 of the 130 lines and 59 of the 82 branches. Under this measurement the lean
+lines therefore cannot pass 836 of 958 (87.3%), whatever the stimulus.
+
 
 The runs below failed under Verilator and are not counted, so the target ends
-with an error.
+with an error in both runs.
 
 =========================== ==============================================================
 Run                         Failure
@@ -1427,7 +1534,10 @@ capture seeds 1, 2 and 3    wrong capture trains and the assertion a_start_when_
 forward seed 1              the assertion a_no_drop of ``ppr_forward`` in the lean
                             instance
 random_traffic seed 5, lean Verilator's constraint solver fails to randomize the command
-                            class six times, and the test counts each as an error
+                            class six times, and the test counts each as an error, in
+                            both runs
+scan_collect_lean seeds 1,  the testbench's own check that its stimulus held every kind of
+2 and 3 (lean run)          SCAN finds no SCAN to a group, so the runs count one error
 =========================== ==============================================================
 
 The capture and forward seeds pass in the simulator (``make test-capture`` and
@@ -1454,6 +1564,11 @@ Seeds 1 to 3 of both testbenches pass in the coverage build when the two are
 run alone (``dv/bin/run_coverage`` with ``--units "capture forward"``). Their
 data is not merged into the figures above.
 
+scan_collect_lean seeds 1 and 3 pass in the simulator, and seed 2 fails there on
+the same check, with no SCAN without shift cycles. The check counts what the
+testbench sent, so the design is not at fault. The failures are kept and listed
+in ``dv/known_failures``.
+
 The functional bins of the counted top-level runs, merged over both builds,
 are counted below (``make coverage``, 20 default and 9 lean runs).
 
@@ -1471,6 +1586,10 @@ cg_raw      17    11
 cg_scan     22    11
 all         145   111
 =========== ===== ====
+
+The lean run alone hits 77 of the 145 bins over its 46 top-level runs. Of the 68
+bins it misses, 47 are of cg_capture, cg_compare and cg_raw, whose features the
+lean build does not have.
 
 The new runs of this revision hit bins that no run hit before: layout_sweep
 every cell of cg_layout, capture_trains with ``+EVERY_TRAIN`` every cell of

@@ -120,7 +120,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed default netlist of a layout run with changed port budgets proved equal to that run's input netlist in 34 s (run by hand, as the input differs from the flat netlist) | `make eqcheck` |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both default tests also pass on the routed default netlist | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met), lean build 84.2% and 88.2% (missed), over 78 default and 14 lean passing runs; 7 runs not counted, 5 failing under Verilator and scan seed 1 and scan_dist seed 3 over the 1,800 s limit (see the verification plan, section 8.3) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met) over 78 passing runs of an earlier run, counted once per parameter set of a module; lean build 86.4% of lines (missed) and 94.4% of branches (met) over 86 passing runs (46 top-level, 40 unit), 4 failing under Verilator, counted once per source position, with 122 of its 130 unreached lines in classes that no test can reach (see the verification plan, section 8.3) | `make coverage`, `make coverage COV_BUILDS=lean` |
 | Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
@@ -171,10 +171,15 @@ The features and checks below are not built or not run.
   or Capture are bounded (depths 7 to 18, `make formal-long`).
 * Coverage of the whole test list. A top-level run costs about six times as
   much under Verilator with coverage as in the simulator, so `make coverage`
-  runs every unit testbench but only 20 default and 10 lean top-level runs.
-  The lean build misses 90% of lines and of branches (84.2% and 88.2%), and
-  the default build meets both (90.0% and 93.6%). 34 of the
-  145 functional bins are not hit by those runs. In that run the capture unit
+  runs every unit testbench but only 20 default top-level runs, and the lean
+  list leaves out random_traffic seeds 1, 6, 7 and 8. The lean build reaches
+  86.4% of lines and 94.4% of branches and so misses 90% in lines,
+  and 122 of its 130 unreached lines cannot be reached by any test under this
+  measurement (constant functions, case items that return, logic that the
+  lean build ties off). The default build meets both (90.0% and 93.6%) as
+  counted by the earlier rule, and has not been counted again. 34 of the
+  145 functional bins are not hit by the 20 default and 9 lean top-level runs
+  of the earlier run. In that run the capture unit
   testbench, forward seed 1 and the lean random_traffic seed 5 failed under
   Verilator. The capture and forward testbenches were then fixed (a task
   variable that Verilator shares between calls, and a stall phase that left
@@ -239,6 +244,12 @@ counted apart (see `dv/known_failures`).
   the first shift takes the 2 scan cycles of the scan-enable settle in both
   cases. The testbench's stop of idle tile clocks is not the cause, since the
   duty is 84.76% with the tile clocks running free.
+* scan_collect_lean seed 2 fails in the simulator (`make regress`), and seeds 1
+  to 3 fail under Verilator in `make coverage`, on the testbench's own check
+  that its stimulus held every kind of SCAN. The lean build never drew a SCAN
+  without shift cycles in the simulator, and no SCAN to a group under
+  Verilator. The check counts what the testbench sent, so the design is not at
+  fault, and the data of these runs is not counted.
 * A P column inside a packet fails the packet and is counted in CRC_ERRORS.
   The error table of the specification (section 8.1) says that it fails the
   packet but not which counter it enters, so framing_errors accepts either
