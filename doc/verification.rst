@@ -676,11 +676,13 @@ from ``dv/top/testlist_long``, ``dv/top/testlist_lean_long`` and the
 ``seeds_long`` file of a unit testbench, in the same way. Most tests named there
 keep at least one seed in ``make test``. raw_count in the x4 ring (seed 8) is
 one of them, and raw_clear and raw_trst still run RAW in the x4 ring in ``make
-test``. idle_rate keeps seed 2 (every hop 200 ppm slower than the one before
-it) in ``make test`` and runs seed 1 (clocks alternating at +100 and -100 ppm)
-in ``make regress``. Two tests run in ``make regress`` alone: idle_gap_ring,
-whose three-device x4 ring at full load took 140 to 185 s of processor time,
-and layout_sweep, which walks every interleave against four round sizes for
+test``. Three tests run in ``make regress`` alone. idle_rate runs seed 1
+(clocks alternating at +100 and -100 ppm) and seed 2 (every hop 200 ppm slower
+than the one before it), each a three-device x4 ring at full load for 200,000
+words, which took 340 to 400 s of processor time. The tx unit testbench in
+``make test`` checks the IDLE spacing of the device's own responses, on which
+idle_rate depends. idle_gap_ring, a three-device x4 ring at full load, took 140
+to 225 s, and layout_sweep walks every interleave against four round sizes for
 the functional bins.
 
 The plusargs are listed below.

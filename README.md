@@ -326,14 +326,19 @@ commands), 4 (random start state), 8 and 9 (x2 ring), raw_count seed 8 (x4
 ring, COUNT 1,000), idle_rate seeds 1 and 2, xoff_level_ring seed 1 (x1 ring),
 target_two_packets_one_word seed 2 (x4 ring), scan_no_stall on the lean build,
 idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
-one_lane_e2e in x2 without skew, and seeds 2 and 3 of the scan unit testbench.
+one_lane_e2e in x2 without skew, seeds 2 and 3 of the scan unit testbench,
+the lean runs of reg_same_cycle, four bond tests, scan_duty_csu and
+random_traffic seeds 6 to 8, and the long seeds of the lean unit testbenches.
 idle_rate, idle_gap_ring and layout_sweep run only there, and every other test
 keeps a seed in `make test`. The tx unit testbench in `make test` checks the
-IDLE spacing of the device's own responses, which idle_rate relies on. The last run of the long seeds (`make regress-long`), on
-the final RTL with `JOBS=5`, passed all 11 in 209 s (16.3 processor minutes).
-The 24 random_traffic runs of `dv/top/regress_seeds` last passed in 1,022 s
-(109 processor minutes) on the RTL before this round, at the earlier ATE IDLE
-rate, and were not run again.
+IDLE spacing of the device's own responses, which idle_rate relies on. The last `make regress`, on the final RTL and
+testbench with `JOBS=4` on four cores beside a two-core CI run and a coverage
+run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
+random_traffic runs of `dv/top/regress_seeds` in 1,362 s (87.3 processor
+minutes), 2,105 s in all. That run came before the lean unit testbenches and
+the nine lean runs after scan_no_stall in `dv/top/testlist_lean_long` were
+added. Those passed in single runs in the simulator, but for scan_collect_lean
+seed 2 (see Known issues).
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
