@@ -132,13 +132,9 @@ figures are of the RTL after the second round of pipelining (ingress field
 check, RX buffer writer, transmit encoder) and before the in-range array reads
 and the whole passing of over-length forwarded packets were merged, with the
 earlier port budgets. The test and mutant figures come from
-one local run of `.ci/run` on the final RTL, on six cores of a machine shared
-with other work. The ATE of the testbench then sent one IDLE set in every
-1,024 blocks. The figures of idle_rate, idle_gap_ring, forward_latency,
-scan_duty, scan_duty_csu, scan_no_stall, xoff_level_single and xoff_level_ring
-were measured again in single runs at the present rate of one in 512, and the
-other top-level figures come from the earlier rate.
-The RX buffer level is not visible at the ports and is inferred by the
+the two-core runs of `.ci/run` and the run of `make regress` on the final RTL
+that are described under Running, and each measured value of the table was
+read again from their logs. The RX buffer level is not visible at the ports and is inferred by the
 testbench.
 
 Only the transmit unit changed in the final RTL, and it was proved again, so
@@ -256,9 +252,10 @@ counted apart (see `dv/known_failures`).
   fault, and the data of these runs is not counted.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
-* CI took 59 min 35 s on two cores (see Running), under the hour aimed at by
-  less than half a minute. `make test` is bound by processor time rather than
-  by its longest job.
+* CI took 56 min 4 s on two cores with the rest of the machine idle, and
+  57 min 14 s on an earlier revision with six other cores busy (see Running),
+  under the hour aimed at by a small margin. `make test` is bound by processor
+  time rather than by its longest job.
 
 ## Running
 
@@ -287,29 +284,35 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-The last local run of `.ci/run` was made from a fresh clone with an empty home
-folder and held to two cores (`JOBS=2 taskset -c 0,1`), while a coverage run
-held two other cores and single test runs a third. It passed in 59 min 35 s,
-with 115 minutes of processor time. Lint, elab and formal took about 4 minutes,
-and `make test` and `make mutants` side by side then ended after 3,415 s.
-`make test` alone took 3,197 s on the two slots and 94.5 minutes of processor
-time, and all 200 jobs passed, the longest (idle_rate seed 2) at 349 s. The
-mutants gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. The
-margin to the hour is small, so a test added to `make test` must be weighed
-against it.
+The last local run of `.ci/run` was made on the final revision from a fresh
+clone with an empty home folder, held to two cores (`JOBS=2 taskset -c 0,1`)
+while the rest of the machine was idle. It passed in 56 min 4 s, with 109
+minutes of processor time. Lint, elab and formal took about 3.5 minutes, and
+`make test` and `make mutants` side by side then ended after 3,158 s. `make
+test` alone took 2,837 s on the two slots and 85.7 minutes of processor time,
+and all 208 jobs passed, the longest (xoff_level_ring seed 2) at 227 s. The mutants
+gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. A run of
+the revision before the lean unit testbenches, tap_walk and the lean
+hold_deselected were added, held to two cores in the same way while `make
+regress` held four other cores and a coverage run two, passed in 57 min 14 s,
+and its `make test` took 2,956 s and 87.8 minutes of processor time. Of the 55
+jobs over 30 s of processor time in both runs, a job took 10% more processor
+time on the loaded machine at the median, with a spread from 38% less to 74%
+more. The margin to
+the hour is small, so a test added to `make test` must be weighed against it.
 
 Three changes brought the two-core time from 78 minutes to under the hour. The
 nine mutant proofs are kept while their inputs are unchanged (see
 `dv/mutants/README.rst`), which saves about 25 minutes of processor time that
-they had spent on every run. idle_rate seed 1 and idle_gap_ring, about 560 s of
-processor time, moved to `make regress`, and idle_rate seed 2, the harder case
-of 200 ppm on every hop, stays in `make test`. The rest of the cut came from a
+they had spent on every run. idle_rate (both seeds), idle_gap_ring, the x1 ring
+run of xoff_level_ring, the x4 ring run of target_two_packets_one_word,
+random_traffic seeds 4 and 9 and the lean scan_no_stall, about 1,500 s of
+processor time, moved to `make regress`. The rest of the cut came from a
 quieter machine than in the 78-minute run. The x1 ring run of xoff_level_ring
 took 128 s of processor time on the RTL and testbench of an earlier day and 175
-to 181 s on today's, on a single free core with both, and the cause of that
-growth has not been traced. The testbench fixes of the capture and forward unit
-testbenches were merged after this run. No run on all eight cores has been
-timed since the top-level compile was kept.
+to 181 s on a later one, on a single free core with both, and the cause of that
+growth has not been traced. No run on all eight cores has been timed since the
+top-level compile was kept.
 
 The top-level jobs of `make test` and `make top-NAME` start from a compiled
 design that is kept in `build/test/cache` for each build, which saved about
