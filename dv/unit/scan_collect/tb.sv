@@ -887,7 +887,7 @@ module tb;
     reset_in_setup();
 
     for (int i = 0; i < SEEN_COUNT; i++) begin
-      seen_e kind = seen_e'(i);
+      automatic seen_e kind = seen_e'(i);
       if (kind != SEEN_BCAST || CFG.has_compare) begin
         tb_stats::check(seen[i] != 0, $sformatf("no SCAN of kind %s", kind.name()));
       end
