@@ -1,5 +1,2 @@
 +define+PPR_LEAN
-rtl/pkg/ppr_pkg.sv
--f rtl/common/common.f
--f rtl/tap/tap.f
-dv/unit/tap_bridge/tb.sv
+-f dv/unit/tap_bridge/files.f
