@@ -72,6 +72,34 @@ func_clk[g]     up to 600 MHz, asynchronous    capture controller of tile g+1
 tck             up to 50 MHz                   pin TAP controller, IR, BYPASS, IDCODE, register mirror
 =============== ============================== =====================================================
 
+2.3 Port timing
+---------------
+
+Each synchronous port has a window, from the clock edge that launches a value to
+the edge that captures it. An input may take up to 40 % of its window outside
+the block and at least 5 %, and an output leaves 40 % and 5 % of its window to
+the receiver. The windows and the resulting delays are listed below, at D = 2
+for the scan ports. A larger D widens the window of ``chan_scan_out`` to D core
+periods and leaves the delays unchanged.
+
+===================== =============================== =============================== ========= ========= =========
+Ports                 Launch                          Capture                         Window    Max delay Min delay
+===================== =============================== =============================== ========= ========= =========
+rx_data[l]            rx_clk[l] rise                  next rx_clk[l] rise             2,560 ps  1,024 ps  128 ps
+tx_data               core_clk rise                   next core_clk rise              2,560 ps  1,024 ps  128 ps
+chan_scan_out         chan_clk rise of shift k        core_clk rise that raises       5,120 ps  2,048 ps  256 ps
+                                                      chan_clk for shift k + 1
+chan_scan_in,         core_clk rise one core cycle    chan_clk rise                   2,560 ps  1,024 ps  128 ps
+tile_scan_en,         before the chan_clk rise
+tile_scan_update
+tms, tdi              tck rise                        next tck rise                   20,000 ps 8,000 ps  1,000 ps
+tdo, tdo_en           tck fall                        next tck rise                   10,000 ps 4,000 ps  500 ps
+===================== =============================== =============================== ========= ========= =========
+
+The minimum delay of ``chan_scan_out`` is the hold of the sample. Its value must
+not change until 256 ps after the ``chan_clk`` edge at the port that shifts it,
+because the same ``core_clk`` edge that raises ``chan_clk`` takes the sample.
+
 3 Link layer
 ============
 
@@ -629,12 +657,23 @@ only if its bit is set, and all after its record committed.
 
 Shift. The scan clock period is D core cycles (SCAN register, D from 2 to 15).
 In a shift cycle every selected channel gets exactly one rising edge on its
-``chan_clk``, and unselected channels get none. ``chan_scan_in`` changes only while
-``chan_clk`` is low and is stable for at least one core cycle on each side of the
-rising edge. ``chan_scan_out`` is sampled in each scan cycle before its rising
-edge, so the bit returned for shift k is the value the chain presented before
-shift k. When payload data runs short the scan clock pauses for whole scan
-cycles. Consecutive SCANs without C or U shift with no gap between them.
+``chan_clk``, and unselected channels get none. ``chan_clk`` rises with a rising
+edge of ``core_clk`` and stays high for half a core cycle. ``chan_scan_in`` changes
+only while ``chan_clk`` is low and is stable for at least one core cycle on each
+side of the rising edge. When payload data runs short the scan clock pauses for
+whole scan cycles. Consecutive SCANs without C or U shift with no gap between
+them.
+
+Sampling. The bit returned for shift k is taken from ``chan_scan_out`` at the
+``core_clk`` edge that raises ``chan_clk`` for shift k, so it is the value that
+the chain presented before shift k. The chain changes its output only after
+that edge has reached it, which holds the sampled bit, and the bit was launched
+by the previous shift edge at least D core cycles before, which gives it a whole
+scan period to arrive (section 2.3). A pause between two shifts only lengthens
+that time, because the chain holds its output while its clock is stopped. The
+first shift after a capture therefore returns the captured value, and the
+value sampled at the last shift of a SCAN is the one the chain presented before
+that shift. A capture pulse takes no sample.
 
 Capture. ``tile_scan_en`` of every participating tile goes low after the last
 shift edge of the previous SCAN and at least SE settle scan cycles (CAPTURE
