@@ -87,12 +87,16 @@ class ppr_chain_bank;
   int          probe                        = -1;
   realtime     probe_times [        $];
 
+  // Time from a channel clock edge to the new scan output, in ps
+  int unsigned out_delay_ps[NUM_CHANS];
+
   function new(int device);
     this.device = device;
     foreach (chains[c]) begin
       chains[c] = new(8);
       shadow[c] = new(8);
     end
+    out_delay_ps = '{default: SCAN_OUT_DELAY_MAX_PS};
   endfunction
 
   function void configure(int unsigned min_length, int unsigned max_length, bit random_cells);
@@ -101,6 +105,20 @@ class ppr_chain_bank;
       if (random_cells) chains[c].randomize_cells();
       shadow[c].copy_from(chains[c]);
     end
+    draw_delays();
+  endfunction
+
+  // Output delays in steps of 256 ps across the port window, or every chain
+  // at +SCAN_OUT_DELAY_PS. The draw runs on a stream of its own and leaves the
+  // test's stream as it was, so the stimulus of a seed does not change.
+  function void draw_delays();
+    string       state = process::self().get_randstate();
+    int unsigned fixed;
+    int unsigned steps = SCAN_OUT_DELAY_MAX_PS / SCAN_OUT_DELAY_MIN_PS;
+    process::self().srandom($urandom() ^ 32'h5CA7_0DE1 ^ device);
+    foreach (out_delay_ps[c]) out_delay_ps[c] = SCAN_OUT_DELAY_MIN_PS * $urandom_range(steps, 1);
+    process::self().set_randstate(state);
+    if ($value$plusargs("SCAN_OUT_DELAY_PS=%d", fixed)) out_delay_ps = '{default: fixed};
   endfunction
 
   // Rising chan_clk: shift while scan enable is high, capture while low

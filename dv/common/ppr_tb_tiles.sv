@@ -151,23 +151,48 @@ module ppr_tb_tiles
     automatic ppr_chain_bank chains = bank();
     if (chains != null) begin
       foreach (chains.chains[c]) out_state[c] = chains.present(c);
-      scan_out <= out_state;
+      scan_out = out_state;
     end
   end
 
   always @(chan_clk) begin
     bit [NUM_CHANS-1:0] rose;
     bit [NUM_CHANS-1:0] fell;
+    automatic bit [NUM_CHANS-1:0] by_delay[int unsigned];
     rose     = chan_clk & ~clk_high;
     fell     = ~chan_clk & clk_high;
     clk_high = chan_clk;
     for (int w = 0; w < NUM_CHANS; w += 32) begin
-      if (rose[w+:32] != 0) for (int c = w; c < w + 32; c++) if (rose[c]) rising(c);
+      if (rose[w+:32] != 0)
+        for (int c = w; c < w + 32; c++) begin
+          if (!rose[c]) continue;
+          rising(c);
+          if (!by_delay.exists(out_delay(c))) by_delay[out_delay(c)] = '0;
+          by_delay[out_delay(c)][c] = 1'b1;
+        end
       if (fell[w+:32] != 0) for (int c = w; c < w + 32; c++) if (fell[c]) falling(c);
     end
-    // The whole state each time, as bits can rise in separate steps of one time
-    if (rose != 0) scan_out <= out_state;
+    foreach (by_delay[delay]) present_after(delay, by_delay[delay], out_state);
   end
+
+  function automatic int unsigned out_delay(int c);
+    automatic ppr_chain_bank chains = bank();
+    return chains == null ? SCAN_OUT_DELAY_MAX_PS : chains.out_delay_ps[c];
+  endfunction
+
+  // A chain changes its output only some time after its clock edge, never at
+  // the edge itself, so the sample at that core_clk edge is the bit before
+  // the shift whatever the order of events in the time step. One process per
+  // delay and edge, with the state as it was at the edge.
+  task automatic present_after(int unsigned delay, bit [NUM_CHANS-1:0] chans,
+                               bit [NUM_CHANS-1:0] value);
+    fork
+      begin
+        #(delay * 1ps);
+        scan_out = (scan_out & ~chans) | (value & chans);
+      end
+    join_none
+  endtask
 
   function automatic void rising(int c);
     automatic ppr_chain_bank chains = bank();

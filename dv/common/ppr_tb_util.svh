@@ -29,6 +29,8 @@ endfunction
 localparam int unsigned CORE_PERIOD_PS = 2560;
 localparam int unsigned FUNC_PERIOD_PS = 1667;
 localparam int unsigned TCK_PERIOD_PS = 20000;
+localparam int unsigned SCAN_OUT_DELAY_MIN_PS = 256;
+localparam int unsigned SCAN_OUT_DELAY_MAX_PS = 2048;
 localparam int unsigned ATE_REACTION_CYCLES = 469;
 localparam int unsigned ATE_IDLE_BLOCKS = 512;
 localparam int unsigned DEVICE_IDLE_BLOCKS = 4096;
