@@ -19,6 +19,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_link_words.svh"
   `include "ppr_test_overlength.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_sample.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -81,6 +82,7 @@ package ppr_top_tests_pkg;
       ppr_test_idle_rate             idle_rate;
       ppr_test_deselect_flow         deselect_flow;
       ppr_test_forward_overlength    forward_overlength;
+      ppr_test_sample_edge           sample_edge;
 
       case (name)
         "one_lane_e2e": begin
@@ -306,6 +308,10 @@ package ppr_top_tests_pkg;
         "forward_overlength": begin
           forward_overlength = new(name);
           return forward_overlength;
+        end
+        "sample_edge": begin
+          sample_edge = new(name);
+          return sample_edge;
         end
         default: return null;
       endcase
