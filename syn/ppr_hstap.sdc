@@ -150,6 +150,13 @@ port_delays scan_clk [expr {$scan_period / 2}] {} $scan_outputs
 # launch one core cycle on, to the falling scan edge after the capture.
 set_multicycle_path -hold 1 -from [get_clocks core_clk] -to $scan_outputs
 
+# The collector samples chan_scan_out at the core edge that raises the next
+# scan edge, D core cycles after the scan edge that launched it, so setup is
+# checked two core cycles on. Hold stays at the launching edge, because the
+# chain output changes only after that same edge.
+set_multicycle_path -setup 2 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
+set_multicycle_path -hold 1 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
+
 # TMS and TDI are sampled on the rising edge of TCK. TDO and its enable leave
 # on the falling edge and are sampled on the next rising edge, so their delays
 # are given at the rising edge over half a TCK period.

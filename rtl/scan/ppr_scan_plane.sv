@@ -29,7 +29,7 @@ module ppr_scan_plane
     // Shift FIFO slots freed
     input logic vec_pop,
 
-    // Expected data and mask of the vector leaving the shift FIFO
+    // Expected data and mask of the vector that left the shift FIFO last
     output logic [GROUP_CHANS-1:0] pop_expected,
     output logic [GROUP_CHANS-1:0] pop_mask,
 
@@ -253,8 +253,20 @@ module ppr_scan_plane
     end
   end
 
-  assign pop_expected = cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
-  assign pop_mask = cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+  // A vector's response is sampled in the cycle after its pop, so its
+  // expected data and mask are held from the pop on.
+  logic [GROUP_CHANS-1:0] pop_expected_q;
+  logic [GROUP_CHANS-1:0] pop_mask_q;
+
+  always_ff @(posedge core_clk) begin
+    if (vec_pop) begin
+      pop_expected_q <= cmp_expected_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+      pop_mask_q     <= cmp_mask_q[cmp_rd_ptr_q[CMP_PTR_W-1:0]];
+    end
+  end
+
+  assign pop_expected = pop_expected_q;
+  assign pop_mask = pop_mask_q;
 
   assign idle = !full_q && credit_q == CREDIT_W'(FIFO_DEPTH) && owed_q == '0;
 

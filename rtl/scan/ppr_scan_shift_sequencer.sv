@@ -414,7 +414,11 @@ module ppr_scan_shift_sequencer
       if (pop) begin
         scan_in_q <= head_data & plan_sel;
       end
-      sample_q <= plan_tick && shift_d;
+      // The strobe is high in phase 0 of a shift cycle, so chan_scan_out is
+      // taken at the core edge that raises chan_clk for that shift. The chain
+      // changes its output only after that edge, and the bit it holds was
+      // launched by the shift edge before, at least a scan period earlier.
+      sample_q <= pop;
     end
   end
 
@@ -559,9 +563,11 @@ module ppr_scan_shift_sequencer
   a_no_edge_under_update :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) chan_any_q |-> upd_q == '0);
 
-  a_sample_before_shift :
+  // The scan outputs are sampled at the edge of every shift and of no
+  // other pulse.
+  a_sample_at_shift_edge :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      sample_q |-> apply_tick && plan_shift_q);
+      sample_q == (scan_pulse_en && shift_active_q));
 
   a_scan_selects :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -204,7 +204,7 @@ module tb;
 
   task automatic drive_sample(scan_item s);
     sample        <= 1'b1;
-    chan_scan_out <= s.scan_out(shift_index);
+    chan_scan_out <= #0.1 s.scan_out(shift_index);
     if (shift_index == 0) held++;
     if (first_sample_cycle < 0) first_sample_cycle = cycle;
     last_sample_cycle = cycle;
@@ -257,8 +257,10 @@ module tb;
       end
 
       // Samples
+      // Scan-out changes 100 ps after the core edge, as a chain output
+      // follows the channel clock edge that the sampling edge raises.
       sample        <= 1'b0;
-      chan_scan_out <= noise();
+      chan_scan_out <= #0.1 noise();
       if (sample_mode == SAMPLE_PACED) begin
         if (shift_q.size() != 0 && cycle >= next_shift && (shift_index != 0 || credit_ok())) begin
           scan_item s;

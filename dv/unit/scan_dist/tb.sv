@@ -554,7 +554,8 @@ module tb;
   // ---------------------------------------------------------------------------
   // Sample timing and duty
   // ---------------------------------------------------------------------------
-  // Every shift edge comes exactly one core cycle after a sampling edge.
+  // Every shift edge comes at a sampling edge, and every sampling edge
+  // raises a shift edge.
   longint shift_edges;
   bit     measuring;
   longint duty_first;
@@ -563,16 +564,12 @@ module tb;
   longint duty_edges;
 
   initial begin
-    logic sampled_before;
     logic sampled_now;
-    sampled_before = 1'b0;
     forever begin
       @(posedge core_clk);
       sampled_now = sample && core_rst_n;
       #0.3;
-      if (in_reset) begin
-        sampled_now = 1'b0;
-      end else begin
+      if (!in_reset) begin
         logic [NUM_CHANS-1:0] pulses;
         logic                 any_low;
         logic                 any_high;
@@ -588,8 +585,8 @@ module tb;
         check(!(any_high && any_low), "shift and capture edges in one scan cycle");
         if (any_high) shift_edges++;
         if (any_low && !CFG_BUILD.has_capture) capture_edges++;
-        check(any_high == sampled_before, $sformatf(
-              "shift edge %0b one cycle after sample %0b", any_high, sampled_before));
+        check(any_high == sampled_now, $sformatf(
+              "shift edge %0b at sample %0b", any_high, sampled_now));
         if (latency_armed && any_high) begin
           latency_armed = 1'b0;
           $display("first beat to first shift edge: %0d core cycles", cycle - latency_start);
@@ -603,7 +600,6 @@ module tb;
           if (any_high) duty_edges++;
         end
       end
-      sampled_before = sampled_now;
     end
   end
 
