@@ -750,7 +750,7 @@ deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entr
 deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc bmc3 bounded 12    75
 forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  15
 forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 7     130
-shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  23, 14
+shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  33, 29
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
 shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    120, 252
@@ -848,7 +848,9 @@ The harnesses leave parts of the block out, as listed below.
   payload bits into vectors is made upstream of the sequencer, by extraction
   and expansion, and the scan_dist and scan testbenches check it. The proof
   shows that the sequencer hands the vectors to each selected channel in FIFO
-  order, one per shift edge.
+  order, one per shift edge, and that the scan outputs are sampled at the core
+  edge of every shift edge of the tracked channel and at no edge without a
+  shift.
 * fail_reclaim: the write side alone, with a store of four words. The verdict
   of each record is chosen freely at its S column and bound to that choice, and
   every column of a record that will fail carries a 1 in bit 0, which neither

@@ -323,6 +323,14 @@ module shift_sequencer_formal
         assert (owed_pulse_q);
         assert (chan_scan_in[CHANNEL] == owed_bit_q);
       end
+      // The scan outputs are taken at the core edge that raises the channel
+      // clock of a shift, and at no other edge
+      if (sample) begin
+        assert (u_sequencer.scan_pulse_en && shift_active);
+      end
+      if (shift_pulse) begin
+        assert (sample);
+      end
       // Enables, data and scan enable move only where a scan cycle starts
       if (!apply_before_q) begin
         assert (u_sequencer.chan_en_q[CHANNEL] == enable_before_q);
