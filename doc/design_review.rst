@@ -357,6 +357,24 @@ built block.
        of payload, and every other framing error in FORMAT_ERRORS.
      - top-level framing_errors, which now requires CRC_ERRORS to rise for a
        P column inside a packet.
+   * - DR-32
+     - Both layouts missed setup on ``core_clk`` by about 250 ps, at every
+       register that takes ``chan_scan_out`` (the write data of the sample
+       FIFO and the compare data). The collector sampled the chain outputs at
+       the core edge one core cycle after the ``chan_clk`` edge that launched
+       them, so at D = 2 the clock tree to the ``chan_clk`` ports, the input
+       delay of 2,048 ps and the setup had half a scan period.
+     - high
+     - The sample is taken at the core edge that raises ``chan_clk`` for the
+       next shift, D core cycles after the launching edge, and the expected
+       data and mask of the compare are held with it (sections 2.3 and 7.3 of
+       the specification). The constraints give ``chan_scan_out`` a setup
+       multicycle of two core cycles and a hold multicycle of one.
+     - scan, scan_collect and scan_dist unit tests and their lean builds
+       (chain outputs that change 100 ps after the channel clock edge, every
+       shift edge at a sampling edge), the shift_sequencer proof (sampling
+       edge at every shift edge of the tracked channel), top-level
+       sample_edge.
 
 3 Changes from the second reading
 =================================

@@ -59,14 +59,25 @@ unchanged, and the macros have no layout in the GDS either way.
 Every port delay is a share of the window that the port has. An input takes
 40 % of the window outside the block at most and 5 % at least, and an output
 leaves 40 % and 5 % of it to the receiver. The window is the period of the
-port's clock, except at the ports listed below.
+port's clock. The ports whose window or checks differ from the default are
+listed below, with the scan ports at D = 2.
 
-============================================ ============== ========= =========== ===========
-Ports                                        Reference edge Window    Max delay   Min delay
-============================================ ============== ========= =========== ===========
-chan_scan_in, tile_scan_en, tile_scan_update scan_clk rise  2,560 ps  1,024 ps    -128 ps
-tdo, tdo_en                                  tck rise       10,000 ps 4,000 ps    -500 ps
-============================================ ============== ========= =========== ===========
+============================================ ============== ========= =========== =========== ===============
+Ports                                        Reference edge Window    Max delay   Min delay   Multicycle
+============================================ ============== ========= =========== =========== ===============
+chan_scan_out                                scan_clk rise  5,120 ps  2,048 ps    256 ps      setup 2, hold 1
+chan_scan_in, tile_scan_en, tile_scan_update scan_clk rise  2,560 ps  1,024 ps    -128 ps     hold 1
+tdo, tdo_en                                  tck rise       10,000 ps 4,000 ps    -500 ps     none
+============================================ ============== ========= =========== =========== ===============
+
+The collector samples ``chan_scan_out`` at the core edge that raises the scan
+clock for the next shift, at least a scan period after the scan edge that
+launched the value. The default setup check would capture it at the next core
+edge, half a scan period after the launch, so a setup multicycle of two core
+cycles to ``core_clk`` moves the capture to the next rising scan edge. The
+hold check stays at the launching edge, with a hold multicycle of one core
+cycle, because the chain output changes only after the edge that shifts it.
+The minimum delay is therefore the hold of the sample.
 
 The shift sequencer changes the scan outputs on the core edge at the falling
 edge of the scan clock, which leaves them half a scan cycle to reach the tiles.
