@@ -77,7 +77,10 @@ edge, half a scan period after the launch, so a setup multicycle of two core
 cycles to ``core_clk`` moves the capture to the next rising scan edge. The
 hold check stays at the launching edge, with a hold multicycle of one core
 cycle, because the chain output changes only after the edge that shifts it.
-The minimum delay is therefore the hold of the sample.
+The minimum delay is therefore the hold of the sample. Both multicycles count
+core cycles at the capture end (``-end``), because a hold multicycle counted
+at the launch end would count scan clock periods and check hold a core cycle
+before the launching edge.
 
 The shift sequencer changes the scan outputs on the core edge at the falling
 edge of the scan clock, which leaves them half a scan cycle to reach the tiles.

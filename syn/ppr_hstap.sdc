@@ -153,9 +153,11 @@ set_multicycle_path -hold 1 -from [get_clocks core_clk] -to $scan_outputs
 # The collector samples chan_scan_out at the core edge that raises the next
 # scan edge, D core cycles after the scan edge that launched it, so setup is
 # checked two core cycles on. Hold stays at the launching edge, because the
-# chain output changes only after that same edge.
-set_multicycle_path -setup 2 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
-set_multicycle_path -hold 1 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
+# chain output changes only after that same edge. Both count core cycles at
+# the capture end, because a hold multiplier at the launch end counts scan
+# clock periods and would put the check a core cycle before the launch.
+set_multicycle_path -setup -end 2 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
+set_multicycle_path -hold -end 1 -from [get_ports chan_scan_out*] -to [get_clocks core_clk]
 
 # TMS and TDI are sampled on the rising edge of TCK. TDO and its enable leave
 # on the falling edge and are sampled on the next rising edge, so their delays
