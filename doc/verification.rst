@@ -120,6 +120,12 @@ low captures the bitwise inverse of the chain, so that a capture is visible in t
 next SCANR. A rising ``tile_scan_update`` copies the tile's chains into shadow
 registers. Every shift, capture and update goes to the scoreboard.
 
+A chain presents its new ``chan_scan_out`` a delay after the rising ``chan_clk``,
+never at the edge itself, so no test depends on the order of events at the core
+edge that takes the sample. The delay of each channel is drawn from the seed in
+steps of 256 ps from 256 ps to 2,048 ps, the minimum and maximum input delay of
+the port, and ``+SCAN_OUT_DELAY_PS`` gives every channel the same delay.
+
 Each tile has a functional clock of its own, with a period between 1,667 ps
 (600 MHz) and 3,333 ps and a phase drawn from the seed, so that no two tiles are
 related. A test can stop the clock of a tile (it stays low from its next falling
@@ -359,6 +365,12 @@ bcast_compare                   modes 1 and 2 with faults at known shifts, a    
                                 kept over two SCANs between reads
 scan_duty_csu                   C, S and U in six 64-shift SCANs at 512 channels  performance
                                 on four lanes, with the scan-clock duty
+sample_edge                     the bit of every shift on alternating chains      DR-32
+                                that change 256 ps and 2,048 ps after their edge
+                                at D = 2 and D = 5, and 512 ps before the next
+                                edge at D = 5, across pauses for short data, an
+                                idle engine, compared rounds (default build) and
+                                a capture
 hold_deselected                 a failed TARGET naming the ID of a deselected     errors
                                 device sends no ERROR word
 idle_rate                       x4 ring forwarding at full load: IDLE sets and    DR-20, DR-30
