@@ -13,16 +13,16 @@
 // Half the channels of every tile change their output 256 ps after their
 // edge. A sample taken from the falling chan_clk on, one core cycle after the
 // edge or at the next shift edge returns the bit after the shift from these,
-// at every D. The other half change at 2,048 ps, through pauses for short
-// data between SCANs and inside compared rounds at D = 2, where a sample
-// taken up to 2,048 ps after the previous shift edge returns the bit before
-// the previous shift. At D = 5 they also change at 12,288 ps, 512 ps before
-// the next shift edge. The port delay of section 2.3 stops well short of
-// that, but the scan period still holds it, and a sample at any core clock
-// edge or falling edge before the shift edge, one core cycle after the
-// previous shift edge included, returns the bit before the previous shift. A
-// sample of the first shift taken before the capture returns the bit that the
-// capture replaced.
+// at every D. The other half change at 2,048 ps, at D = 2 and D = 5, across
+// pauses for short data between SCANs and inside compared rounds (default
+// build), so a sample taken less than 2,048 ps after the previous shift edge
+// returns the bit before the previous shift. At D = 5 they also change at
+// 12,288 ps, 512 ps before the next shift edge. That is past the largest
+// input delay of the port but within the scan period, and a sample at any
+// core clock edge or falling edge before the shift edge, one core cycle after
+// the previous shift edge included, then returns the bit before the previous
+// shift. A sample of the first shift taken before the capture returns the bit
+// that the capture replaced.
 class ppr_test_sample_edge extends ppr_test_capture_base;
   localparam int unsigned TILE_A = 0;
   localparam int unsigned TILE_B = 1;
