@@ -753,7 +753,7 @@ forward_order                   ``ppr_forward``              FIFO of 4 words    
 shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  33, 29
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
-shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    120, 252
+shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    13, 18
 fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 10    101
                                                              each column
 fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 17    288
