@@ -814,8 +814,10 @@ forward_order          the item numbered by a free constant is the next item   `
                        once with its content
 shift_sequencer        a vector is taken only from a non-empty FIFO, and the   ``a_enable_at_boundary``,
                        channel enable, scan pulse enable, scan data and tile   ``a_data_at_boundary``,
-                       scan enable change only at the edge that opens a scan   ``a_tiles_at_boundary`` (existing)
-                       cycle, so the scan clock pauses on whole cycles only
+                       scan enable change only at the edge that opens a scan   ``a_tiles_at_boundary``,
+                       cycle, so the scan clock pauses on whole cycles only;   ``a_sample_at_shift_edge``
+                       the scan outputs are sampled at the core edge of every  (existing)
+                       shift edge and at no other
 shift_sequencer_order  every vector taken gives exactly one shift edge, in     ``a_vector_edge``,
                        the next scan cycle, with its own bit and on a          ``a_edge_has_vector``,
                        selected channel only; no shift edge comes without a    ``a_exact_shift_count`` and
@@ -882,6 +884,8 @@ forward_order          an item passing the RAM while one item is still   FAIL at
                        in it
 shift_sequencer        a vector taken in every cycle of a planned shift  FAIL at step 6, scan data moved
                                                                          inside a scan cycle
+shift_sequencer        the sample strobe one core cycle ahead of the     FAIL at step 4, sample without a
+                       shift edge                                        shift edge
 shift_sequencer_order  the last shift of a SCAN planned one vector early FAIL at step 6, last-vector tag
 fail_reclaim           the shared word of a reclaimed record rebuilt     FAIL at step 5, column of a failed record
                        from the assembly word instead of its snapshot
