@@ -54,6 +54,14 @@ module tb;
   int unsigned stable_x1 = 0;
   bit          running = 0;
 
+  // Bonded links
+  bond_stim    bstim;
+  bit          bonded_running = 0;
+  int unsigned bcycle = 0;
+  int unsigned next_btoken = 0;
+  int unsigned blost_pulses = 0;
+  int unsigned late_btokens = 0;
+
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -241,13 +249,6 @@ module tb;
   // ---------------------------------------------------------------------------
   // Bonded links
   // ---------------------------------------------------------------------------
-  bond_stim    bstim;
-  bit          bonded_running = 0;
-  int unsigned bcycle = 0;
-  int unsigned next_btoken = 0;
-  int unsigned blost_pulses = 0;
-  int unsigned late_btokens = 0;
-
   function automatic void expect_btoken(token_kind_e kind, link_e evt, word_t word);
     btoken_t exp;
     if (next_btoken >= bstim.tokens.size()) begin

@@ -116,10 +116,8 @@ package rx_buffer_tb_pkg;
     endfunction
 
     function void clear_word();
-      cur         = '{default: '0};
-      cur.wr      = '0;
-      cur.verdict = '0;
-      cur_cols    = 0;
+      cur      = '{valid: 1'b0, wr: '0, verdict: '0, pending_delta: 0, opens: 1'b0, closes: 1'b0};
+      cur_cols = 0;
     endfunction
 
     function void flush_word();
