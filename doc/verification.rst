@@ -1010,7 +1010,9 @@ of 2.5 GB.
 The table below gives the result of every unit of both builds, with the cells
 of its netlist and the wall time of its proof. The transmit unit was proved
 again after the IDLE spacing of its own responses was shortened to 504 blocks,
-and its row gives that run. No other unit changed with it.
+and its row gives that run. No other unit changed with it. The command unit
+was proved again after its layout check held its flags outside a check, with
+two threads and a 3 GB budget, and its row gives that run.
 
 ==================== ======= ================ ======= ================
 Unit                 Default Default result   Lean    Lean result
@@ -1029,7 +1031,7 @@ Unit                 Default Default result   Lean    Lean result
 ``ppr_tx``            17,936 proved, 49 s      16,756 proved, 44 s
 ``ppr_lane_rx``        5,298 proved, 15 s       5,226 proved, 16 s
 ``ppr_rx_buffer``     48,080 proved, 59 s      48,080 proved, 159 s
-``ppr_cmd``           21,639 proved, 34 s      21,352 proved, 53 s
+``ppr_cmd``           21,668 proved, 19 s      21,490 proved, 13 s
                              from reset               from reset
 ``ppr_scan_collect``  87,943 proved, 83 s      78,516 proved, 143 s
 ``ppr_deskew``        19,189 proved, 59 s      19,189 proved, 42 s
@@ -1205,17 +1207,18 @@ and a trace of the netlist leads back to an entry of the read chunk FIFO not
 yet written, which the window takes into its columns beyond ``count_q``. The
 RTL holds 51 of the 277 bits of ``check_in_q`` unknown for most of that run,
 and each bit sampled (one in nine) is unknown in the netlist exactly where it
-is in the RTL. The layout check pipeline (``u_cmd.u_exec.u_check.u_layout``)
-was compared in the same run at 2.0 ms and 4.4 ms of simulated time. Of its 226
-flops in the netlist, 106 were unknown or known alike in both, 119 were unknown
-in the RTL but known in the netlist, and one flag (``s1_bad``) was unknown in
-the netlist where the RTL held it at 1. At the end of the run all 226 were
-known in both. A trace of the netlist leads from ``s1_bad`` back to an entry of
-the executor's header queue (``u_cmd.u_exec.u_records.header_q``) not yet
-written since reset. In the RTL the flag is set by ``!id_ok`` alone, as
-``id_ok`` is a known 0, while the gates that synthesis built for the same
-expression let the unknown header bits through, which is pessimism of the
-netlist. The flag is read only at ``check_done``.
+is in the RTL.
+
+The layout check pipeline (``u_cmd.u_exec.u_check.u_layout``) takes the header
+fields in every cycle, and between checks they come from an entry of the
+executor's header queue (``u_cmd.u_exec.u_records.header_q``) that may not have
+been written since reset. Its registers of round counts and sizes, slot size,
+partial products, product and frame counts then hold unknown values, as in the
+RTL, and are listed as data. Its bad flags are held set and its triple flags
+clear while no check is in progress, so these flags and ``pass`` count as
+control flops. The runs of the table above were made while every register of
+the pipeline was listed as data and before the flags were held, and they have
+not been repeated since.
 
 8 Coverage
 ==========

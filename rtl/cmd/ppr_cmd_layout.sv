@@ -8,6 +8,7 @@ module ppr_cmd_layout
 ) (
     input  logic                          core_clk,
     input  logic                          core_rst_n,
+    input  logic                          valid,
     input  logic       [             7:0] id,
     input  logic       [ FRAMES_BITS-1:0] frames,
     input  logic       [            31:0] cycles,
@@ -89,6 +90,8 @@ module ppr_cmd_layout
   logic                   s1_triple;
   logic [FRAMES_BITS-1:0] s1_frames;
 
+  // Outside a check the fields may come from a queue entry not yet written, so
+  // the bad and triple flags are forced there to keep the control flags known.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       s1_rounds     <= '0;
@@ -103,8 +106,8 @@ module ppr_cmd_layout
       s1_part_round <= part_round;
       s1_slot_bits <= slot_bits;
       s1_round_size <= round_size;
-      s1_bad <= !id_ok || rounds_over || (id == SCAN_ID_BCAST && group_set == '0);
-      s1_triple <= CFG.has_compare && id == SCAN_ID_BCAST && compare_mode == 2'd2;
+      s1_bad <= !valid || !id_ok || rounds_over || (id == SCAN_ID_BCAST && group_set == '0);
+      s1_triple <= CFG.has_compare && valid && id == SCAN_ID_BCAST && compare_mode == 2'd2;
       s1_frames <= frames;
     end
   end

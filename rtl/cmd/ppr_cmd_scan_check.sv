@@ -59,6 +59,7 @@ module ppr_cmd_scan_check
   ) u_layout (
       .core_clk    (core_clk),
       .core_rst_n  (core_rst_n),
+      .valid       (check_head || check_next),
       .id          (check_in.id),
       .frames      (check_in.frames),
       .cycles      (check_in.cycles),

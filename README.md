@@ -140,7 +140,10 @@ testbench.
 Only the transmit unit changed in the final RTL, and it was proved again, so
 the unit proofs hold for it. The gate-level runs on the synthesized netlists
 were repeated on the final RTL with the same results. The routed netlists are
-of the final RTL. Each
+of the final RTL. The executor's layout check has since been changed to hold
+its flags while no check is in progress. The command unit was proved again in
+both builds after that change, and the synthesis, layout, gate-level and
+mutant figures were not measured again. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
@@ -217,11 +220,10 @@ counted apart (see `dv/known_failures`).
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data. Those of the RX buffer, the executor and the scan extractor are
   compared with the RTL in section 7.2 of the verification plan.
-  In one_lane_e2e one flag of the executor's layout check (`s1_bad`) is unknown
-  in the netlist where the RTL holds it at 1, because the gates of its
-  expression let unknown header bits through where the RTL does not. It is read
-  only when the check is done, but the netlist runs do not show that it can
-  never reach behaviour.
+  The executor's layout check holds its bad flags set and its triple flags
+  clear while no check is in progress, and these flags and its pass flag count
+  as control flops. The gate-level runs were made before the flags were held
+  and have not been repeated since.
 * Two mutants are waived (m040 and m055). The reset-started proof of each ends
   without an answer. m055 sets the collector's setup bank valid at reset, and a
   directed reset during a collector setup did not kill it, for a reason not yet
