@@ -1607,10 +1607,19 @@ Seeds 1 to 3 of both testbenches pass in the coverage build when the two are
 run alone (``dv/bin/run_coverage`` with ``--units "capture forward"``). Their
 data is not merged into the figures above.
 
-scan_collect_lean seeds 1 and 3 pass in the simulator, and seed 2 fails there on
-the same check, with no SCAN without shift cycles. The check counts what the
-testbench sent, so the design is not at fault. The failures are kept and listed
-in ``dv/known_failures``.
+The scan_collect_lean failures came from two faults of the testbench, not of
+the design. Its check of the stimulus declared the kind of each count as a
+static variable, which Verilator set once, so every count was checked under
+the first kind, a SCAN to a group. The count of broadcast SCANs, which the lean
+build never sends, was therefore checked as well and reported under that kind.
+The kind is now declared automatic. In the simulator seed 2 failed the same
+check with no SCAN without shift cycles, because only the random draw sent
+such SCANs, at 5% of its draws. The testbench now sends one SCAN without shift
+cycles, and in the default build one broadcast SCAN, between two random SCANs
+after its directed phase. Seeds 1 to 3 of scan_collect_lean then pass in the
+simulator, and under Verilator in a build of that testbench alone with the
+options of the coverage build, whose data is not merged into the figures
+above.
 
 The functional bins of the counted top-level runs, merged over both builds,
 are counted below (``make coverage``, 20 default and 9 lean runs).

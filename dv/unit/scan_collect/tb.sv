@@ -581,6 +581,40 @@ module tb;
     run("directed", items);
   endtask
 
+  // SCANs without shift cycles and broadcast SCANs come from the random draw
+  // alone, which can miss them in a short run, so one of each is sent here
+  // between SCANs that shift.
+  task automatic rare_kinds();
+    scan_source source;
+    scan_item   items  [$];
+    scan_item   s;
+    source = new();
+    source.allow_bcast = CFG.has_compare;
+    source.no_shift_percent = 0;
+    source.chunk_budget = 300;
+
+    s = source.next();
+    pace(s, 4);
+    items.push_back(s);
+    s = new("C and U without shift cycles");
+    s.select_group($urandom_range(NUM_GROUPS, 1), scan_source::random_entry());
+    s.set_no_shift(2'b11);
+    items.push_back(s);
+    if (CFG.has_compare) begin
+      s = new("broadcast");
+      s.select_bcast(32'($urandom) | (32'(1) << $urandom_range(31)), scan_source::random_entry());
+      s.set_layout($urandom_range(3), 0, $urandom_range(40, 1));
+      s.fill_random();
+      s.build_expected();
+      pace(s, 4);
+      items.push_back(s);
+    end
+    s = source.next();
+    pace(s, 4);
+    items.push_back(s);
+    run("rare kinds", items);
+  endtask
+
   // A paced SCAN shifts no faster than the distribution side could extract
   // its rounds, one chunk of up to 256 bits per cycle, and with the gate
   // withholding beats, at a third of that.
@@ -860,6 +894,7 @@ module tb;
     wait_cycles(2);
 
     directed();
+    rare_kinds();
 
     gate_percent = 70;
     read_percent = 60;

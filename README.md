@@ -246,12 +246,6 @@ counted apart (see `dv/known_failures`).
   the first shift takes the 2 scan cycles of the scan-enable settle in both
   cases. The testbench's stop of idle tile clocks is not the cause, since the
   duty is 84.76% with the tile clocks running free.
-* scan_collect_lean seed 2 fails in the simulator (`make regress`), and seeds 1
-  to 3 fail under Verilator in `make coverage`, on the testbench's own check
-  that its stimulus held every kind of SCAN. The lean build never drew a SCAN
-  without shift cycles in the simulator, and no SCAN to a group under
-  Verilator. The check counts what the testbench sent, so the design is not at
-  fault, and the data of these runs is not counted.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
 * CI took 56 min 4 s on two cores with the rest of the machine idle, and
@@ -342,8 +336,9 @@ run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
 random_traffic runs of `dv/top/regress_seeds` in 1,362 s (87.3 processor
 minutes), 2,105 s in all. That run came before the lean unit testbenches and
 the nine lean runs after scan_no_stall in `dv/top/testlist_lean_long` were
-added. Those passed in single runs in the simulator, but for scan_collect_lean
-seed 2 (see Known issues).
+added. Those passed in single runs in the simulator, scan_collect_lean seed 2
+only once its testbench sent a SCAN without shift cycles on purpose (see
+section 8.3 of the verification plan).
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
