@@ -224,10 +224,11 @@ counted apart (see `dv/known_failures`).
   clear while no check is in progress, and these flags and its pass flag count
   as control flops. The gate-level runs were made before the flags were held
   and have not been repeated since.
-* Two mutants are waived (m040 and m055). The reset-started proof of each ends
-  without an answer. m055 sets the collector's setup bank valid at reset, and a
-  directed reset during a collector setup did not kill it, for a reason not yet
-  found.
+* Two mutants are waived (m040 and m055). No port can see either fault, but
+  the reset-started proof of each ends without an answer. m055 sets the
+  collector's setup bank valid at the start of a setup, where the design clears
+  it. The flag is read only outside a setup, and the end of every setup sets it
+  in the design as well, so the two differ only while nothing reads the flag.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
