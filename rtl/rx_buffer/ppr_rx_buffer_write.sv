@@ -98,23 +98,26 @@ module ppr_rx_buffer_write
   cols_t    s1_cols;
   count_t   s1_old_count;
   count_t   s1_new_count;
+  count_t   s1_both_count;
   verdict_t s1_verdict;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      s1_has_first <= 1'b0;
-      s1_clear     <= 1'b0;
-      s1_cols      <= '0;
-      s1_old_count <= '0;
-      s1_new_count <= '0;
-      s1_verdict   <= '0;
+      s1_has_first  <= 1'b0;
+      s1_clear      <= 1'b0;
+      s1_cols       <= '0;
+      s1_old_count  <= '0;
+      s1_new_count  <= '0;
+      s1_both_count <= '0;
+      s1_verdict    <= '0;
     end else begin
-      s1_has_first <= has_first;
-      s1_clear     <= rec_wr_valid && rec_wr.clear_mark;
-      s1_cols      <= packed_cols;
-      s1_old_count <= old_count;
-      s1_new_count <= new_count;
-      s1_verdict   <= verdict;
+      s1_has_first  <= has_first;
+      s1_clear      <= rec_wr_valid && rec_wr.clear_mark;
+      s1_cols       <= packed_cols;
+      s1_old_count  <= old_count;
+      s1_new_count  <= new_count;
+      s1_both_count <= old_count + new_count;
+      s1_verdict    <= verdict;
     end
   end
 
@@ -133,6 +136,41 @@ module ppr_rx_buffer_write
   assign commit_now = open_q ? open_start_q : wr_q;
 
   // ---------------------------------------------------------------------------
+  // Verdicts ahead of stage 2
+  // ---------------------------------------------------------------------------
+  // Whether a record is open follows from the S columns and verdicts alone,
+  // never from the space. The open state that stage 2 will hold for the next
+  // word is formed here, so the verdicts are sorted onto the old and the new
+  // record a cycle early and stage 2 reads them from registers.
+  logic     open_ahead;
+  logic     old_close_ahead;
+  logic     new_close_ahead;
+  verdict_e new_kind_ahead;
+  logic     s1_old_close;
+  verdict_e s1_old_kind;
+  logic     s1_new_close;
+  verdict_e s1_new_kind;
+
+  assign open_ahead      = (open_q && !s1_old_close) || (s1_has_first && !s1_new_close);
+  assign old_close_ahead = open_ahead && verdict.valid[0];
+  assign new_close_ahead = has_first && (open_ahead ? verdict.valid[1] : verdict.valid[0]);
+  assign new_kind_ahead  = open_ahead ? verdict.kind[1] : verdict.kind[0];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      s1_old_close <= 1'b0;
+      s1_old_kind  <= VERDICT_GOOD;
+      s1_new_close <= 1'b0;
+      s1_new_kind  <= VERDICT_GOOD;
+    end else begin
+      s1_old_close <= old_close_ahead;
+      s1_old_kind  <= verdict.kind[0];
+      s1_new_close <= new_close_ahead;
+      s1_new_kind  <= new_kind_ahead;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Space
   // ---------------------------------------------------------------------------
   // No request in a cycle exceeds the range of count_t, so the space is cut to
@@ -149,27 +187,31 @@ module ppr_rx_buffer_write
   // the space of this cycle needs a 5-bit add and no subtraction. The reader's
   // step is seen one cycle late, from a register, which keeps the pointer
   // compare off the space checks and can only make the space look smaller.
+  // Whether the free columns reach past the range of a request is kept in a
+  // flag of its own, so the space needs no wide compare either.
   logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
   logic                           read_advance_q;
   logic                           read_advance;
   logic  [             PTR_W-1:0] free_wr_q;
   logic  [             PTR_W-1:0] free_start_q;
+  logic                           free_wr_big_q;
+  logic                           free_start_big_q;
   logic  [             PTR_W-1:0] free_wr;
   logic  [             PTR_W-1:0] free_start;
   room_t                          space_wr;
   room_t                          space_start;
 
-  function automatic room_t room(logic [PTR_W-1:0] free_q, logic advance);
+  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big, logic advance);
     room_t low;
-    low = room_t'(free_q[COUNT_W-1:0]) + (advance ? room_t'(WORD_COLS) : '0);
-    return (free_q[PTR_W-1:COUNT_W] != '0 || low >= room_t'(ROOM_MAX)) ? room_t'(ROOM_MAX) : low;
+    low = room_t'(free_low) + (advance ? room_t'(WORD_COLS) : '0);
+    return (big || low >= room_t'(ROOM_MAX)) ? room_t'(ROOM_MAX) : low;
   endfunction
 
   assign read_advance = read_advance_q;
   assign free_wr      = free_wr_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
   assign free_start   = free_start_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
-  assign space_wr     = room(free_wr_q, read_advance);
-  assign space_start  = room(free_start_q, read_advance);
+  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q, read_advance);
+  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q, read_advance);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -227,7 +269,7 @@ module ppr_rx_buffer_write
 
   count_t               both_count;
 
-  assign both_count = s1_old_count + s1_new_count;
+  assign both_count = s1_both_count;
 
   function automatic logic fits(count_t cols, room_t space);
     return ROOM_W'(cols) <= space;
@@ -239,10 +281,10 @@ module ppr_rx_buffer_write
   // they can need, and the old record picks one. That keeps the chain of
   // dependent checks out of the write pointer loop.
   always_comb begin
-    old_close = open_q && s1_verdict.valid[0];
-    old_kind = s1_verdict.kind[0];
-    new_close = s1_has_first && (open_q ? s1_verdict.valid[1] : s1_verdict.valid[0]);
-    new_kind = open_q ? s1_verdict.kind[1] : s1_verdict.kind[0];
+    old_close = s1_old_close;
+    old_kind = s1_old_kind;
+    new_close = s1_new_close;
+    new_kind = s1_new_kind;
 
     // Old record
     old_keep_try = open_q && !open_fail_q && !(old_close && old_kind != VERDICT_GOOD);
@@ -353,11 +395,52 @@ module ppr_rx_buffer_write
     return {low[COUNT_W] ? ptr_up : ptr[PTR_W-1:COUNT_W], low[COUNT_W-1:0]};
   endfunction
 
-  function automatic logic [PTR_W-1:0] sub_count(logic [PTR_W-1:0] free, upper_t free_down,
-                                                 count_t count);
-    logic [COUNT_W:0] low;
-    low = {1'b0, free[COUNT_W-1:0]} - {1'b0, count};
-    return {low[COUNT_W] ? free_down : free[PTR_W-1:COUNT_W], low[COUNT_W-1:0]};
+  // The free columns move by the reader's step less the columns taken, which
+  // changes their upper part by at most one. The three upper parts and their
+  // flags are formed from the registers, and the low bits pick one.
+  localparam int unsigned STEP_W = COUNT_W + 2;
+
+  typedef struct packed {
+    upper_t inc;
+    upper_t same;
+    upper_t dec;
+    logic   inc_big;
+    logic   same_big;
+    logic   dec_big;
+  } uppers_t;
+
+  typedef struct packed {
+    logic             big;
+    logic [PTR_W-1:0] free;
+  } taken_t;
+
+  function automatic uppers_t uppers(upper_t upper);
+    uppers_t result;
+    result.inc      = upper + 1'b1;
+    result.same     = upper;
+    result.dec      = upper - 1'b1;
+    result.inc_big  = upper != '1;
+    result.same_big = upper != '0;
+    result.dec_big  = upper != upper_t'(1);
+    return result;
+  endfunction
+
+  function automatic taken_t take(logic [COUNT_W-1:0] free_low, uppers_t upper, logic advance,
+                                  count_t count);
+    logic   [STEP_W-1:0] low;
+    taken_t              result;
+    low = STEP_W'(free_low) + (advance ? STEP_W'(WORD_COLS) : '0) - STEP_W'(count);
+    if (low[STEP_W-1]) begin
+      result.big  = upper.dec_big;
+      result.free = {upper.dec, low[COUNT_W-1:0]};
+    end else if (low[COUNT_W]) begin
+      result.big  = upper.inc_big;
+      result.free = {upper.inc, low[COUNT_W-1:0]};
+    end else begin
+      result.big  = upper.same_big;
+      result.free = {upper.same, low[COUNT_W-1:0]};
+    end
+    return result;
   endfunction
 
   localparam int unsigned END_W = COL_IDX_BITS + 2;
@@ -404,11 +487,10 @@ module ppr_rx_buffer_write
   logic [PTR_W-1:0] open_start_next;
 
   always_comb begin
-    open_next       = open_q && !old_close;
+    open_next       = open_ahead;
     open_fail_next  = open_fail_q || old_overflow;
     open_start_next = open_start_q;
     if (s1_has_first && !new_close) begin
-      open_next       = 1'b1;
       open_fail_next  = new_overflow;
       open_start_next = new_start;
     end
@@ -417,23 +499,31 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Stage 2 registers
   // ---------------------------------------------------------------------------
-  upper_t             free_wr_down;
-  upper_t             free_start_down;
-  logic   [PTR_W-1:0] free_wr_next;
-  logic   [PTR_W-1:0] free_start_next;
+  uppers_t free_wr_uppers;
+  uppers_t free_start_uppers;
+  taken_t  free_wr_next;
+  taken_t  free_start_next;
 
-  assign free_wr_down = free_wr[PTR_W-1:COUNT_W] - 1'b1;
-  assign free_start_down = free_start[PTR_W-1:COUNT_W] - 1'b1;
-  assign free_wr_next = old_bad ? sub_count(
-      free_start, free_start_down, s_list_len
-  ) : sub_count(
-      free_wr, free_wr_down, w_list_len
-  );
+  assign free_wr_uppers    = uppers(free_wr_q[PTR_W-1:COUNT_W]);
+  assign free_start_uppers = uppers(free_start_q[PTR_W-1:COUNT_W]);
+
   always_comb begin
-    free_start_next = free_start;
+    if (old_bad) begin
+      free_wr_next = take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_list_len);
+    end else begin
+      free_wr_next = take(free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len);
+    end
+  end
+
+  always_comb begin
+    free_start_next = take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0);
     if (s1_has_first && !new_close) begin
-      free_start_next = old_bad ? sub_count(free_start, free_start_down, s_mid_len) :
-          sub_count(free_wr, free_wr_down, w_start_len);
+      if (old_bad) begin
+        free_start_next =
+            take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_mid_len);
+      end else begin
+        free_start_next = take(free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_start_len);
+      end
     end
   end
 
@@ -449,6 +539,8 @@ module ppr_rx_buffer_write
       read_advance_q     <= 1'b0;
       free_wr_q          <= PTR_W'(BUFFER_COLS);
       free_start_q       <= PTR_W'(BUFFER_COLS);
+      free_wr_big_q      <= BUFFER_COLS >= ROOM_MAX;
+      free_start_big_q   <= BUFFER_COLS >= ROOM_MAX;
       open_q             <= 1'b0;
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
@@ -457,18 +549,20 @@ module ppr_rx_buffer_write
       overflow           <= 1'b0;
       record_overflow    <= 1'b0;
     end else begin
-      wr_q            <= wr_next;
-      read_word_q     <= read_col[PTR_W-1:COL_IDX_BITS];
-      read_advance_q  <= read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
-      free_wr_q       <= free_wr_next;
-      free_start_q    <= free_start_next;
-      open_q          <= open_next;
-      open_fail_q     <= open_fail_next;
-      fail_marked_q   <= fail_marked_next;
-      open_start_q    <= open_start_next;
+      wr_q             <= wr_next;
+      read_word_q      <= read_col[PTR_W-1:COL_IDX_BITS];
+      read_advance_q   <= read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
+      free_wr_q        <= free_wr_next.free;
+      free_start_q     <= free_start_next.free;
+      free_wr_big_q    <= free_wr_next.big;
+      free_start_big_q <= free_start_next.big;
+      open_q           <= open_next;
+      open_fail_q      <= open_fail_next;
+      fail_marked_q    <= fail_marked_next;
+      open_start_q     <= open_start_next;
 
       // Dropped columns, two cycles after their record write
-      record_overflow <= overflow_events != '0;
+      record_overflow  <= overflow_events != '0;
 
       // Overflow pulses, one per failed record
       if (overflow_pending_q + overflow_events != '0) begin
@@ -664,6 +758,13 @@ module ppr_rx_buffer_write
       read_col[PTR_W-1:COL_IDX_BITS] == read_word_q + 1'b1);
   assert property (free_wr == PTR_W'(limit_col - wr_q));
   assert property (free_start == PTR_W'(limit_col - open_start_q));
+  assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
+  assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
+  // The verdicts sorted ahead match the open state they meet
+  assert property (s1_old_close == (open_q && s1_verdict.valid[0]));
+  assert property (s1_new_close ==
+      (s1_has_first && (open_q ? s1_verdict.valid[1] : s1_verdict.valid[0])));
+  assert property (s1_new_kind == (open_q ? s1_verdict.kind[1] : s1_verdict.kind[0]));
   // The writer never passes the oldest unread column
   assert property (PTR_W'(wr_q - read_col) <= PTR_W'(BUFFER_COLS));
   assert property (PTR_W'(commit_now - read_col) <= PTR_W'(wr_q - read_col));
