@@ -229,6 +229,7 @@ module ppr_forward
   logic  [   1:0] buf_count_q;
   logic           read_pending_q;
   logic  [  AW:0] ram_count_q;
+  logic  [  AW:0] ram_count_next;
   logic  [AW-1:0] wr_ptr_q;
   logic  [AW-1:0] rd_ptr_q;
   item_t          ram_rd_data;
@@ -316,7 +317,7 @@ module ppr_forward
       buf_q          <= next_buf;
       buf_count_q    <= count;
       read_pending_q <= read;
-      ram_count_q    <= ram_count_q + (AW + 1)'(write) - (AW + 1)'(read);
+      ram_count_q    <= ram_count_next;
       if (write) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
@@ -326,9 +327,18 @@ module ppr_forward
     end
   end
 
-  always_comb begin
-    automatic int unsigned free_words = FIFO_WORDS - int'(ram_count_q);
-    fifo_free = (free_words > FREE_MAX) ? 9'(FREE_MAX) : 9'(free_words);
+  // Free words for the transmit arbiter
+  // The count leaves from a register of its own, formed from the next RAM
+  // count, because the arbiter's start decision already fills the cycle.
+  assign ram_count_next = ram_count_q + (AW + 1)'(write) - (AW + 1)'(read);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      fifo_free <= (FIFO_WORDS > FREE_MAX) ? 9'(FREE_MAX) : 9'(FIFO_WORDS);
+    end else begin
+      automatic int unsigned free_words = FIFO_WORDS - int'(ram_count_next);
+      fifo_free <= (free_words > FREE_MAX) ? 9'(FREE_MAX) : 9'(free_words);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -421,6 +431,11 @@ module ppr_forward
                    track_at_head && out_valid |-> head.valid == track_item_q.valid
                    && head.word == track_item_q.word && head.evt == track_item_q.evt
                    && head.open == track_item_q.open);
+
+  a_fifo_free_of_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   32'(fifo_free) == ((FIFO_WORDS - 32'(ram_count_q) > FREE_MAX) ? FREE_MAX :
+                   FIFO_WORDS - 32'(ram_count_q)));
 
   a_tracked_close :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
