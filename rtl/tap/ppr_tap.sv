@@ -108,9 +108,12 @@ module ppr_tap
     end
   end
 
-  // The pad stays off for the whole TAP reset, also at power-up before any
-  // TCK edge has let the reset reach the flop.
-  assign tdo_en = tdo_en_q && tap_rst_n;
+  // The pad stays off while trst_n is low, also at power-up before any TCK
+  // edge has let the reset reach the flop. A RESET of type TRST clears the
+  // flop through its reset pin instead, so no core flop drives the pad
+  // enable through logic, because the layout estimate times such a path
+  // against TCK.
+  assign tdo_en = tdo_en_q && trst_n;
 
   // ---------------------------------------------------------------------------
   // Assertions
