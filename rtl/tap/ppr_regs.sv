@@ -348,8 +348,37 @@ module ppr_regs
 
   // The mirror is held by either reset, so its release follows both
   assign tap_rst_release = !tap_rst_seen_n_q && tap_rst_level_n;
-  assign reg_apply_req   = pin_in_valid || tap_reset_pending_q || trst_request_q;
-  assign pin_in_ready    = reg_apply_grant;
+
+  // ---------------------------------------------------------------------------
+  // Pin write stage
+  // ---------------------------------------------------------------------------
+  // A pin write is applied from a copy of the queue's head, because the read
+  // word is selected by the read pointer and its select fans out over every
+  // register word. The copy is taken every cycle and counts one cycle after
+  // the head was last taken, when it holds the new head. The write stays in
+  // the queue until it is applied, so the queue still holds four.
+  logic     pin_stage_valid_q;
+  pin_msg_t pin_stage_q;
+  logic     pin_valid;
+  logic     pin_apply;
+
+  assign pin_valid    = pin_stage_valid_q && pin_in_valid;
+  assign pin_apply    = pin_valid && reg_apply_grant;
+  assign pin_in_ready = pin_apply;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pin_stage_valid_q <= 1'b0;
+    end else begin
+      pin_stage_valid_q <= pin_in_valid && !pin_apply;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    pin_stage_q <= pin_in;
+  end
+
+  assign reg_apply_req = pin_valid || tap_reset_pending_q || trst_request_q;
 
   // ---------------------------------------------------------------------------
   // Master copy
@@ -361,10 +390,8 @@ module ppr_regs
   logic       [NUM_WREGS-1:0] written;
   seqs_t                      applied_seq_q;
   seqs_t                      applied_seq_next;
-  logic                       pin_apply;
   logic                       reset_apply;
 
-  assign pin_apply   = pin_in_valid && reg_apply_grant;
   assign reset_apply = (tap_reset_pending_q || trst_request_q || trst_request) && reg_apply_grant;
 
   always_comb begin
@@ -378,10 +405,10 @@ module ppr_regs
       end
     end
     if (pin_apply) begin
-      if (writable(pin_in.sel)) begin
-        words_next[pin_in.sel]       = pin_in.value & REG_WRITE_MASK[pin_in.sel];
-        applied_seq_next[pin_in.sel] = pin_in.seq;
-        written[pin_in.sel]          = 1'b1;
+      if (writable(pin_stage_q.sel)) begin
+        words_next[pin_stage_q.sel]       = pin_stage_q.value & REG_WRITE_MASK[pin_stage_q.sel];
+        applied_seq_next[pin_stage_q.sel] = pin_stage_q.seq;
+        written[pin_stage_q.sel]          = 1'b1;
       end
     end
     if (bridge_wr_valid) begin
@@ -500,7 +527,7 @@ module ppr_regs
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
-      {reg_apply_grant, bridge_wr_valid, pin_in_valid}
+      {reg_apply_grant, bridge_wr_valid, pin_in_valid, pin_stage_valid_q}
   ));
   assert property (@(posedge core_clk) disable iff (!core_rst_n) reg_apply_grant |-> reg_apply_req);
   // The executor holds every record behind a RESET of type TRST until it is applied
@@ -509,6 +536,7 @@ module ppr_regs
       bridge_wr_valid |-> bridge_wr.sel inside {REG_LINK, REG_SCAN, REG_GROUP, REG_CAPTURE, REG_COMPARE});
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       pin_in_valid |-> pin_in.sel inside {REG_LINK, REG_SCAN, REG_GROUP, REG_CAPTURE, REG_COMPARE});
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) pin_valid |-> pin_stage_q == pin_in);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) (words_q & ~REG_WRITE_MASK) == '0);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !tck_side_open_q |-> !pin_in_valid);
   assert property (@(posedge core_clk) disable iff (!core_rst_n) hold_core |=> $stable(
@@ -530,7 +558,7 @@ module ppr_regs
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       snap_due_q && !refresh |-> hold_low_seen_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      pin_apply |-> pin_in.seq != applied_seq_q[pin_in.sel]);
+      pin_apply |-> pin_stage_q.seq != applied_seq_q[pin_stage_q.sel]);
   assert property (@(posedge tck) disable iff (!mirror_rst_n) pin_wr_valid |-> !$isunknown(pin_wr));
   assert property (@(posedge tck) disable iff (!tck_core_rst_n) back_valid |-> !$isunknown(
       back_in
