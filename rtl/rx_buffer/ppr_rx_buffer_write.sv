@@ -182,36 +182,29 @@ module ppr_rx_buffer_write
 
   // The writer may not touch the word that holds the oldest unread column, so
   // the limit is one buffer length past the start of that word. The free
-  // columns up to the limit are kept in registers against the limit of the
-  // cycle before, because the reader moves on by at most one word a cycle, so
-  // the space of this cycle needs a 5-bit add and no subtraction. The reader's
-  // step is seen one cycle late, from a register, which keeps the pointer
-  // compare off the space checks and can only make the space look smaller.
-  // Whether the free columns reach past the range of a request is kept in a
-  // flag of its own, so the space needs no wide compare either.
+  // columns up to the limit are kept in registers, and the reader moves on by
+  // at most one word a cycle, so each update adds a word or nothing. The
+  // reader's step is compared against the register of its word, so it is
+  // seen one cycle late, which keeps the pointer compare off the space checks
+  // and can only make the space look smaller. Whether the free columns reach
+  // past the range of a request is kept in a flag of its own, so the space
+  // needs no wide compare either.
   logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
-  logic                           read_advance_q;
   logic                           read_advance;
   logic  [             PTR_W-1:0] free_wr_q;
   logic  [             PTR_W-1:0] free_start_q;
   logic                           free_wr_big_q;
   logic                           free_start_big_q;
-  logic  [             PTR_W-1:0] free_wr;
-  logic  [             PTR_W-1:0] free_start;
   room_t                          space_wr;
   room_t                          space_start;
 
-  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big, logic advance);
-    room_t low;
-    low = room_t'(free_low) + (advance ? room_t'(WORD_COLS) : '0);
-    return (big || low >= room_t'(ROOM_MAX)) ? room_t'(ROOM_MAX) : low;
+  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big);
+    return big ? room_t'(ROOM_MAX) : room_t'(free_low);
   endfunction
 
-  assign read_advance = read_advance_q;
-  assign free_wr      = free_wr_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
-  assign free_start   = free_start_q + (read_advance ? PTR_W'(WORD_COLS) : '0);
-  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q, read_advance);
-  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q, read_advance);
+  assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
+  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q);
+  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -536,7 +529,6 @@ module ppr_rx_buffer_write
     if (!core_rst_n) begin
       wr_q               <= '0;
       read_word_q        <= '0;
-      read_advance_q     <= 1'b0;
       free_wr_q          <= PTR_W'(BUFFER_COLS);
       free_start_q       <= PTR_W'(BUFFER_COLS);
       free_wr_big_q      <= BUFFER_COLS >= ROOM_MAX;
@@ -551,7 +543,6 @@ module ppr_rx_buffer_write
     end else begin
       wr_q             <= wr_next;
       read_word_q      <= read_col[PTR_W-1:COL_IDX_BITS];
-      read_advance_q   <= read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
       free_wr_q        <= free_wr_next.free;
       free_start_q     <= free_start_next.free;
       free_wr_big_q    <= free_wr_next.big;
@@ -756,8 +747,8 @@ module ppr_rx_buffer_write
 
   assert property (read_col[PTR_W-1:COL_IDX_BITS] == read_word_q ||
       read_col[PTR_W-1:COL_IDX_BITS] == read_word_q + 1'b1);
-  assert property (free_wr == PTR_W'(limit_col - wr_q));
-  assert property (free_start == PTR_W'(limit_col - open_start_q));
+  assert property (free_wr_q == PTR_W'(limit_col - wr_q));
+  assert property (free_start_q == PTR_W'(limit_col - open_start_q));
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
   // The verdicts sorted ahead match the open state they meet
