@@ -121,9 +121,27 @@ module ppr_rx_buffer_prefetch
   // ---------------------------------------------------------------------------
   // Banks
   // ---------------------------------------------------------------------------
-  logic [BANKS-1:0][WORD_BITS-1:0] bank_data;
-  logic [BANKS-1:0][SIDE_BITS-1:0] bank_side;
-  logic                            rd_bank_q;
+  // The side information sits in flops with a write and a read port of their
+  // own, so their row enables and read select come straight from the
+  // pointers rather than through the address pick of the data banks.
+  localparam int unsigned AW = PTR_W - 1;
+
+  logic [    BANKS-1:0][WORD_BITS-1:0] bank_data;
+  logic [SIDE_BITS-1:0]                side_data;
+  logic                                rd_bank_q;
+
+  ppr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(SIDE_BITS)
+  ) u_side (
+      .clk    (core_clk),
+      .wr_en  (wr_fire),
+      .wr_addr(wr_ptr_q[AW-1:0]),
+      .wr_data(in_side),
+      .rd_en  (rd_fire),
+      .rd_addr(rd_ptr_q[AW-1:0]),
+      .rd_data(side_data)
+  );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic              bank_write;
@@ -145,18 +163,6 @@ module ppr_rx_buffer_prefetch
         .wdata(stage_beat_q.beat.data),
         .rdata(bank_data[b])
     );
-
-    ppr_ram_sp #(
-        .DEPTH(ROWS),
-        .WIDTH(SIDE_BITS)
-    ) u_side (
-        .clk  (core_clk),
-        .en   (bank_write || bank_read),
-        .we   (bank_write),
-        .addr (bank_addr),
-        .wdata(in_side),
-        .rdata(bank_side[b])
-    );
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -177,7 +183,7 @@ module ppr_rx_buffer_prefetch
   logic      [   OUT_IW-1:0] out_tail_q;
   logic                      out_pop;
 
-  assign rd_side = side_t'(bank_side[rd_bank_q]);
+  assign rd_side = side_t'(side_data);
 
   always_comb begin
     rd_beat                = '0;
