@@ -209,15 +209,22 @@ module ppr_cmd_ingress
       if (end_new) begin
         open_q <= 1'b0;
       end else if (start) begin
-        open_q  <= 1'b1;
-        body_q  <= new_len;
-        s_col_q <= new_s_col;
-        col1_q  <= new_col1;
-        col2_q  <= new_col2;
+        open_q <= 1'b1;
+        body_q <= new_len;
       end else if (end_old || drop_old) begin
         open_q <= 1'b0;
       end else if (open_q && frm.valid) begin
         body_q <= body_lens[ones(old_body)+1'b1];
+      end
+
+      // The first columns are read only while a packet is open, so they load
+      // on every S and every word of an open packet, also where the packet
+      // then ends. That keeps the end checks off their enables.
+      if (start) begin
+        s_col_q <= new_s_col;
+        col1_q  <= new_col1;
+        col2_q  <= new_col2;
+      end else if (open_q && frm.valid) begin
         col1_q <= old_col1;
         col2_q <= old_col2;
       end
