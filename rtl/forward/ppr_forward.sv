@@ -328,18 +328,21 @@ module ppr_forward
   end
 
   // Free words for the transmit arbiter
-  // The count leaves from a register of its own, formed from the next RAM
-  // count, because the arbiter's start decision already fills the cycle.
+  // The free words are counted in a register of their own, because the
+  // arbiter's start decision already fills the cycle behind them.
+  logic [AW:0] free_count_q;
+
   assign ram_count_next = ram_count_q + (AW + 1)'(write) - (AW + 1)'(read);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      fifo_free <= (FIFO_WORDS > FREE_MAX) ? 9'(FREE_MAX) : 9'(FIFO_WORDS);
+      free_count_q <= (AW + 1)'(FIFO_WORDS);
     end else begin
-      automatic int unsigned free_words = FIFO_WORDS - int'(ram_count_next);
-      fifo_free <= (free_words > FREE_MAX) ? 9'(FREE_MAX) : 9'(free_words);
+      free_count_q <= free_count_q + (AW + 1)'(read) - (AW + 1)'(write);
     end
   end
+
+  assign fifo_free = (32'(free_count_q) > FREE_MAX) ? 9'(FREE_MAX) : 9'(free_count_q);
 
   // ---------------------------------------------------------------------------
   // FIFO RAM
@@ -432,10 +435,9 @@ module ppr_forward
                    && head.word == track_item_q.word && head.evt == track_item_q.evt
                    && head.open == track_item_q.open);
 
-  a_fifo_free_of_count :
+  a_free_count_of_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   32'(fifo_free) == ((FIFO_WORDS - 32'(ram_count_q) > FREE_MAX) ? FREE_MAX :
-                   FIFO_WORDS - 32'(ram_count_q)));
+                   32'(free_count_q) + 32'(ram_count_q) == FIFO_WORDS);
 
   a_tracked_close :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
