@@ -375,6 +375,18 @@ built block.
        shift edge at a sampling edge), the shift_sequencer proof (sampling
        edge at every shift edge of the tracked channel), top-level
        sample_edge.
+   * - DR-33
+     - The layout estimate of synthesis missed the 1,667 ps clock by 55 ps on
+       the path from the core flop that drives the reset of a RESET of type
+       TRST, through the gate of ``tdo_en``, to the port. The estimate timed
+       it against TCK although the clocks are asynchronous.
+     - low
+     - ``tdo_en`` is gated by ``trst_n`` alone. A RESET of type TRST turns it
+       off through the reset pin of its falling-edge flop, so no core flop
+       reaches the port through logic.
+     - default synthesis, whose estimate no longer names this path; tap unit
+       test, top-level tap_trst and one_lane_e2e seed 3 from random start
+       state 3.
 
 3 Changes from the second reading
 =================================

@@ -112,10 +112,10 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses by 53 ps and names core_clk and rx_clk2, 351,881 cells, 90,751 registers, 81,004 um2 | `make synth` (default build alone) |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | the layout estimate misses the scan clock by 56 ps and meets the others, 320,007 cells, 83,741 registers, 73,834 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -258 ps, scan_clk +1,409 ps, rx_clk -152 to +493 ps, func_clk +324 to +595 ps, tck +5,832 ps | `make synth` (default build alone) |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -243 ps, scan_clk +396 ps, rx_clk +165 to +562 ps, tck +9,095 ps | `make synth` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses the 1,667 ps clock by 24 ps at the clock switch of a tile, whose crossing from the core clock it times although the clocks are asynchronous, 351,125 cells, 90,828 registers, 81,038 um2 | `make synth` (default build alone) |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed: the layout estimate misses core_clk by 8 ps and meets the others, 321,279 cells, 84,062 registers, 74,027 um2 | `make synth` (lean step alone) |
+| Worst slack of each clock before repair, default build | not negative | core_clk -416 ps, scan_clk +1,409 ps, rx_clk -122 to +477 ps, func_clk +303 to +593 ps, tck +5,883 ps | `make synth` (default build alone) |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -253 ps, scan_clk +1,409 ps, rx_clk +338 to +489 ps, tck +5,883 ps | `make synth` (lean step alone) |
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -263.0 ps (TNS -240,972 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +6.3 ps; 401,000 cells, 55,740 um2 of cells and 31,145 um2 of 42 macros, 42.7% of the core; 562 s of synthesis and 1,229 s of layout on 4 cores (fourth run; the third run on the same RTL and settings gave -176.0 ps, TNS -155,965 ps and hold +12.0 ps) | `make pnr` (default build; stops there on the setup miss) |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -222.4 ps (TNS -104,610 ps, 512 endpoints), every other clock met; hold met on every clock, worst +16.1 ps; 359,440 cells, 50,273 um2 of cells and 28,336 um2 of 32 macros, 42.3% of the core; 286 s of synthesis and 987 s of layout on 4 cores | `make pnr` (its lean step, run alone) |
 | Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed netlists of both builds proved equal to the netlists their layouts started from, default in 28 s and lean in 25 s (the routed step of `make eqcheck` run alone) | `make eqcheck` |
@@ -125,22 +125,26 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
-The synthesis figures of the default build and the layout figures are of the
-final RTL, with the port budgets of the scan outputs and TDO set against the
-half cycles that they have (see `doc/layout.rst`). The lean build's synthesis
-figures are of the RTL after the second round of pipelining (ingress field
-check, RX buffer writer, transmit encoder) and before the in-range array reads
-and the whole passing of over-length forwarded packets were merged, with the
-earlier port budgets. The test and mutant figures come from
-the two-core runs of `.ci/run` and the run of `make regress` on the final RTL
-that are described under Running, and each measured value of the table was
+The synthesis figures of both builds are of the final RTL, after a third
+round of pipelining (RX buffer writer and prefetch, forward FIFO free count,
+pin write stage, command ingress, TDO pad enable) and with the scan outputs
+sampled at the core edge that raises the channel clock. The layout figures are of the
+RTL before that round, with the port budgets of the scan outputs and TDO set
+against the half cycles that they have (see `doc/layout.rst`). The test and mutant figures come from
+the two-core runs of `.ci/run` and the run of `make regress` on the RTL before
+that round that are described under Running, and each measured value of the table was
 read again from their logs. The RX buffer level is not visible at the ports and is inferred by the
 testbench.
 
-Only the transmit unit changed in the final RTL, and it was proved again, so
-the unit proofs hold for it. The gate-level runs on the synthesized netlists
-were repeated on the final RTL with the same results. The routed netlists are
-of the final RTL. Each
+The unit proofs, the gate-level runs, the routed netlists, the mutants and
+the coverage are of the RTL before the third round of pipelining and were not
+run again on the final RTL. On the final RTL the unit testbenches of the RX
+buffer, forwarder, TAP, bridge, command and transmit units and the top-level
+tests forward_latency (seeds 1 and 2), xoff_level_single, xoff_level_ring seed
+2, scan_duty, scan_no_stall, one_lane_e2e, random_traffic (seeds 1, 3 and 10)
+and reg_same_cycle, and scan_duty and xoff_level_single of the lean build,
+pass with the figures of the table. The whole of `make test` was not run on
+it. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
@@ -189,12 +193,18 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* Timing at the ASAP7 slow corner is not met after two rounds of pipelining
-  (see the table above). The paths left before repair run through the RX buffer
-  reader's count and window, the RX buffer writer's decision from the open
-  record, the deskew partial set and lane FIFO count, the executor's bridge
-  job, the prefetch into the reader window, the bridge head data and the lane
-  alignment offset on the receive clocks.
+* Timing at the ASAP7 slow corner is not met after three rounds of
+  pipelining (see the table above). The layout estimate of the default build
+  times the crossing of each tile's clock switch from the falling-edge enable
+  of the core side to the request flop of the functional side, through one
+  gate, although the constraints declare the two clocks asynchronous. The
+  paths left before repair run through the deskew lane FIFO count of the
+  other lanes, the shift sequencer's state, the RX buffer writer's free
+  column count, the executor's record header into the response queue, the
+  layout check and the bridge job, the command ingress length from the framer
+  output, the RAW loop count and the lane alignment offset on the receive
+  clocks. The set changes by some hundreds of picoseconds from one synthesis
+  run to the next on RTL that a change did not touch.
 * `trst_n` has no input delay on TCK, so that the estimate of synthesis does not
   time its asynchronous path to `tdo_en`, and its release is therefore not
   timed against TCK in the layout either.
