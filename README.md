@@ -141,9 +141,12 @@ the coverage are of the RTL before the third round of pipelining and were not
 run again on the final RTL. On the final RTL the unit testbenches of the RX
 buffer, forwarder, TAP, bridge, command and transmit units and the top-level
 tests forward_latency (seeds 1 and 2), xoff_level_single, xoff_level_ring seed
-2, scan_duty, scan_no_stall, one_lane_e2e, random_traffic (seeds 1, 3 and 10)
-and reg_same_cycle, and scan_duty and xoff_level_single of the lean build,
-pass with the figures of the table. The whole of `make test` was not run on
+2, scan_duty, scan_no_stall, one_lane_e2e, random_traffic (seeds 1, 2, 3 and
+10), the register and TAP tests (reg_pin, reg_bridge, reg_same_cycle,
+reg_scan_in_flight, interleave_regs, write_tck_stopped, bridge_reset_tms,
+tap_trst, tap_walk, tap_after_reset, reset_tck, status_counters,
+status_overflow), and scan_duty, xoff_level_single and random_traffic seed 5 of
+the lean build, pass with the figures of the table. The whole of `make test` was not run on
 it. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
