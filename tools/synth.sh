@@ -3,6 +3,9 @@
 # synth.sh : synthesis of one build at the slow corner
 # =============================================================================
 # usage: synth.sh BUILD OUTDIR [-D DEFINE ..]
+# Exits 2 when synthesis fails and 1 on a missed clock or an unread report.
+# SYNTH_STAGES names a folder for the stages of eqcheck, SYNTH_FLAT=1 keeps no
+# unit as a module and SYNTH_THREADS sets the threads (4).
 set -u
 build=$1; out=$2; shift 2
 defines=()
@@ -15,7 +18,7 @@ mkdir -p "$out"
 report=$out/$build.report
 log=$out/$build.log
 TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$report" 2> "$log" \
-  || { tail -20 "$log"; echo "synth $build: synthesis failed, see $log"; exit 1; }
+  || { tail -20 "$log"; echo "synth $build: synthesis failed, see $log"; exit 2; }
 
 # -----------------------------------------------------------------------------
 # Table of the clocks

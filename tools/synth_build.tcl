@@ -6,9 +6,17 @@ set build   [lindex $argv 0]
 set out_dir [lindex $argv 1]
 set defines [lrange $argv 2 end]
 set hier    0
+if {[info exists ::env(SYNTH_FLAT)] && $::env(SYNTH_FLAT) eq "1"} {
+  set hier flat
+}
 source tools/synth_read.tcl
 
-synthesize
+# The stages guide eqcheck and leave the netlist unchanged
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$build.v
 report_cell_usage > $out_dir/$build.cells
 

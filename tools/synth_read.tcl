@@ -1,7 +1,8 @@
 # =============================================================================
 # synth_read.tcl : libraries, sources and constraints of one build
 # =============================================================================
-# The caller sets defines (a list of macro names) and hier (0 or 1).
+# The caller sets defines (a list of macro names) and hier: 0 keeps the units,
+# 1 keeps every module and flat keeps none.
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -42,16 +43,32 @@ proc list_files {list_file} {
   return $files
 }
 
-set_thread_count 4
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 4
+}
 set read_options [list -top ppr_hstap]
 foreach define $defines {
   lappend read_options -define $define
 }
 read_rtl {*}$read_options [list_files rtl/ppr_rtl.f]
 
-# Hierarchical run for the consumers by module
-if {$hier} {
+# Units kept as modules with the ports of their text, each built in place with
+# the times of the whole block, so that each unit of the netlist can be proved
+# against its own RTL. The repeated units may come out in variants (m, m$1).
+set units {}
+set handle [open tools/units.txt]
+foreach line [split [read $handle] "\n"] {
+  if {[string trim $line] ne ""} {
+    lappend units [string trim $line]
+  }
+}
+close $handle
+if {$hier eq "1"} {
   set_keep_hierarchy -all -across
+} elseif {$hier ne "flat"} {
+  set_keep_hierarchy -in_place {*}$units
 }
 
 set_design_rules -same_polarity
