@@ -4,11 +4,13 @@
 # =============================================================================
 # usage: equiv_netlist.sh NAME GOLD GATE TOP OUTDIR [HINTS]
 # GOLD is a reference of gatesyn ref (with GOLD.boxes beside it) or a netlist.
+# EQUIV_GATE_TOP names the top of GATE where it differs from TOP.
 # EQUIV_RESET names inputs held low for EQUIV_RESET_CYCLES ticks (1) at the
 # start, so that the claim holds from the end of that reset.
 # Prints one line and exits 0 when proved, 1 on a difference, 2 otherwise.
 set -u
 name=$1; gold=$2; gate=$3; top=$4; out=$5; hints=${6:-}
+gate_top=${EQUIV_GATE_TOP:-$top}
 for file in "$gold" "$gate"; do
   [ -s "$file" ] || { echo "$name: no answer, missing $file"; exit 2; }
 done
@@ -88,8 +90,8 @@ clocks=$(awk -v top="$top" '
 cat > "$out/job.yaml" <<EOT
 input_paths:
 $inputs
-verilog_design1_top: $top
-verilog_design2_top: $top
+verilog_design1_top: '$top'
+verilog_design2_top: '$gate_top'
 liberty_files: [$libs]
 mode: replace
 $golden
@@ -106,12 +108,13 @@ budget_rss_gb: ${EQUIV_MEM:-10}
 EOT
 
 start=$(date +%s)
-(cd "$out" && eqcheck --config job.yaml) > "$out/eqcheck.out" 2>&1
+(cd "$out" && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml) > "$out/eqcheck.out" 2>&1
 rc=$?
 spent=$(( $(date +%s) - start ))
+peak=$(awk '/Maximum resident set size/ { printf "%.2f GB", $NF / 1048576 }' "$out/eqcheck.time")
 verdict=$(sed -n 's/.*Verdict: //p' "$out/eqcheck.out" | head -1)
 case $rc in
-  0) echo "$name: proved in $spent s: $verdict"; exit 0 ;;
+  0) echo "$name: proved in $spent s, peak ${peak:-unknown}: $verdict"; exit 0 ;;
   1) echo "$name: differs after $spent s: $verdict"; exit 1 ;;
-  *) echo "$name: no answer (exit $rc) after $spent s: ${verdict:-$(tail -1 "$out/eqcheck.out")}"; exit 2 ;;
+  *) echo "$name: no answer (exit $rc) after $spent s, peak ${peak:-unknown}: ${verdict:-$(tail -1 "$out/eqcheck.out")}"; exit 2 ;;
 esac

@@ -1,26 +1,25 @@
 #!/usr/bin/env bash
 # =============================================================================
-# equiv_units.sh : eqcheck of one build unit by unit
+# equiv_units.sh : eqcheck of each unit module of a netlist
 # =============================================================================
-# usage: equiv_units.sh BUILD OUTDIR [-D DEFINE ..] [-- UNIT ..]
-# Each unit is synthesized as a top of its own, with the parameters that the
-# top level gives it, which are its defaults, and proved against its RTL.
+# usage: equiv_units.sh BUILD NETLIST OUTDIR [-D DEFINE ..] [-- UNIT ..]
+# NETLIST keeps the units of tools/units.txt as modules. Every module that its
+# top instantiates is proved against the RTL of its unit, a variant (m$1,
+# m__hash) as well as the module of that name.
 set -u
-build=$1; out=$2; shift 2
+build=$1; netlist=$2; out=$3; shift 3
 options=()
 while [ $# -gt 0 ] && [ "$1" != "--" ]; do
-  [ "$1" = "-D" ] && [ $# -ge 2 ] || { echo "equiv_units: usage: equiv_units.sh BUILD OUTDIR [-D DEFINE ..] [-- UNIT ..]"; exit 1; }
+  [ "$1" = "-D" ] && [ $# -ge 2 ] || { echo "equiv_units: usage: equiv_units.sh BUILD NETLIST OUTDIR [-D DEFINE ..] [-- UNIT ..]"; exit 1; }
   options+=(-D "$2"); shift 2
 done
 [ "${1:-}" = "--" ] && shift
 : "${FLOW_HOME:?FLOW_HOME must name the flow scripts folder}"
 export TMPDIR=/tmp
-
-# Units below the top level, largest last
-units="ppr_reset_sync ppr_pulse_queue ppr_resp_mux ppr_resp_buffer ppr_status ppr_regs ppr_tap
-  ppr_bridge ppr_framer ppr_forward ppr_tx ppr_lane_rx ppr_rx_buffer ppr_cmd ppr_scan_collect
-  ppr_deskew ppr_scan_dist"
-units=${*:-$units}
+top=ppr_hstap
+[ -s "$netlist" ] || { echo "${build}_units: no answer, missing $netlist"; exit 2; }
+units=$(cat tools/units.txt)
+wanted=${*:-$units}
 
 # Units proved from their core reset. The command unit's state machines are
 # recoded by synthesis, and a code outside the RTL's can only be ruled out
@@ -37,32 +36,72 @@ for lib in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm
 done
 
 # -----------------------------------------------------------------------------
-# One proof per unit
+# Modules below the top
 # -----------------------------------------------------------------------------
-# Without the constraints of the block, which name its ports, every clock of a
-# unit is timed at the core clock period.
+# Each module of the netlist that the top instantiates, once, with its unit
+mkdir -p "$out"
+defined=$(awk '$1 == "module" { name = $2; sub(/\(.*$/, "", name); print name }' "$netlist" | sort -u)
+instances=$(awk -v top="$top" '
+  $1 == "module" { name = $2; sub(/\(.*$/, "", name); inside = (name == top); next }
+  inside && $1 == "endmodule" { exit }
+  inside && NF >= 2 && $1 ~ /^[A-Za-z_][A-Za-z0-9_$]*$/ && $1 !~ /^(wire|input|output|inout|assign|reg)$/ { print $1 }' "$netlist" | sort -u)
+modules=$(comm -12 <(printf '%s\n' $defined) <(printf '%s\n' $instances))
 status=0
+for module in $modules; do
+  unit=${module%%\$*}
+  unit=${unit%%__*}
+  if ! printf '%s\n' $units | grep -qx "$unit"; then
+    echo "${build}_units: no answer, $top instantiates $module, which is no unit"; status=2
+  fi
+done
 for unit in $units; do
-  name=${build}_${unit#ppr_}
-  dir=$out/$name
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  started=$(date +%s)
-  if ! gatesyn --top "$unit" "${libs[@]}" "${options[@]}" --period 2560 --same-polarity --threads 2 \
-      --stages "$dir/stages" -o "$dir/$unit.v" --stat "$dir/$unit.cells" -f rtl/ppr_rtl.f \
-      > "$dir/synth.log" 2>&1; then
-    echo "$name: no answer, synthesis failed (see $dir/synth.log)"; status=1; continue
+  if ! printf '%s\n' $modules | sed 's/\$.*//; s/__.*//' | grep -qx "$unit"; then
+    echo "${build}_units: no answer, $unit is not a module below $top in $netlist"; status=2
   fi
-  if ! gatesyn ref --top "$unit" "${libs[@]}" "${options[@]}" -o "$dir/$unit.ref.v" \
-      --findings "$dir/ref.findings" -f rtl/ppr_rtl.f > "$dir/ref.log" 2>&1; then
-    echo "$name: no answer, reference failed (see $dir/ref.log)"; status=1; continue
+done
+
+# -----------------------------------------------------------------------------
+# One proof per module
+# -----------------------------------------------------------------------------
+# The reference of a unit is written once a run and serves all its variants
+declare -A made
+for module in $modules; do
+  unit=${module%%\$*}
+  unit=${unit%%__*}
+  printf '%s\n' $wanted | grep -qx "$unit" || continue
+  dir=$out/${build}_${unit#ppr_}
+  if [ -z "${made[$unit]:-}" ]; then
+    made[$unit]=1
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    if ! gatesyn ref --top "$unit" "${libs[@]}" "${options[@]}" -o "$dir/$unit.ref.v" \
+        --findings "$dir/ref.findings" -f rtl/ppr_rtl.f > "$dir/ref.log" 2>&1; then
+      echo "${build}_${unit#ppr_}: no answer, reference failed (see $dir/ref.log)"; status=1; continue
+    fi
+    grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' "$dir/ref.findings" | sed "s/^/  reference finding: /"
   fi
-  cells=$(sed -n 's/^Note: \[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$dir/synth.log")
-  echo "$name: ${cells:-?} cells, synthesized in $(( $(date +%s) - started )) s"
-  grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' "$dir/ref.findings" | sed "s/^/  reference finding: /"
+
+  # The module with the modules below it, apart from the rest of the netlist
+  gate=$dir/${module//\$/_}.v
+  awk -v root="$module" '
+    FNR == 1 { pass++ }
+    $1 == "module" { name = $2; sub(/\(.*$/, "", name); if (pass == 1) defined[name] = 1 }
+    pass == 1 && name != "" && NF >= 2 && $1 ~ /^[A-Za-z_][A-Za-z0-9_$]*$/ && !(($1, name) in pair) {
+      pair[$1, name] = 1; used[name] = used[name] " " $1
+    }
+    pass == 2 && FNR == 1 {
+      keep[root] = 1; queue[1] = root; head = 1; tail = 1
+      while (head <= tail) {
+        n = split(used[queue[head++]], words, " ")
+        for (i = 1; i <= n; i++)
+          if ((words[i] in defined) && !(words[i] in keep)) { keep[words[i]] = 1; queue[++tail] = words[i] }
+      }
+    }
+    pass == 2 && (name in keep) { print }
+    $1 == "endmodule" { name = "" }' "$netlist" "$netlist" > "$gate"
   reset=""
   case " $reset_units " in *" $unit "*) reset=core_rst_n ;; esac
-  EQUIV_RESET=$reset tools/equiv_netlist.sh "$name" "$dir/$unit.ref.v" "$dir/$unit.v" "$unit" "$dir/proof" "$dir/stages" \
-    || status=1
+  EQUIV_GATE_TOP=$module EQUIV_RESET=$reset tools/equiv_netlist.sh "${build}_${module#ppr_}" "$dir/$unit.ref.v" \
+    "$gate" "$unit" "$dir/proof_${module//\$/_}" || status=1
 done
 exit $status

@@ -29,11 +29,12 @@ SYNTH_CMD    = tools/synth.sh
 # Synthesis, then the router under the stock flow scripts, to GDS
 PNR_CMD      = tools/pnr.sh
 
-# Equivalence of the netlists: the flat netlist with its stages and the
-# reference of the RTL, the proof of one netlist, and the proof unit by unit
+# Equivalence of the netlists: the netlist with its stages, the proof of one
+# netlist, the proof of each unit module and that of the top level around them
 SYNTH_EQUIV_CMD = tools/synth_equiv.sh
 EQUIV_CMD       = tools/equiv_netlist.sh
 EQUIV_UNITS_CMD = tools/equiv_units.sh
+EQUIV_TOP_CMD   = tools/equiv_top.sh
 
 # Gate-level simulation: the cell models run without their specify blocks
 SIM_GLS_ARGS = -nospecify
