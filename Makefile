@@ -137,10 +137,12 @@ formal-long:
 # -----------------------------------------------------------------------------
 # Equivalence of the netlists and gate-level tests (outside CI)
 # -----------------------------------------------------------------------------
-# Every unit is proved alone, and EQ_WHOLE=1 adds the proof of the flat
-# netlist. The routed netlists and the netlists that the layout started from
-# are taken from where make pnr writes them, unless they are given on the
-# command line, and a layout netlist must be the flat netlist written here.
+# The netlist keeps its units as modules. Each unit module is proved against
+# the RTL of its unit, and the top level against the top RTL with the units as
+# black boxes. EQ_WHOLE=1 adds the proof of the whole netlist. The routed
+# netlists and the netlists that the layout started from are taken from where
+# make pnr writes them, unless they are given on the command line, and a
+# layout netlist must be the netlist written here.
 EQ_DIR          = $(BUILD)/eqcheck
 EQ_BUILDS      ?= default lean
 EQ_WHOLE       ?=
@@ -153,8 +155,9 @@ eqcheck:
 	@status=0; for build in $(EQ_BUILDS); do \
 	  case $$build in default) layout=$(LAYOUT_default); routed=$(ROUTED_default); defines= ;; \
 	                  lean)    layout=$(LAYOUT_lean);    routed=$(ROUTED_lean);    defines="-D PPR_LEAN" ;; esac; \
-	  $(EQUIV_UNITS_CMD) $$build $(EQ_DIR)/units $$defines || status=1; \
-	  $(SYNTH_EQUIV_CMD) $$build $(EQ_DIR) $$defines || { status=1; continue; }; \
+	  EQUIV_WHOLE=$(EQ_WHOLE) $(SYNTH_EQUIV_CMD) $$build $(EQ_DIR) $$defines || { status=1; continue; }; \
+	  $(EQUIV_UNITS_CMD) $$build $(EQ_DIR)/$$build.v $(EQ_DIR)/units $$defines || status=1; \
+	  $(EQUIV_TOP_CMD) $$build $(EQ_DIR)/$$build.v $(EQ_DIR)/$${build}_top $$defines || status=1; \
 	  if [ -n "$(EQ_WHOLE)" ]; then \
 	    $(EQUIV_CMD) $${build}_whole $(EQ_DIR)/$$build.ref.v $(EQ_DIR)/$$build.v $(TOP) \
 	        $(EQ_DIR)/$${build}_whole $(EQ_DIR)/$$build.stages || status=1; \
@@ -162,7 +165,7 @@ eqcheck:
 	  if cmp -s $$layout $(EQ_DIR)/$$build.v; then \
 	    $(EQUIV_CMD) $${build}_routed $$layout $$routed $(TOP) $(EQ_DIR)/$${build}_routed || status=1; \
 	  else \
-	    echo "$${build}_routed: no answer, $$layout is missing or not the flat netlist"; status=1; \
+	    echo "$${build}_routed: no answer, $$layout is missing or not the netlist written here"; status=1; \
 	  fi; \
 	done; exit $$status
 
