@@ -111,7 +111,9 @@ start=$(date +%s)
 (cd "$out" && /usr/bin/time -v -o eqcheck.time eqcheck --config job.yaml) > "$out/eqcheck.out" 2>&1
 rc=$?
 spent=$(( $(date +%s) - start ))
-peak=$(awk '/Maximum resident set size/ { printf "%.2f GB", $NF / 1048576 }' "$out/eqcheck.time")
+# Peak memory from the report, or from /usr/bin/time where the report has none
+peak=$(sed -n 's/.*"peak_rss_mb":\([0-9]*\).*/\1/p' "$out/report.json" 2>/dev/null | awk '{ printf "%.2f GB", $1 / 1000 }')
+[ -n "$peak" ] || peak=$(awk '/Maximum resident set size/ { printf "%.2f GB", $NF / 1048576 }' "$out/eqcheck.time")
 verdict=$(sed -n 's/.*Verdict: //p' "$out/eqcheck.out" | head -1)
 case $rc in
   0) echo "$name: proved in $spent s, peak ${peak:-unknown}: $verdict"; exit 0 ;;
