@@ -147,7 +147,9 @@ reg_scan_in_flight, interleave_regs, write_tck_stopped, bridge_reset_tms,
 tap_trst, tap_walk, tap_after_reset, reset_tck, status_counters,
 status_overflow), and scan_duty, xoff_level_single and random_traffic seed 5 of
 the lean build, pass with the figures of the table. The whole of `make test` was not run on
-it. Each
+it. The executor's layout check has since been changed to hold its flags while
+no check is in progress, and the command unit was proved again in both builds
+after that change. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
@@ -230,15 +232,15 @@ counted apart (see `dv/known_failures`).
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data. Those of the RX buffer, the executor and the scan extractor are
   compared with the RTL in section 7.2 of the verification plan.
-  In one_lane_e2e one flag of the executor's layout check (`s1_bad`) is unknown
-  in the netlist where the RTL holds it at 1, because the gates of its
-  expression let unknown header bits through where the RTL does not. It is read
-  only when the check is done, but the netlist runs do not show that it can
-  never reach behaviour.
-* Two mutants are waived (m040 and m055). The reset-started proof of each ends
-  without an answer. m055 sets the collector's setup bank valid at reset, and a
-  directed reset during a collector setup did not kill it, for a reason not yet
-  found.
+  The executor's layout check holds its bad flags set and its triple flags
+  clear while no check is in progress, and these flags and its pass flag count
+  as control flops. The gate-level runs were made before the flags were held
+  and have not been repeated since.
+* Two mutants are waived (m040 and m055). No port can see either fault, but
+  the reset-started proof of each ends without an answer. m055 sets the
+  collector's setup bank valid at the start of a setup, where the design clears
+  it. The flag is read only outside a setup, and the end of every setup sets it
+  in the design as well, so the two differ only while nothing reads the flag.
 * A forwarded packet that an accepted S ends without a T is closed with E and
   T, and the close may take the place of columns already received (section
   5.2), so such a failed packet can arrive shorter than it was sent.
@@ -257,12 +259,6 @@ counted apart (see `dv/known_failures`).
   the first shift takes the 2 scan cycles of the scan-enable settle in both
   cases. The testbench's stop of idle tile clocks is not the cause, since the
   duty is 84.76% with the tile clocks running free.
-* scan_collect_lean seed 2 fails in the simulator (`make regress`), and seeds 1
-  to 3 fail under Verilator in `make coverage`, on the testbench's own check
-  that its stimulus held every kind of SCAN. The lean build never drew a SCAN
-  without shift cycles in the simulator, and no SCAN to a group under
-  Verilator. The check counts what the testbench sent, so the design is not at
-  fault, and the data of these runs is not counted.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
 * CI took 56 min 4 s on two cores with the rest of the machine idle, and
@@ -353,8 +349,9 @@ run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
 random_traffic runs of `dv/top/regress_seeds` in 1,362 s (87.3 processor
 minutes), 2,105 s in all. That run came before the lean unit testbenches and
 the nine lean runs after scan_no_stall in `dv/top/testlist_lean_long` were
-added. Those passed in single runs in the simulator, but for scan_collect_lean
-seed 2 (see Known issues).
+added. Those passed in single runs in the simulator, scan_collect_lean seed 2
+only once its testbench sent a SCAN without shift cycles on purpose (see
+section 8.3 of the verification plan).
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
