@@ -981,122 +981,130 @@ CI. The commands of the tools are kept in ``tools/``.
 7.1 Equivalence
 ---------------
 
-``make eqcheck`` proves each unit below ``ppr_hstap`` of the default and then
-the lean build equal to its RTL. A unit is synthesized as a top of its own, with
-the parameters that ``ppr_hstap`` gives it (its defaults, which are the package
-types and ``CFG_BUILD``), and every clock is timed at the core clock period. The
-RTL is read into a reference of word-level cells, and the inner stages of the
-synthesis run guide the proof. The RAM macros and the clock gate cell are cells
-in both designs and are compared at their pins. Every bit of an input named
-``*clk`` or ``tck`` is a clock. With several clocks the proof does not look for
-glitches on clocks and resets, and it takes an X of the RTL as free, so the
-netlist may give it any value. A unit counts as proved only when the checker
-ends with a pass. A difference, a time-out or any other end fails the target.
+Synthesis keeps the 17 units below ``ppr_hstap`` as modules of the netlist,
+each with the ports of its RTL, and moves no logic across their borders. This
+is the netlist that ``make synth`` writes and that the layout starts from.
+``make eqcheck`` synthesizes each build again, with the inner stages of the
+run written beside the netlist, which leaves the netlist unchanged, and makes
+the proofs below.
+
+1. Each module that the top module instantiates is proved equal to the RTL of
+   its unit.
+2. The top module is proved equal to the top RTL, with every unit a black box
+   in both designs, compared at its pins.
+3. The routed netlist is proved equal to the netlist that its layout started
+   from.
+
+The first two together prove the netlist equal to the RTL, because every box of
+the second proof stands for a module that the first proves equal to its unit.
+The RTL is read into a reference of word-level cells. The RAM macros and the
+clock gate cell are cells in both designs and are compared at their pins.
+Every bit of an input named ``*clk`` or ``tck`` is a clock. With several
+clocks the proof does not look for glitches on clocks and resets, and it takes
+an X of the RTL as free, so the netlist may give it any value. Registers need
+not pair one to one, and each power-up state of the netlist must act as some
+power-up state of the RTL. A proof counts only when the checker ends with a
+pass. A difference, a time-out or any other end fails the target.
+
+A unit with several instances is built where each instance stands and can be
+written in variants, which are proved one by one against the same RTL. In both
+builds the four lanes gave ``ppr_lane_rx`` to ``ppr_lane_rx$3``, and the six
+reset synchronizers of the top level three variants of ``ppr_reset_sync``.
+The pulse queue of the top level is written as
+``ppr_pulse_queue__10481967$1``, because it is given parameters. The reset
+synchronizers and pulse queues inside other units are kept as modules too, and
+are proved as part of the unit around them.
+
+The synthesis tool refuses a black box that is given a type parameter, so the
+proof of the top module reads a copy of ``ppr_hstap.sv`` in which the unit
+instances take no parameters. Every unit takes the values that the top level
+gives it as its defaults (the package types and ``CFG_BUILD``), and the script
+checks each value dropped against the default in the unit's header before the
+copy is read. The unit proofs confirm it, since each unit module is built with
+the values of the top level and proved against the unit with its defaults.
 
 The command unit (``ppr_cmd``) is proved from its reset, with ``core_rst_n``
 held low for one core clock cycle, and its claim holds from the end of that
 reset. Synthesis recodes the state machines of the unit, and without the reset
 the checker found no relation between the registers of the two designs and
-ended without an answer in both builds, because a power-up state outside the
-codes of the RTL cannot be ruled out. Every other unit is proved from any
-power-up state. As a check of the reset proof, one AND gate of the default
-command netlist was changed to an OR gate, and the proof ended with a
-difference on ``reg_apply_grant`` after 158 s.
+ended without an answer in both builds when the unit was synthesized apart,
+because a power-up state outside the codes of the RTL cannot be ruled out. In
+the block the unit's reset is the synchronized core reset, so the claim for
+the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
+from any power-up state.
 
-The top level itself holds only the wiring between the units, and its reset
-synchronizers are proved as ``ppr_reset_sync``. The proofs ran two at a time
-with two threads and a 3 GB memory budget each, on a machine shared with other
-jobs, where ``make eqcheck`` gives each four threads and 10 GB. With those
-settings the proof of the default ``ppr_scan_dist`` had no answer after
-3,322 s, with 7 compare points undecided, because the checker dropped the guide
-of the synthesis stages when it ran short of its share of time or memory. Run
-again with four threads and a 4 GB budget, it was proved in 134 s with a peak
-of 2.5 GB.
+As a check of the unit proofs, one AND gate of the default ``ppr_tap`` module
+was changed to an OR gate on the RTL before the final merge, and the proof
+ended with a difference after 4 s.
+One AND gate of the default top module was changed in the same way, and the
+proof of the top module ended with a difference after 1 s.
 
-The table below gives the result of every unit of both builds, with the cells
-of its netlist and the wall time of its proof. The transmit unit was proved
-again after the IDLE spacing of its own responses was shortened to 504 blocks,
-and its row gives that run. No other unit changed with it. The command unit
-was proved again after its layout check held its flags outside a check, with
-two threads and a 3 GB budget, and its row gives that run.
+The table below gives every proof of ``make eqcheck`` on the final RTL, with
+the cells of each module as synthesis reports them (without those of the
+modules below it), the wall time of the proof and the peak memory that the
+checker reports. A number in parentheses counts the variants of a unit, and
+their row gives the range of their cells and the longest of their proofs. The
+proofs ran one at a time with two threads and a 3 GB budget each, on a
+machine shared with other jobs, where ``make eqcheck`` gives each four threads
+and 10 GB by default. No stages guide the unit proofs, because the stages of
+the whole block name the registers from the top level.
 
-==================== ======= ================ ======= ================
-Unit                 Default Default result   Lean    Lean result
-                     cells                    cells
-==================== ======= ================ ======= ================
-``ppr_reset_sync``         5 proved, 4 s            5 proved, 4 s
-``ppr_pulse_queue``       53 proved, 4 s           53 proved, 5 s
-``ppr_resp_mux``         316 proved, 3 s          316 proved, 4 s
-``ppr_resp_buffer``    7,587 proved, 17 s       7,587 proved, 18 s
-``ppr_status``           279 proved, 4 s          279 proved, 4 s
-``ppr_regs``           7,624 proved, 21 s       7,624 proved, 17 s
-``ppr_tap``            4,964 proved, 46 s       4,964 proved, 35 s
-``ppr_bridge``         8,823 proved, 61 s       8,823 proved, 33 s
-``ppr_framer``         7,672 proved, 21 s       7,672 proved, 18 s
-``ppr_forward``        4,304 proved, 22 s       6,239 proved, 12 s
-``ppr_tx``            17,936 proved, 49 s      16,756 proved, 44 s
-``ppr_lane_rx``        5,298 proved, 15 s       5,226 proved, 16 s
-``ppr_rx_buffer``     48,080 proved, 59 s      48,080 proved, 159 s
-``ppr_cmd``           21,668 proved, 19 s      21,490 proved, 13 s
-                             from reset               from reset
-``ppr_scan_collect``  87,943 proved, 83 s      78,516 proved, 143 s
-``ppr_deskew``        19,189 proved, 59 s      19,189 proved, 42 s
-``ppr_scan_dist``     90,503 proved, 134 s     83,199 proved, 227 s
-==================== ======= ================ ======= ================
+====================== ============== ===================== ============== ======================
+Module                        Default Default result                  Lean Lean result
+                                cells                                cells
+====================== ============== ===================== ============== ======================
+``ppr_bridge``                  8,852 proved, 3 s, 0.20 GB           8,878 proved, 3 s, 0.21 GB
+``ppr_cmd``                    21,840 proved, 58 s, 0.65 GB         21,699 proved, 40 s, 0.64 GB
+``ppr_deskew``                 18,671 proved, 14 s, 0.40 GB         19,164 proved, 12 s, 0.38 GB
+``ppr_forward``                 4,410 proved, 2 s, 0.16 GB           6,761 proved, 1 s, 0.16 GB
+``ppr_framer``                  7,786 proved, 2 s, 0.21 GB           7,789 proved, 2 s, 0.21 GB
+``ppr_lane_rx`` (4)    6,710 to 6,737 proved, 3 s, 0.18 GB  6,597 to 6,640 proved, 2 s, 0.18 GB
+``ppr_pulse_queue``                40 proved, 0 s, 0.14 GB              41 proved, 1 s, 0.14 GB
+``ppr_regs``                    8,366 proved, 2 s, 0.19 GB           8,342 proved, 1 s, 0.18 GB
+``ppr_reset_sync`` (3)              5 proved, 1 s, 0.16 GB               5 proved, 1 s, 0.14 GB
+``ppr_resp_buffer``             7,304 proved, 1 s, 0.16 GB           6,286 proved, 2 s, 0.16 GB
+``ppr_resp_mux``                  323 proved, 1 s, 0.15 GB             325 proved, 1 s, 0.17 GB
+``ppr_rx_buffer``              48,782 proved, 22 s, 0.64 GB         49,550 proved, 19 s, 0.66 GB
+``ppr_scan_collect``           87,951 proved, 18 s, 0.60 GB         78,883 proved, 20 s, 0.66 GB
+``ppr_scan_dist``              90,835 proved, 77 s, 0.93 GB         83,511 proved, 136 s, 0.95 GB
+``ppr_status``                    281 proved, 1 s, 0.14 GB             279 proved, 0 s, 0.14 GB
+``ppr_tap``                     5,005 proved, 2 s, 0.17 GB           4,973 proved, 1 s, 0.17 GB
+``ppr_tx``                     18,863 proved, 12 s, 0.52 GB         17,316 proved, 19 s, 0.87 GB
+top module                         11 proved, 1 s, 0.14 GB              10 proved, 1 s, 0.14 GB
+====================== ============== ===================== ============== ======================
 
-The flat netlist of the whole block, the one that ``make synth`` writes and the
-layout starts from, has not been proved. Before the shorter response IDLE
-spacing it held 351,956 cells in the default build and 319,280 cells in the
-lean build, and after it 351,161 and 320,730 cells. Two earlier runs of its
-proof against the RTL (348,986 cells) gave no answer. In the first the checker
-gave up the guide of the synthesis stages after its process was killed for
-lack of memory and ran out of its 1,800 s. In the second it gave up the guide
-again for the time and memory that it took, and the run was stopped after
-1,150 s of 3,000. It was not run again, because its 10 GB budget does not fit
-beside the other jobs of the shared machine. The unit netlists are built apart
-from the flat one, so their proofs cover the logic of each unit as synthesis
-builds it but not the optimizations across unit borders of the flat netlist.
-``make eqcheck`` still writes the flat netlist with its stages and reference,
-and ``EQ_WHOLE=1`` adds its proof.
+The RTL of these runs holds the sampling of the scan outputs at the channel
+clock edge of the next shift, the third round of pipelining and the hold of the
+executor's layout check flags. ``make eqcheck`` took 18 min 33 s for both
+builds, of which the default synthesis took 5 min 7 s and its proofs 4 min
+55 s, and the lean synthesis 3 min 11 s and its proofs 5 min 23 s. Its peak
+of 2.5 GB came from synthesis, and no proof took more than 1 GB. The target
+still failed, on the routed step alone, as described below.
 
-The routed netlist is proved against the netlist that the layout started from.
-``make eqcheck`` does so only where that netlist is byte for byte the flat
-netlist written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
+The whole netlist was also proved in one run against the reference of the
+whole RTL, with the stages as hints (``EQ_WHOLE=1``), on the RTL before the
+final merge (358,295 cells, default build). It ended without an answer after
+1,783 s of its 1,800 s budget, with 8 compare points undecided and a peak of
+2.6 GB, and the checker had left out the guide of the stages, as its time or
+memory ran short while it read them. An earlier flow, in which each unit was
+synthesized apart as a top of its own, proved every unit of both builds, but
+those netlists were not the one that the layout starts from, and two runs on
+the flat netlist of the block (348,986 cells) ended without an answer after
+1,800 s and 1,150 s.
+
+The routed netlist is proved against the netlist that its layout started
+from, and ``make eqcheck`` does so only where that netlist is byte for byte
+the one written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
 netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
-layout. The first routed netlist (default build, RTL before the shorter
-response IDLE spacing) came from a layout run whose constraints gave the scan
-outputs and ``tdo`` new port budgets. Its proof against its own input netlist
-was run by hand with the same command (``EQUIV_CMD``), and it was proved in
-34 s with four threads and a 3 GB budget. As a check, one AND gate of that
-routed netlist was changed to an OR gate, and that proof ended without a pass
-after 260 s, on a register that differed under a pairing the checker had
-guessed.
-
-The routed netlists of the latest layout run of each build (final RTL, see
-section 5 of ``doc/layout.rst``) were then proved against the netlists that
-those runs started from, by the routed step of ``make eqcheck`` alone
-(``EQUIV_CMD`` on the two netlists, four threads, a 3 GB budget). The flat
-netlists of ``make eqcheck`` were not written for this, so the comparison of
-the input with them was not made. The results are listed below.
-
-======= ===================================== ===================================== ============
-Build   Compare points, input netlist         Compare points, routed netlist        Result
-======= ===================================== ===================================== ============
-default 237,438 (1,354 outputs, 229,016       the same                              proved, 28 s
-        register inputs, 7,068 others)
-lean    212,679 (1,354 outputs, 205,717       212,645 (205,683 register inputs)     proved, 25 s
-        register inputs, 5,608 others)
-======= ===================================== ===================================== ============
-
-Each proof peaked under 1 GB. The routed lean netlist holds 17 flops fewer
-(84,009 against 84,026), because the floorplan step of the layout removes the
-60 instances that drive no load, 17 of them flops of the scan distributor
-(``ctx_q[*][24]``, ``ext_head_q`` and ``stage_q[16]``). As a check, one AND
-gate of the routed lean netlist was changed to an OR gate, and that proof
-ended without a pass after 205 s, on a register
-(``u_scan_dist.u_expand.data_q[1024]``) that differed under a pairing the
-checker had guessed. The input netlists are proved against the RTL only unit
-by unit, as above.
+layout. No layout had started from the netlist that keeps the units when these
+proofs were run, so both routed steps ended without an answer, and the routed
+netlist of such a layout is not yet proved. The routed netlists of the earlier
+layout runs, which started from flat netlists of the RTL before the third
+round of pipelining, were proved against those netlists (default in 28 s, lean in 25 s, each under 1 GB). The
+routed lean netlist held 17 flops fewer than its input, because the floorplan
+step removes instances that drive no load. As checks, one AND gate of each of
+two routed netlists was changed to an OR gate, and both proofs ended without a
+pass.
 
 7.2 Gate-level tests
 --------------------
@@ -1125,16 +1133,21 @@ run. A device that never reaches the check fails, and the names of unknown
 control flops go to the log and to a file beside it. The test itself runs with
 all its own checks.
 
-The runs were made on the netlists written by ``make eqcheck``, which are those
-of ``make synth``, from the RTL before the IDLE spacing of own responses was
-shortened to 504 blocks (a constant of the transmit arbiter). That default
+The runs were made on the flat netlists that ``make eqcheck`` and ``make
+synth`` wrote before synthesis kept the units as modules, from the RTL before
+the IDLE spacing of own responses was shortened to 504 blocks (a constant of
+the transmit arbiter). That default
 netlist holds 351,956 cells and 90,751 flops, of which 21,345 are control
 flops, and the lean netlist 319,280 cells and 84,026 flops, of which 16,734 are
 control flops. The same four tests were run again on the netlists of the final
 RTL (351,161 and 320,730 cells, with the same control flops), marked "final
 RTL" in the table. An earlier netlist with the reset of one counter
 (``u_regs.snap_count_q[0]``) tied off was run as a check of the check, and it
-failed on the counter and the flag behind it.
+failed on the counter and the flag behind it. ``dv/bin/gls_flops`` names the
+flops by their path in a flat netlist, so the synthesized step of ``make gls``
+has not been run on a netlist that keeps the units, and its flop list would
+name the flops of a kept unit without the path of its instance. The routed
+netlist is flat, as the layout flattens the units.
 
 The table below gives every run with its wall and processor time, on a machine
 shared with other jobs. Every run passed its own checks, found every control
@@ -1700,8 +1713,12 @@ forwarding soak of a million words  forward_latency sends about 3,000 words a ph
 RAW episodes of random_traffic in   the monitor of the target's input drops its alignment with the
 a ring on x2 or x4 links            device, and so can no longer check the forwarded words of the
                                     device before it until the next BOND set
-proof of the flat netlist           no answer within 1,800 s (section 7.1), so the units are proved
-                                    apart
+proof of the whole netlist in one   no answer within 1,800 s (section 7.1), so each unit module and
+run                                 the top module are proved apart
+routed netlist of a layout that     no such layout had been run when the proofs of section 7.1 were
+keeps the units                     made
+gate-level tests on the netlist     ``dv/bin/gls_flops`` names the flops by their path in a flat
+that keeps the units                netlist (section 7.2)
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
                                     machine, so the netlist runs as one device
 =================================== ==================================================================

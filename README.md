@@ -112,13 +112,13 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses the 1,667 ps clock by 24 ps at the clock switch of a tile, whose crossing from the core clock it times although the clocks are asynchronous, 351,125 cells, 90,828 registers, 81,038 um2 | `make synth` (default build alone) |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed: the layout estimate misses core_clk by 8 ps and meets the others, 321,279 cells, 84,062 registers, 74,027 um2 | `make synth` (lean step alone) |
-| Worst slack of each clock before repair, default build | not negative | core_clk -416 ps, scan_clk +1,409 ps, rx_clk -122 to +477 ps, func_clk +303 to +593 ps, tck +5,883 ps | `make synth` (default build alone) |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -253 ps, scan_clk +1,409 ps, rx_clk +338 to +489 ps, tck +5,883 ps | `make synth` (lean step alone) |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses the 1,667 ps clock by 31 ps at the clock switch of a tile, whose crossing from the core clock it times although the clocks are asynchronous, 356,585 cells, 91,207 registers, 81,302 um2 with the units kept as modules (the flat netlist of the same RTL: missed by 25 ps, 352,555 cells, 90,828 registers, 81,123 um2) | `make synth` (default build alone) |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | met by the layout estimate with 31 ps to spare on core_clk, 340,478 cells, 86,960 registers, 76,115 um2 with the units kept as modules (the flat netlist of the same RTL: met with 23 ps, 320,726 cells, 84,062 registers, 74,005 um2) | `make synth` (lean step alone) |
+| Worst slack of each clock before repair, default build | not negative | core_clk -385 ps, scan_clk +1,409 ps, rx_clk -188 to +265 ps, func_clk +279 to +330 ps, tck +5,883 ps with the units kept (flat: core_clk -428 ps, rx_clk -80 to +338 ps, func_clk +319 to +602 ps) | `make synth` (default build alone) |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps with the units kept (flat: core_clk -285 ps, rx_clk +347 to +476 ps) | `make synth` (lean step alone) |
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -263.0 ps (TNS -240,972 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +6.3 ps; 401,000 cells, 55,740 um2 of cells and 31,145 um2 of 42 macros, 42.7% of the core; 562 s of synthesis and 1,229 s of layout on 4 cores (fourth run; the third run on the same RTL and settings gave -176.0 ps, TNS -155,965 ps and hold +12.0 ps) | `make pnr` (default build; stops there on the setup miss) |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -222.4 ps (TNS -104,610 ps, 512 endpoints), every other clock met; hold met on every clock, worst +16.1 ps; 359,440 cells, 50,273 um2 of cells and 28,336 um2 of 32 macros, 42.3% of the core; 286 s of synthesis and 987 s of layout on 4 cores | `make pnr` (its lean step, run alone) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed netlists of both builds proved equal to the netlists their layouts started from, default in 28 s and lean in 25 s (the routed step of `make eqcheck` run alone) | `make eqcheck` |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | the netlist that keeps the units proved equal to the RTL in both builds: every unit module (22 with the variants of the lane receiver and the reset synchronizer) against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB; the whole netlist in one proof gave no answer within 1,800 s; no routed netlist of a layout of this netlist proved yet | `make eqcheck` |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met) over 78 passing runs of an earlier run, counted once per parameter set of a module; lean build 86.4% of lines (missed) and 94.4% of branches (met) over 86 passing runs (46 top-level, 40 unit), 4 failing under Verilator, counted once per source position, with 122 of its 130 unreached lines in classes that no test can reach (see the verification plan, section 8.3) | `make coverage`, `make coverage COV_BUILDS=lean` |
@@ -136,9 +136,12 @@ that round that are described under Running, and each measured value of the tabl
 read again from their logs. The RX buffer level is not visible at the ports and is inferred by the
 testbench.
 
-The unit proofs, the gate-level runs, the routed netlists, the mutants and
-the coverage are of the RTL before the third round of pipelining and were not
-run again on the final RTL. On the final RTL the unit testbenches of the RX
+The synthesis figures and the equivalence proofs are of the netlist that keeps
+the 17 units as modules, which the layout now starts from. The equivalence
+proofs are of the final RTL with the executor's flag change below. The
+gate-level runs, the routed netlists, the mutants and the coverage are of the
+RTL before the third round of pipelining and were not run again on the final
+RTL. On the final RTL the unit testbenches of the RX
 buffer, forwarder, TAP, bridge, command and transmit units and the top-level
 tests forward_latency (seeds 1 and 2), xoff_level_single, xoff_level_ring seed
 2, scan_duty, scan_no_stall, one_lane_e2e, random_traffic (seeds 1, 2, 3 and
@@ -148,8 +151,7 @@ tap_trst, tap_walk, tap_after_reset, reset_tck, status_counters,
 status_overflow), and scan_duty, xoff_level_single and random_traffic seed 5 of
 the lean build, pass with the figures of the table. The whole of `make test` was not run on
 it. The executor's layout check has since been changed to hold its flags while
-no check is in progress, and the command unit was proved again in both builds
-after that change. Each
+no check is in progress. Each
 figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
@@ -161,11 +163,15 @@ The features and checks below are not built or not run.
   violation and hold met at the BC corner, but setup at the WC corner is
   missed on core_clk (see Known issues). `make pnr` stops on that miss after
   the default build, so its lean step was run alone.
-* A proof of the flat netlist. `make eqcheck` proves every unit of both
-  builds, synthesized one by one, but the flat netlist of the whole block gave
-  no answer in two earlier runs and was not run again. The routed netlist of
-  each build is proved equal to the netlist its layout started from, but that
-  netlist is proved against the RTL only unit by unit, as synthesized apart.
+* A proof of the routed netlist of a layout that keeps the units. `make
+  eqcheck` proves the netlist that keeps the units equal to the RTL in both
+  builds, unit module by unit module and the top module around them, but no
+  layout had started from that netlist when it was run, so its routed step
+  gave no answer. The whole netlist in one proof gave no answer within
+  1,800 s.
+* Gate-level runs on the netlist that keeps the units. `make gls` lists the
+  flops of a flat netlist by their path, and it has not been run on the
+  netlist that `make synth` now writes.
 * Gate-level runs of the ring. `make gls` passes on the synthesized and the
   routed netlists of both builds, but the netlist runs as one device without
   the ring.
@@ -284,7 +290,7 @@ counted apart (see `dv/known_failures`).
 | `make coverage`     | line and branch coverage of the RTL under Verilator, per unit and build, and the functional bins (outside CI, `JOBS=n`) |
 | `make cover-bins`   | the functional coverage bins merged over the top-level runs of `make test` or `make top-NAME` |
 | `make pnr`          | synthesis and layout of both builds to GDS on ASAP7 with the settings in `syn/` (outside CI, `NUM_CORES=n`) |
-| `make eqcheck`      | equivalence of the synthesized netlist with the RTL unit by unit, `EQ_WHOLE=1` for the whole block, and of the routed netlist with the synthesized one (outside CI) |
+| `make eqcheck`      | equivalence of the synthesized netlist with the RTL, each unit module against its unit and the top module with the units as black boxes, `EQ_WHOLE=1` for the whole block in one proof, and of the routed netlist with the synthesized one (outside CI) |
 | `make gls`          | one_lane_e2e and a four-lane test on the synthesized and routed netlists from unknown values, with every control flop checked known after reset (outside CI, `GLS_BUILD=lean`) |
 
 CI runs `bash .ci/run`, which installs its packages, calls `make lint`, `make
