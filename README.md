@@ -137,8 +137,8 @@ read again from their logs. The RX buffer level is not visible at the ports and 
 testbench.
 
 The synthesis figures and the equivalence proofs are of the netlist that keeps
-the 17 units as modules, which the layout now starts from. The equivalence
-proofs are of the final RTL with the executor's flag change below. The
+the 17 units as modules, which `make synth` and `make pnr` now write, on the
+final RTL with the change of the executor's flags described below. The
 gate-level runs, the routed netlists, the mutants and the coverage are of the
 RTL before the third round of pipelining and were not run again on the final
 RTL. On the final RTL the unit testbenches of the RX
