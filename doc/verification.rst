@@ -1096,15 +1096,42 @@ The routed netlist is proved against the netlist that its layout started
 from, and ``make eqcheck`` does so only where that netlist is byte for byte
 the one written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
 netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
-layout. No layout had started from the netlist that keeps the units when these
-proofs were run, so both routed steps ended without an answer, and the routed
-netlist of such a layout is not yet proved. The routed netlists of the earlier
-layout runs, which started from flat netlists of the RTL before the third
-round of pipelining, were proved against those netlists (default in 28 s, lean in 25 s, each under 1 GB). The
-routed lean netlist held 17 flops fewer than its input, because the floorplan
-step removes instances that drive no load. As checks, one AND gate of each of
-two routed netlists was changed to an OR gate, and both proofs ended without a
-pass.
+layout.
+
+The final layouts (section 5.7 of ``doc/layout.rst``) started from the netlist
+that keeps the units, synthesized from the RTL of commit 9724e01, which lacks
+the change of the executor's flags. That netlist is therefore not byte for byte
+the one that ``make eqcheck`` writes from the final RTL, and both routed steps
+of the target ended without an answer. The layout netlists and their routed
+netlists were then proved by the same scripts on their own, each unit module
+and the top module against the RTL of that commit and the routed netlist
+against the layout netlist, with two threads and a 3 GB budget. The table
+below gives the results.
+
+======================== =================================== ===================================
+Proof                    Default build                       Lean build
+======================== =================================== ===================================
+unit modules             22 of 22 proved, the longest        21 of 21 proved, the longest
+                         ``ppr_scan_dist`` in 56 s,          ``ppr_scan_dist`` in 282 s,
+                         peak 0.93 GB                        peak 1.63 GB
+top module               proved, 1 s, 0.14 GB                proved, 1 s, 0.18 GB
+routed netlist against   proved, 15 s, 1.28 GB, 229,264 of   proved, 14 s, 1.17 GB, 211,979 of
+layout netlist           230,258 register inputs kept        215,683 register inputs kept
+======================== =================================== ===================================
+
+The routed netlists hold fewer registers than the layout netlists, because the
+floorplan step of the layout removes instances that drive no load, and more of
+them are left in a netlist whose units keep their unread outputs. The final RTL
+differs from that of the layouts in the command unit alone
+(``ppr_cmd_layout.sv`` and ``ppr_cmd_scan_check.sv``), so the routed netlists
+are proved equal to the RTL of commit 9724e01 and not to the final RTL.
+
+The routed netlists of the earlier layout runs, which started from flat
+netlists of the RTL before the third round of pipelining, were proved against
+those netlists (default in 28 s, lean in 25 s, each under 1 GB). As checks, one
+AND gate of each of two routed netlists was changed to an OR gate, and both
+proofs ended without a pass. With the stages written, synthesis gave the same
+default netlist of the final RTL byte for byte as without them.
 
 7.2 Gate-level tests
 --------------------

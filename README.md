@@ -118,7 +118,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps with the units kept (flat: core_clk -285 ps, rx_clk +347 to +476 ps) | `make synth` (lean step alone) |
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -263.0 ps (TNS -240,972 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +6.3 ps; 401,000 cells, 55,740 um2 of cells and 31,145 um2 of 42 macros, 42.7% of the core; 562 s of synthesis and 1,229 s of layout on 4 cores (fourth run; the third run on the same RTL and settings gave -176.0 ps, TNS -155,965 ps and hold +12.0 ps) | `make pnr` (default build; stops there on the setup miss) |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -222.4 ps (TNS -104,610 ps, 512 endpoints), every other clock met; hold met on every clock, worst +16.1 ps; 359,440 cells, 50,273 um2 of cells and 28,336 um2 of 32 macros, 42.3% of the core; 286 s of synthesis and 987 s of layout on 4 cores | `make pnr` (its lean step, run alone) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | the netlist that keeps the units proved equal to the RTL in both builds: every unit module (22 with the variants of the lane receiver and the reset synchronizer) against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB; the whole netlist in one proof gave no answer within 1,800 s; no routed netlist of a layout of this netlist proved yet | `make eqcheck` |
+| Equivalence of the synthesized netlist with the RTL | every unit proved | the netlist that keeps the units proved equal to the RTL in both builds: every unit module (22 with the variants of the lane receiver and the reset synchronizer) against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB; the final layouts' netlists (RTL before the executor's flag change) proved the same way against their RTL, and their routed netlists against them in 15 s and 14 s; the whole netlist in one proof gave no answer within 1,800 s | `make eqcheck` |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met) over 78 passing runs of an earlier run, counted once per parameter set of a module; lean build 86.4% of lines (missed) and 94.4% of branches (met) over 86 passing runs (46 top-level, 40 unit), 4 failing under Verilator, counted once per source position, with 122 of its 130 unreached lines in classes that no test can reach (see the verification plan, section 8.3) | `make coverage`, `make coverage COV_BUILDS=lean` |
@@ -163,12 +163,14 @@ The features and checks below are not built or not run.
   violation and hold met at the BC corner, but setup at the WC corner is
   missed on core_clk (see Known issues). `make pnr` stops on that miss after
   the default build, so its lean step was run alone.
-* A proof of the routed netlist of a layout that keeps the units. `make
-  eqcheck` proves the netlist that keeps the units equal to the RTL in both
-  builds, unit module by unit module and the top module around them, but no
-  layout had started from that netlist when it was run, so its routed step
-  gave no answer. The whole netlist in one proof gave no answer within
-  1,800 s.
+* A proof of the layouts on the final RTL. `make eqcheck` proves the netlist
+  that keeps the units equal to the final RTL in both builds, unit module by
+  unit module and the top module around them. The final layouts started from
+  the netlist of the RTL before the change of the executor's flags, which
+  differs in the command unit alone, so the routed step of the target gave no
+  answer. Those layout netlists were proved against their own RTL and their
+  routed netlists against them (see section 7.1 of the verification plan).
+  The whole netlist in one proof gave no answer within 1,800 s.
 * Gate-level runs on the netlist that keeps the units. `make gls` lists the
   flops of a flat netlist by their path, and it has not been run on the
   netlist that `make synth` now writes.
