@@ -1742,8 +1742,8 @@ a ring on x2 or x4 links            device, and so can no longer check the forwa
                                     device before it until the next BOND set
 proof of the whole netlist in one   no answer within 1,800 s (section 7.1), so each unit module and
 run                                 the top module are proved apart
-routed netlist of a layout that     no such layout had been run when the proofs of section 7.1 were
-keeps the units                     made
+proof of a layout of the final RTL  the final layouts started from the RTL before the change of the
+                                    executor's flags, and are proved against that RTL (section 7.1)
 gate-level tests on the netlist     ``dv/bin/gls_flops`` names the flops by their path in a flat
 that keeps the units                netlist (section 7.2)
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
