@@ -1034,7 +1034,7 @@ the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
 As a check of the unit proofs, one AND gate of the default ``ppr_tap`` module
-was changed to an OR gate on the RTL before the final merge, and the proof
+was changed to an OR gate on the RTL before the third round of pipelining, and the proof
 ended with a difference after 4 s.
 One AND gate of the default top module was changed in the same way, and the
 proof of the top module ended with a difference after 1 s.
