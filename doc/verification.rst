@@ -1034,10 +1034,10 @@ the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
 As a check of the unit proofs, one AND gate of the default ``ppr_tap`` module
-was changed to an OR gate on the RTL before the third round of pipelining, and the proof
-ended with a difference after 4 s.
-One AND gate of the default top module was changed in the same way, and the
-proof of the top module ended with a difference after 1 s.
+was changed to an OR gate on the RTL before the third round of pipelining, and
+the proof ended with a difference after 4 s. One AND gate of the default top
+module was changed in the same way, and the proof of the top module ended with
+a difference after 1 s.
 
 The table below gives every proof of ``make eqcheck`` on the final RTL, with
 the cells of each module as synthesis reports them (without those of the
@@ -1083,7 +1083,7 @@ still failed, on the routed step alone, as described below.
 
 The whole netlist was also proved in one run against the reference of the
 whole RTL, with the stages as hints (``EQ_WHOLE=1``), on the RTL before the
-final merge (358,295 cells, default build). It ended without an answer after
+third round of pipelining (358,295 cells, default build). It ended without an answer after
 1,783 s of its 1,800 s budget, with 8 compare points undecided and a peak of
 2.6 GB, and the checker had left out the guide of the stages, as its time or
 memory ran short while it read them. An earlier flow, in which each unit was
