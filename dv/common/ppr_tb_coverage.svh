@@ -70,6 +70,7 @@ class ppr_coverage;
   int unsigned           mismatches_before[NUM_DEVICES];
   int unsigned           trst_before      [NUM_DEVICES];
   bit                    hold_before      [NUM_DEVICES];
+  bit                    selected_before  [NUM_DEVICES];
   bit                    timeout_before   [NUM_DEVICES];
   bit                    layout_before    [NUM_DEVICES];
   int unsigned           frames_before    [NUM_DEVICES];
@@ -475,6 +476,7 @@ class ppr_coverage;
     mismatches_before[link] = model.cmp_mismatches;
     trst_before[link]       = model.trst_packets;
     hold_before[link]       = model.hold;
+    selected_before[link]   = model.selected();
     timeout_before[link]    = model.status_timeout;
     ilv_before[link]        = model.ilv();
     if (item.code() != CMD_SCAN || item.cols.size() < 3) return;
@@ -502,6 +504,13 @@ class ppr_coverage;
 
     for (int d = 0; d < env.ndev; d++) watch_raw(d);
     shared_word(link, item);
+
+    // A packet that CLEAR or a lost lock cuts leaves no record, so the device
+    // never acts on it and the cut is taken from the monitor alone
+    if (item.cut && !item.framing_fail && selected_before[link]) begin
+      if (item.reason == "cut by CLEAR") sample_error(ERR_FRAMING, FRAME_CLEAR);
+      if (item.reason == "lock lost") sample_error(ERR_FRAMING, FRAME_LOCK_LOST);
+    end
     if (env.models[link].acted == acted_before[link]) return;
     // The parsed packet is a new object, which would draw a seed from the
     // monitor's process and change its random sequence

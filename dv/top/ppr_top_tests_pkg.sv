@@ -19,6 +19,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_link_words.svh"
   `include "ppr_test_overlength.svh"
   `include "ppr_test_random.svh"
+  `include "ppr_test_scan_kinds.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -81,6 +82,8 @@ package ppr_top_tests_pkg;
       ppr_test_idle_rate             idle_rate;
       ppr_test_deselect_flow         deselect_flow;
       ppr_test_forward_overlength    forward_overlength;
+      ppr_test_bridge_moves          bridge_moves;
+      ppr_test_scan_kinds            scan_kinds;
 
       case (name)
         "one_lane_e2e": begin
@@ -306,6 +309,14 @@ package ppr_top_tests_pkg;
         "forward_overlength": begin
           forward_overlength = new(name);
           return forward_overlength;
+        end
+        "bridge_moves": begin
+          bridge_moves = new(name);
+          return bridge_moves;
+        end
+        "scan_kinds": begin
+          scan_kinds = new(name);
+          return scan_kinds;
         end
         default: return null;
       endcase
