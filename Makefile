@@ -205,7 +205,9 @@ COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/
                raw_count/5 capture_trains/2 \
                capture_stopped_clock/1 hold_deselected/1 bcast_compare/1 raw_trst/1 \
                tap_idcode/1 interleave_regs/1 bridge_reset_tms/1 status_counters/1 \
-               framing_errors/1 layout_sweep/1
+               framing_errors/1 layout_sweep/1 raw_clear/1 raw_clear/2 raw_clear/4 \
+               raw_count/3 raw_trst/4 one_lane_e2e/5 one_lane_e2e/6 one_lane_e2e/7 \
+               target_two_packets_one_word/3 bridge_moves/1 scan_kinds/1
 COV_TOP_LEAN ?= one_lane_e2e/1 interleave_examples/1 crc_last_frame/1 \
                target_two_packets_one_word/1 xoff_mid_packet/1 reset_core/1 \
                reset_lane/1 xoff_level_single/1 xoff_level_ring/1 back_to_back/1 \
@@ -219,7 +221,7 @@ COV_TOP_LEAN ?= one_lane_e2e/1 interleave_examples/1 crc_last_frame/1 \
                deselect_no_xoff/1 deselect_flow/1 forward_overlength/1 \
                framing_errors/1 hold_deselected/1 reg_same_cycle/1 layout_sweep/1 \
                bond_idle_damage/1 bond_lane_repeat/1 bond_skew_past/1 \
-               bond_lock_loss/1 scan_duty_csu/1
+               bond_lock_loss/1 scan_duty_csu/1 bridge_moves/1 scan_kinds/1
 COV_UNITS_LONG ?= $(foreach unit,$(filter %_lean,$(COV_UNITS)),\
                   $(addprefix $(unit)/,$(shell cat dv/unit/$(unit)/seeds_long 2>/dev/null)))
 COV_BUILDS  ?= default lean
