@@ -173,7 +173,10 @@ class ppr_coverage;
   covergroup cg_compare with function sample (bit [1:0] mode, bit fail);
     cp_mode: coverpoint mode {bins off = {0, 3}; bins tile = {1}; bins expected = {2};}
     cp_fail: coverpoint fail {bins pass = {0}; bins fail = {1};}
-    cx_mode_fail: cross cp_mode, cp_fail;
+    // MODE 0 and 3 compare nothing, so they cannot fail
+    cx_mode_fail: cross cp_mode, cp_fail{
+      ignore_bins off_fail = binsof (cp_mode.off) && binsof (cp_fail.fail);
+    }
   endgroup
 
   covergroup cg_raw with function sample (int unsigned finish, int unsigned lanes, bit ring);
@@ -354,7 +357,8 @@ class ppr_coverage;
     foreach (MODE_BINS[i]) begin
       hits[{"cg_compare.cp_mode.", MODE_BINS[i]}] = 0;
       foreach (FAIL_BINS[j])
-      hits[{"cg_compare.cx_mode_fail.", MODE_BINS[i], "_x_", FAIL_BINS[j]}] = 0;
+      if (i != 0 || j != 1)
+        hits[{"cg_compare.cx_mode_fail.", MODE_BINS[i], "_x_", FAIL_BINS[j]}] = 0;
     end
     foreach (FAIL_BINS[j]) hits[{"cg_compare.cp_fail.", FAIL_BINS[j]}] = 0;
     foreach (END_BINS[i]) begin
