@@ -470,6 +470,18 @@ random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 (4 in         
 from a random start state       ``make regress``) and one_lane_e2e with seed 3,
                                 all state of ``ppr_hstap`` at random values at
                                 time zero
+bridge_moves                    the 16 combinations of I, C, S and U in SCANs to  bridge
+                                the bridge, with IR scans parked in Pause-IR and
+                                continued over two SCANs, every SCANR bit checked
+                                by the model, and IDCODE read back at the end
+scan_kinds                      a clean broadcast SCAN in expected-and-mask       SCAN
+                                compare (default build), a CH-SELECT of all 32
+                                groups with empty entries, group 32 with each
+                                combination of C and U with and without S, a
+                                FRAMES mismatch found at execution (one ERROR
+                                word, no response until CLEAR) and a SCAN cut by
+                                CLEAR in mid-packet (no hold, no shift, no
+                                response)
 =============================== ================================================= ============
 
 2.2 Self-tests
@@ -676,14 +688,15 @@ from ``dv/top/testlist_long``, ``dv/top/testlist_lean_long`` and the
 ``seeds_long`` file of a unit testbench, in the same way. Most tests named there
 keep at least one seed in ``make test``. raw_count in the x4 ring (seed 8) is
 one of them, and raw_clear and raw_trst still run RAW in the x4 ring in ``make
-test``. Three tests run in ``make regress`` alone. idle_rate runs seed 1
+test``. Five tests run in ``make regress`` alone. idle_rate runs seed 1
 (clocks alternating at +100 and -100 ppm) and seed 2 (every hop 200 ppm slower
 than the one before it), each a three-device x4 ring at full load for 200,000
 words, which took 340 to 400 s of processor time. The tx unit testbench in
 ``make test`` checks the IDLE spacing of the device's own responses, on which
 idle_rate depends. idle_gap_ring, a three-device x4 ring at full load, took 140
 to 225 s, and layout_sweep walks every interleave against four round sizes for
-the functional bins.
+the functional bins. bridge_moves and scan_kinds were written for functional
+bins that no other run hit, and run in both builds.
 
 The plusargs are listed below.
 

@@ -329,11 +329,16 @@ commands), 4 (random start state), 8 and 9 (x2 ring), raw_count seed 8 (x4
 ring, COUNT 1,000), idle_rate seeds 1 and 2, xoff_level_ring seed 1 (x1 ring),
 target_two_packets_one_word seed 2 (x4 ring), scan_no_stall on the lean build,
 idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
-one_lane_e2e in x2 without skew, seeds 2 and 3 of the scan unit testbench,
+one_lane_e2e in x2 without skew, in x2 with 64 blocks of skew and in x4 with
+48, target_two_packets_one_word in x2, bridge_moves and scan_kinds on both
+builds, seeds 2 and 3 of the scan unit testbench,
 the lean runs of reg_same_cycle, four bond tests, scan_duty_csu and
 random_traffic seeds 6 to 8, and the long seeds of the lean unit testbenches.
-idle_rate, idle_gap_ring and layout_sweep run only there, and every other test
-keeps a seed in `make test`. The tx unit testbench in `make test` checks the
+idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
+there, and every other test keeps a seed in `make test`. The runs added for the
+functional bins (one_lane_e2e seeds 6 and 7, target_two_packets_one_word seed
+3, bridge_moves and scan_kinds) passed in single runs in the simulator and have
+not been part of a full `make regress`. The tx unit testbench in `make test` checks the
 IDLE spacing of the device's own responses, which idle_rate relies on. The last `make regress`, on the final RTL and
 testbench with `JOBS=4` on four cores beside a two-core CI run and a coverage
 run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
