@@ -1255,7 +1255,17 @@ points but no point of its own. A unit testbench counts in the build that its
 file list defines, and the lean unit testbenches (``dv/unit/*_lean``) are the
 unit testbenches of that name built with ``PPR_LEAN``. A run that fails, times
 out or writes no data is listed as not counted and fails the target. The
-target stays out of CI.
+target stays out of CI, because it takes longer than the CI run itself (section
+8.3).
+
+The points that no test can reach are listed in ``dv/coverage_exclusions``, one
+entry a line with the file, the first line of each point it takes, the kind of
+point (lines, branches, or one side of a branch), the build, the class and the
+reason. No exclusion is written into the RTL. The target prints the lines and
+branches of each unit before and after the exclusions and the number of points
+of each class. An excluded point that a run reaches, and an entry that takes no
+point of the builds it names, fail the target, so the list cannot hide a
+reachable point or outlive the code that it names.
 
 The settings of the target are given below.
 
@@ -1266,9 +1276,11 @@ Setting             Default Effect
 ``COV_BUILD_JOBS``  3       compile jobs of a top-level build, each taking a slot
 ``COV_OPT``         -O0     optimization of the model code
 ``COV_GROUPS``      12      files of each model that are compiled as one
-``COV_TIMEOUT``     1800    seconds before a run is stopped and counted as failed
+``COV_TIMEOUT``     3600    seconds before a run is stopped and counted as failed
 ``COV_REUSE``       0       1 keeps the data of a run that passed since its model was
                             built, so that a stopped run of the target can go on
+``COV_REPORT_ONLY`` 0       1 builds and runs nothing and reports the kept data of
+                            the runs that passed, listing every other run as not run
 ``COV_BUILDS``      both    ``default``, ``lean`` or both, the builds whose testbenches
                             are built and run
 ``COV_UNITS_LONG``  lean    unit seeds as UNIT/SEED beyond the ``seeds`` files, by
@@ -1342,15 +1354,25 @@ cg_scan     every SCAN that a device executes or rejects at  SCAN ID 0, 1, 2 to 
 cg_capture  every capture train that the tile model checks   1 to 4 pulses crossed with SPACING 1, 2,
                                                              3 to 62 and 63 (0 acts as 1)
 cg_compare  every broadcast SCAN that a device executes      MODE off (0 or 3), 1 and 2, crossed with a
-                                                             compare failure in the SCAN or none
+                                                             compare failure in the SCAN or none, but
+                                                             for a failure with MODE off
 cg_raw      the end of every RAW loop                        ended by COUNT, CLEAR or ``trst_n``,
                                                              crossed with x1, x2 and x4, and alone or
                                                              in the ring
-cg_error    every failed packet that a device acts on, the   each condition of the error table (section
-            monitor counters and STATUS reads                8.1 of the specification) and the framing
-                                                             errors one by one
+cg_error    every failed packet that a device acts on, a     each condition of the error table (section
+            packet that CLEAR or a lost block lock cuts at a 8.1 of the specification) and the framing
+            selected device, the monitor counters and STATUS errors one by one
+            reads
 cg_corner   the corner cases                                 see below
 =========== ================================================ ============================================
+
+A packet that CLEAR or a lost block lock on lane 0 in x1 cuts leaves no
+record (section 6.1 of the specification), so the device never acts on it. The
+bins ``cut_by_clear`` and ``cut_by_lock_loss`` are therefore sampled from the
+monitor of the device's input, for a device that is selected when the cut
+packet starts. A failure of a SCAN with MODE 0 or 3 cannot occur, because
+those modes compare nothing (section 7.5 of the specification), so the cross of
+cg_compare leaves that bin out, and a sample of it fails the run.
 
 The corner bins are hit as given below.
 
