@@ -1305,13 +1305,13 @@ and a compile 3.0 GB. Nothing new starts while a compile waits for its slots.
 Runs go ahead of unit builds, the longest first by ``dv/bin/durations``.
 
 The build times below were measured in the run of section 8.3, on a machine
-with a load average of 22 to 25 from other work.
+with a load average of 11 to 27 from other work.
 
 ========================================= ================= =================
 Step                                      Default build     Lean build
 ========================================= ================= =================
-Verilation, both builds side by side      7.7 min, 1.5 GB   7.4 min, 1.5 GB
-Compile at -O0, 12 groups, 3 jobs         8.8 min, 3.0 GB   7.9 min, 3.0 GB
+Verilation, both builds side by side      2.6 min, 1.5 GB   2.4 min, 1.5 GB
+Compile at -O0, 12 groups, 2 jobs         3.4 min, 3.0 GB   3.5 min, 3.0 GB
 ========================================= ================= =================
 
 An earlier build of the default model at -O0 in 6 groups took 13.7 min from
@@ -1410,316 +1410,159 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-The default figures below come from one run of ``make coverage`` of both builds
-on the same RTL that was stopped before it ended, on a machine with a load average of 13 to 25 from other work. The first pass of
-the run held a longer list of top-level runs. Once its pace showed that the
-list would not finish in the time at hand, it was stopped, the lists were cut to
-the ``COV_TOP`` now in the Makefile and a lean list of 10 runs, and the target was
-started again with ``COV_REUSE=1``. The 17 top-level runs that had passed before
-the stop were kept with their data (they ran on the same models), and every
-other build and run was made in the second pass. random_traffic seed 1 (stopped
-after 20 minutes of wall time at half a core) and seed 10 were left out.
+The figures below come from ``make coverage`` on the RTL of this revision
+before the sampling change of the scan collector, the third round of
+pipelining and the reset of the executor's layout flags were merged, with the
+testbench, lists and exclusion list of this revision. The merged RTL has not
+been measured. The target ran with two processes (``JOBS=2
+COV_BUILD_JOBS=2``) on a machine with a load average of 11 to 27 from other
+work, in passes with ``COV_REUSE=1`` that reordered the work so that the runs
+named in this section came first. It was stopped for lack of time after 2 h
+31 min of wall time and about 4 hours of processor time, and the figures were
+then made with ``COV_REPORT_ONLY=1`` from the 104 runs that had passed,
+67 top-level and 37 unit runs. 83 of the 188 runs of the lists were
+not run, listed below, and random_traffic seed 5 of the lean build failed under
+Verilator's constraint solver as before, so the target ends with an error. A
+whole run therefore takes longer than the 120 minutes that CI allows on two
+cores, against the hour that CI aims at, which is why it stays out of CI.
 
-The second pass was stopped for lack of time after 37 minutes, and a third pass
-with ``COV_REUSE=1`` then ran the unit testbenches still missing on the same
-models, two runs at a time. scan_dist seeds 1 and 2 passed after 1,432 s and
-1,418 s, and scan seed 1 and scan_dist seed 3 ran past the 1,800 s limit of a
-run and are not counted. The capture seeds, forward seed 1 and the lean
-random_traffic seed 5 failed as in the first pass (section 8.3). The figures
-below merge the 78 default runs that passed, with the report code of the
-target of that time (``report`` in ``dv/bin/run_coverage``). The target ended with
-an error, because 7 runs were not counted.
+scan seed 1 passed in 1,739 s and scan_dist seeds 1 and 3 in 1,237 s and
+1,831 s, within the limit of 3,600 s. The capture and forward unit testbenches
+passed every seed (capture 1, 2, 3 and 9, forward 1 to 3), and so did every
+new top-level run of the lists.
 
-The figures of the default build are given below.
+The lines and branches of each unit are given below for the default build.
 
-=========== ===================== =====================
-Unit        Lines                 Branches
-=========== ===================== =====================
-capture     88.9% (16/18)         94.4% (34/36)
-cmd         89.9% (231/257)       91.6% (478/522)
-common      95.7% (133/139)       97.2% (171/176)
-deskew      87.6% (149/170)       100.0% (134/134)
-forward     80.8% (63/78)         71.3% (107/150)
-framer      96.1% (146/152)       98.3% (297/302)
-lane_rx     78.9% (60/76)         98.2% (55/56)
-rx_buffer   96.8% (149/154)       99.1% (337/340)
-scan        96.4% (351/364)       94.0% (600/638)
-tap         96.0% (166/173)       95.0% (207/218)
-top         22.7% (5/22)          52.8% (19/36)
-tx          74.3% (124/167)       95.2% (200/210)
-all         90.0% (1593/1770)     93.6% (2639/2818)
-=========== ===================== =====================
+=========== ==================== ==================== ==================== ====================
+Unit        Lines                Branches             Lines after          Branches after
+                                                      exclusions           exclusions
+=========== ==================== ==================== ==================== ====================
+capture     88.9% (16/18)        97.2% (35/36)        94.1% (16/17)        97.2% (35/36)
+cmd         93.0% (106/114)      94.6% (229/242)      100.0% (106/106)     96.6% (229/237)
+common      82.9% (29/35)        98.1% (51/52)        100.0% (29/29)       98.1% (51/52)
+deskew      84.4% (92/109)       92.0% (92/100)       91.1% (92/101)       92.0% (92/100)
+forward     100.0% (26/26)       98.0% (49/50)        100.0% (26/26)       98.0% (49/50)
+framer      87.2% (41/47)        98.8% (79/80)        100.0% (41/41)       98.8% (79/80)
+lane_rx     80.0% (32/40)        100.0% (34/34)       100.0% (32/32)       100.0% (34/34)
+rx_buffer   97.4% (75/77)        100.0% (170/170)     97.4% (75/77)        100.0% (170/170)
+scan        97.0% (255/263)      97.2% (412/424)      100.0% (255/255)     99.0% (412/416)
+tap         98.5% (131/133)      92.7% (152/164)      99.2% (131/132)      92.7% (152/164)
+top         22.7% (5/22)         52.8% (19/36)        100.0% (5/5)         54.3% (19/35)
+tx          75.2% (97/129)       98.0% (147/150)      99.0% (97/98)        98.7% (147/149)
+all         89.3% (905/1,013)    95.5% (1,469/1,538)  98.5% (905/919)      96.5% (1,469/1,523)
+=========== ==================== ==================== ==================== ====================
 
-The default build reaches 90.0% of lines and 93.6% of branches, which meets the
-90% target. The units below 90% in lines or branches are capture, cmd, deskew,
-forward, lane_rx, top and tx. The report of that run kept Verilator's suffix for
-each parameter set of a module (section 8.1), so a line counted once for each
-parameter set that reached it, and a unit testbench added its own copy of each
-line it built. The default figures have not been counted again under the
-present rule. The capture and forward unit testbenches were fixed after this
-run and pass under Verilator, but their data is not in these figures.
+The same figures are given below for the lean build.
 
-The lean build was measured again by ``make coverage COV_BUILDS=lean`` with the
-lists now in the Makefile, on two cores (``JOBS=2 COV_BUILD_JOBS=2``) of a
-machine shared with other work. Its top-level model took 3.4 min to verilate and
-4.6 min to compile at -O0 (3.0 GB). The run holds every line of
-``dv/top/testlist_lean`` and its long list but random_traffic seeds 1, 6, 7 and
-8, whose command randomization Verilator's constraint solver fails as it does
-for seed 5, and every seed of the 15 lean unit testbenches. The run took 112 minutes of wall time.
-86 runs passed, 46 top-level and 40 unit runs, and random_traffic seed 5 and
-scan_collect_lean seeds 1 to 3 failed (below), so the target ended with an
-error.
-The figures of the lean build are given below.
+=========== ==================== ==================== ==================== ====================
+Unit        Lines                Branches             Lines after          Branches after
+                                                      exclusions           exclusions
+=========== ==================== ==================== ==================== ====================
+cmd         88.6% (101/114)      93.0% (225/242)      99.0% (101/102)      97.0% (225/232)
+common      80.6% (25/31)        97.9% (47/48)        100.0% (25/25)       97.9% (47/48)
+deskew      90.8% (99/109)       100.0% (100/100)     98.0% (99/101)       100.0% (100/100)
+forward     69.2% (18/26)        62.0% (31/50)        100.0% (18/18)       93.9% (31/33)
+framer      87.2% (41/47)        100.0% (80/80)       100.0% (41/41)       100.0% (80/80)
+lane_rx     79.5% (31/39)        96.7% (29/30)        100.0% (31/31)       96.7% (29/30)
+rx_buffer   97.4% (75/77)        100.0% (170/170)     97.4% (75/77)        100.0% (170/170)
+scan        90.4% (217/240)      93.0% (372/400)      99.1% (217/219)      99.2% (372/375)
+tap         99.2% (132/133)      97.0% (159/164)      100.0% (132/132)     97.0% (159/164)
+top         22.7% (5/22)         97.2% (35/36)        100.0% (5/5)         100.0% (35/35)
+tx          70.0% (84/120)       91.3% (126/138)      96.6% (84/87)        95.5% (126/132)
+all         86.4% (828/958)      94.2% (1,374/1,458)  98.8% (828/838)      98.2% (1,374/1,399)
+=========== ==================== ==================== ==================== ====================
 
-=========== ===================== =====================
-Unit        Lines                 Branches
-=========== ===================== =====================
-cmd         88.6% (101/114)       92.6% (224/242)
-common      80.6% (25/31)         97.9% (47/48)
-deskew      90.8% (99/109)        100.0% (100/100)
-forward     69.2% (18/26)         62.0% (31/50)
-framer      87.2% (41/47)         100.0% (80/80)
-lane_rx     79.5% (31/39)         100.0% (30/30)
-rx_buffer   97.4% (75/77)         100.0% (170/170)
-scan        91.2% (219/240)       93.5% (374/400)
-tap         97.7% (130/133)       97.0% (159/164)
-top         22.7% (5/22)          97.2% (35/36)
-tx          70.0% (84/120)        91.3% (126/138)
-all         86.4% (828/958)       94.4% (1376/1458)
-=========== ===================== =====================
+Both builds meet the 90% target in lines and branches after the exclusions.
+Before them both meet it in branches but not in lines, where the constant
+functions and returning blocks weigh most. A point counts once
+per source position (section 8.1). The points that a unit testbench builds
+outside the build's top-level model are left out, 5 in the default build and
+26 in the lean build, the clock multiplexer and pulse synchronizer that the lean
+build does not build among them.
 
-The lean build reaches 86.4% of lines and 94.4% of branches, so it meets the
-90% target in branches and misses it in lines. The units below 90% are cmd,
-common, forward, framer, lane_rx, top and tx in lines and forward in branches.
-The target left out 26 points of the common unit testbenches, in the clock
-multiplexer and pulse synchronizer that the lean build does not build. Counted as in the earlier run, with the parameter suffix kept,
-the same data gives 87.3% of lines (1,324 of 1,517) and 93.2% of branches
-(2,160 of 2,318). The earlier lean figures, 84.2% and 88.2%
-over 10 top-level runs and the cmd_lean and tx_lean testbenches, were counted
-that way.
+The excluded points of each class are counted below, as points on lines and
+branch points.
 
-Four changes raised the lean figures. The lean list runs every lean line that
-Verilator can run, 46 top-level runs against 10. Seven tests of the default list
-were found to pass on the lean build and were added to its lists:
-hold_deselected in ``dv/top/testlist_lean``, and reg_same_cycle, bond_idle_damage,
-bond_lane_repeat, bond_skew_past, bond_lock_loss and scan_duty_csu in its long
-list. The unit testbenches whose units the lean build builds in the same
-configuration got lean twins (``dv/unit/*_lean``): async_fifo, common_ram,
-common_sync, crc32, deskew, deskew_fifo, framer, lane_rx, rx_buffer,
-scan_collect, scan_dist, tap_bridge and tap_header. The tap_bridge testbench
-names the default configuration, from which the bridge takes only the IDCODE,
-the same in both builds. The capture, forward,
-length_limit, raw_loop, scan and tap testbenches got none, because they build
-their units with the default configuration by name, need a default-only unit
-or, for scan, ran past 1,800 s in the earlier run. Last, the new test tap_walk
-takes every one of the 32 arcs of the TAP state diagram against a model of the
-IR, IDCODE and BYPASS from the IEEE 1149.1 rules, and shifts IDCODE, BYPASS and
-three registers through Pause-IR and Pause-DR. It reaches the Pause and Exit2
-states of both TAP controllers and of the follower in ``ppr_hstap``, which no
-run had reached, and it runs in both lists.
+==================== ============= ============= ===============================================================================
+Class                Default build Lean build    Reason
+==================== ============= ============= ===============================================================================
+Constant functions   35 / 8        35 / 8        run only at elaboration, to set localparams
+Returning blocks     49 / 4        46 / 4        a case item or if block that returns from a function, counted as never run
+Lean tie-offs        0 / 0         30 / 44       RAW, forwarding, compare and capture controllers absent in the lean build
+Defensive defaults   4 / 3         3 / 3         a default or check that the specification or the state encoding makes unreachable
+Two-state simulation 6 / 0         6 / 0         a write of X after an unknown enable or address in the macro models
+==================== ============= ============= ===============================================================================
 
-The lines and branches that no counted run of the default build reaches fall
-into the classes below. The annotated sources that the target writes
-(``coverage/<build>/annotate``) show each of them.
+The unreached points that are not excluded are mostly error paths that no
+counted run drives, such as the executor's drop of a multi-beat record in error
+hold, a deskew set reader path of a mixed BOND set, the upper half of the RAW
+COUNT down-counter, a withdrawn capture request, and pin and bridge writes of
+read-only registers. The unit testbenches that were not run (below) reach some
+of them.
 
-======================== ============================================= ==================================
-Class                    Examples                                      Reason
-======================== ============================================= ==================================
-Constant functions       the CRC matrices of ``ppr_crc32`` and         unreachable by design, because
-                         ``ppr_tx_frame``, the BOND CRC tables of      they set parameters at
-                         ``ppr_tx_encode`` and ``ppr_deskew``          elaboration and never run
-Lines inside functions   the packet field checks of                    counted as 0 by Verilator,
-                         ``ppr_cmd_ingress``, the character decode of  although every run uses them (a T
-                         ``ppr_lane_decode`` and ``ppr_lane_columns``, is decoded in every packet), so
-                         the lane masks of ``ppr_tx_arb``,             these lines are a limit of the
-                         ``ppr_tx_loop`` and ``ppr_deskew``            measurement, not of the tests
-Defensive defaults       the default of every full case, such as the   unreachable by design, because
-                         next state of the TAP follower in             every value is listed
-                         ``ppr_hstap`` and of ``ppr_tap_fsm``, and of
-                         the functional clock switch of
-                         ``ppr_capture``
-Not exercised            Pause-DR, Pause-IR and the Exit2 states of    no counted run reaches them; the
-                         the TAP follower in ``ppr_hstap``, a bad      random_traffic runs left out and
-                         sync header at alignment, the upper half of   the ring and x4 runs not in the
-                         the RAW COUNT down-counter in ``ppr_tx_loop`` lists reach some of them
-                         (COUNT above 65,535), a withdrawn capture
-                         request in ``ppr_capture``
-Two-state simulation     the write of X after an unknown enable or     unreachable in a two-state
-                         address in the macro models                   simulator
-======================== ============================================= ==================================
+The runs of the lists that were not run are given below.
 
-The lines and branches that no counted run of the lean build reaches are
-counted by class below, from ``coverage/lean/annotate``. Every one of them is
-in one of these classes.
+=========== =========================================================================
+Build       Runs
+=========== =========================================================================
+lean        lean_capture 1, deselect_no_xoff 1, deselect_flow 1,
+            forward_overlength 1, hold_deselected 1, reg_same_cycle 1,
+            layout_sweep 1, bond_idle_damage 1, bond_lane_repeat 1,
+            bond_skew_past 1, bond_lock_loss 1, scan_duty_csu 1
+unit        scan_dist 2, cmd 1/2/4/5/6/8, rx_buffer 2/3/4/5, tap 1/2/3,
+            async_fifo 1/2/3, common_ram 1/2/3, common_sync 1/2/3/4, deskew
+            1/2/3, deskew_fifo 1/2, framer 1/2/3, length_limit 1/2/3, raw_loop
+            1/2, async_fifo_lean 2/3, common_ram_lean 2/3, crc32 1/2,
+            common_sync_lean 2/3/4, crc32_lean 2, deskew_fifo_lean 2,
+            lane_rx_lean 1/2/3, framer_lean 2/3, scan_collect_lean 1/2/3,
+            deskew_lean 2/3, scan_dist_lean 1/2/3, tap_bridge 1/2/3, tap_header
+            1, rx_buffer_lean 2/3/4/5, tap_bridge_lean 2/3
+=========== =========================================================================
 
-========================== ===== ======== ======================================= ===============================
-Class                      Lines Branches Points                                  Reason
-========================== ===== ======== ======================================= ===============================
-Constant functions         35    8        the CRC matrices of ``ppr_crc32`` and   unreachable by design, because
-                                          ``ppr_tx_frame``, the BOND CRC tables   they set parameters at
-                                          of ``ppr_tx_encode`` and                elaboration and never run
-                                          ``ppr_deskew``, the width helpers of
-                                          ``ppr_scan_expand_ctrl`` and
-                                          ``ppr_scan_compress_setup``
-Case items that return     46    4        the packet field checks of              counted as 0 by Verilator,
-                                          ``ppr_cmd_ingress``, the character      although the runs take them.
-                                          decode of ``ppr_lane_decode`` and       tap_walk takes every arc of the
-                                          ``ppr_lane_columns``, the character and TAP follower, and every branch
-                                          link encode of ``ppr_tx_encode``, the   of its next-state function is
-                                          lane masks of ``ppr_tx_arb`` and        counted while its 17 case lines
-                                          ``ppr_deskew``, the next state of the   stay at 0, so this is a limit
-                                          TAP follower in ``ppr_hstap``           of the measurement
-Tied off in the lean build 31    44       the forwarded-column walk and closes    unreachable in the lean build,
-                                          of ``ppr_forward``, RAW in              which has no forwarding,
-                                          ``ppr_cmd_exec``, ``ppr_tx_arb`` and    capture controllers, broadcast
-                                          ``ppr_tx_encode``, broadcast and the    compare or RAW
-                                          expected and mask rounds in the scan
-                                          units, the capture wait and abandon of
-                                          ``ppr_scan_shift_sequencer``, the S
-                                          after column 0 and the broken pairs
-                                          that only a forwarded packet gives in
-                                          ``ppr_tx_arb`` and ``ppr_tx_encode``
-Defensive defaults         4     3        the default of a full case in           unreachable by design
-                                          ``ppr_cmd_exec``, ``ppr_deskew_fifo``,
-                                          ``ppr_scan_collect`` and
-                                          ``ppr_tap_fsm``, and the failure
-                                          return of the sync header check that an
-                                          assertion of ``ppr_hstap`` calls
-Two-state simulation       6     0        the write of X after an unknown enable  unreachable in a two-state
-                                          or address in the macro models          simulator
-Not exercised              8     23       a bridge SCAN without C and U or with S no counted run reaches them
-                                          alone after a park, a kept record and a
-                                          CLEAR in one RX buffer write, a reused
-                                          collector setup, an IDLE due with
-                                          nothing else to send on TX, the release
-                                          of a deselected device's XOFF hold, pin
-                                          and bridge writes of read-only
-                                          registers, multi-beat records that the
-                                          executor drops, a wrap of the lean
-                                          event FIFO in ``ppr_forward``
-All                        130   82
-========================== ===== ======== ======================================= ===============================
+The exclusion list is checked only against the runs that passed. One entry,
+the capture timeout flag of ``ppr_status`` as tied off in the lean build, was
+dropped, because the lean TAP header testbench drives that event into the unit
+directly. The line numbers of the entries were carried to the merged RTL by
+its diff and have not been checked by a run there.
 
-Every class but the last is out of reach of any test, and together they hold
-122 of the 130 lines and 59 of the 82 branches. Under this measurement the lean
-lines therefore cannot pass 836 of 958 (87.3%), whatever the stimulus.
-
-
-The runs below failed under Verilator and are not counted, so the target ends
-with an error in both runs.
-
-=========================== ==============================================================
-Run                         Failure
-=========================== ==============================================================
-capture seeds 1, 2 and 3    wrong capture trains and the assertion a_start_when_idle of
-                            ``ppr_capture``
-forward seed 1              the assertion a_no_drop of ``ppr_forward`` in the lean
-                            instance
-random_traffic seed 5, lean Verilator's constraint solver fails to randomize the command
-                            class six times, and the test counts each as an error, in
-                            both runs
-scan_collect_lean seeds 1,  the testbench's own check that its stimulus held every kind of
-2 and 3 (lean run)          SCAN finds no SCAN to a group, so the runs count one error
-=========================== ==============================================================
-
-The capture and forward seeds pass in the simulator (``make test-capture`` and
-``make test-forward``, run on this revision). Neither failure is a fault of the
-design, and both testbenches were corrected after the run above.
-
-The capture failures are a limit of Verilator. It inlines a task at each call,
-and a task variable that a wait or an event control reads becomes a single
-module variable for that call. The capture testbench forked its four tiles from
-one call in a loop, so after their first wait all four requests used the tile
-number of the last tile to enter the task. Only tile 3 was started, all four
-requests took its acknowledge, and the next start came while the capture
-controller of tile 3 was still busy. Each tile now runs from a
-process of its own in a generate loop, which gives it its own copy under
-Verilator. Any testbench that calls such a task from concurrent processes at one
-place in the source is exposed in the same way.
-
-The forward failure is a hole in the stimulus. A drain that finds nothing left
-to wait for does not set the ready signals, so the stall phase of seed 1 under
-Verilator began with the lean ready held low. The eight-word lean FIFO then
-filled with link events. The stall phase now sets the lean ready itself.
-
-Seeds 1 to 3 of both testbenches pass in the coverage build when the two are
-run alone (``dv/bin/run_coverage`` with ``--units "capture forward"``). Their
-data is not merged into the figures above.
-
-The scan_collect_lean failures came from two faults of the testbench, not of
-the design. Its check of the stimulus declared the kind of each count as a
-static variable, which Verilator set once, so every count was checked under
-the first kind, a SCAN to a group. The count of broadcast SCANs, which the lean
-build never sends, was therefore checked as well and reported under that kind.
-The kind is now declared automatic. In the simulator seed 2 failed the same
-check with no SCAN without shift cycles, because only the random draw sent
-such SCANs, at 5% of its draws. The testbench now sends one SCAN without shift
-cycles, and in the default build one broadcast SCAN, between two random SCANs
-after its directed phase. Seeds 1 to 3 of scan_collect_lean then pass in the
-simulator, and under Verilator in a build of that testbench alone with the
-options of the coverage build, whose data is not merged into the figures
-above.
+The capture and forward failures of the earlier runs were faults of the
+testbenches and have been corrected. The capture testbench forked its four
+tiles from one call of a task in a loop, and Verilator keeps a single copy of a
+task variable that a wait reads, so all four used the last tile number. Each
+tile now runs from a process of its own. The stall phase of the forward
+testbench now sets the lean ready itself. scan_collect_lean failed its own
+check of its stimulus because the kind of each count was a static variable,
+which Verilator set once, and in the simulator seed 2 sent no SCAN without
+shift cycles. The kind is now automatic and the testbench sends one SCAN
+without shift cycles, and in the default build one broadcast SCAN, after its
+directed phase.
 
 The functional bins of the counted top-level runs, merged over both builds,
-are counted below (``make coverage``, 20 default and 9 lean runs).
+are counted below.
 
 =========== ===== ====
 Covergroup  Bins  Hit
 =========== ===== ====
 cg_capture  24    24
-cg_chsel    12    9
-cg_compare  11    9
-cg_corner   13    8
-cg_error    15    11
+cg_chsel    12    12
+cg_compare  10    10
+cg_corner   13    13
+cg_error    15    15
 cg_layout   24    24
-cg_link     7     4
-cg_raw      17    11
-cg_scan     22    11
-all         145   111
+cg_link     7     7
+cg_raw      17    17
+cg_scan     22    22
+all         144   144
 =========== ===== ====
 
-The lean run alone hits 77 of the 145 bins over its 46 top-level runs. Of the 68
-bins it misses, 47 are of cg_capture, cg_compare and cg_raw, whose features the
-lean build does not have.
-
-The new runs of this revision hit bins that no run hit before: layout_sweep
-every cell of cg_layout, capture_trains with ``+EVERY_TRAIN`` every cell of
-cg_capture, and framing_errors the framing errors S too close, S inside a
-packet, P inside a packet and too long. The bins not hit are listed below. The
-bin ``cx_mode_fail.off_x_fail`` cannot be hit, because MODE 0 and 3 compare
-nothing. Every other bin is aimed at by runs of the test lists that were left
-out of the coverage lists for their run time, and whether those runs hit it was
-not checked in this revision (``make cover-bins`` on the logs of ``make test``
-would show it).
-
-=========== ======================================== ==============================
-Covergroup  Bins not hit                             Runs that aim at them
-=========== ======================================== ==============================
-cg_chsel    cp_channels.none, cp_count.all_32,       random_traffic, scan_duty_csu,
-            cp_group.group_32                        capture_many_tiles and
-                                                     back_to_back
-cg_compare  cx_mode_fail.off_x_fail                  cannot be hit
-cg_compare  cx_mode_fail.expected_x_pass             random_traffic (broadcast
-                                                     episodes in MODE 2)
-cg_corner   target_shares_word_x1,                   target_two_packets_one_word
-            target_shares_word_bonded                seeds 1 and 2
-cg_corner   trst_pin_during_shift,                   trst_pin_bonded,
-            trst_pin_during_tap_shift,               trst_packet_bonded, raw_trst_mid
-            trst_packet_during_shift                 and tap_trst
-cg_error    cp_condition.frames_mismatch,            random_traffic, status_overflow
-            cp_condition.rx_overflow,                and status_overflow_saturation,
-            cp_framing.cut_by_clear,                 reset_lane
-            cp_framing.cut_by_lock_loss
-cg_link     x2_skew_0, x2_skew_64, x4_skew_1_to_63   one_lane_e2e seed 5 (long list),
-                                                     random_traffic seeds 12 and 10
-cg_raw      cp_end.clear, cx_end_width.clear_x_x1,   raw_clear seeds 1 to 5,
-            clear_x_x2, clear_x_x4, count_x_x4,      raw_count seeds 3 and 4,
-            trst_x_x2                                raw_trst seed 4
-cg_scan     cp_icsu.none, u, cu, i, iu, is, isu, ic, random_traffic (S clear in one
-            icu, ics, cp_id.group_32                 SCAN in ten), reg_bridge (SCANs
-                                                     with I to the bridge),
-                                                     capture_many_tiles
-=========== ======================================== ==============================
+Every bin of the plan is hit, 144 of 144 over 31 default and 36 lean runs. The new tests bridge_moves and
+scan_kinds hit the ICSU combinations, group 32, the 32-entry CH-SELECT with
+empty entries, a clean expected-and-mask compare, the FRAMES mismatch and the
+packet cut by CLEAR. one_lane_e2e seeds 5 to 7 hit the x2 and x4 skews,
+target_two_packets_one_word seed 3 the bonded TARGET sharing a word, the RAW
+lines of the default list the ends by CLEAR and ``trst_n`` at every width, and
+reset_lane the packet cut by a lost lock. The bin ``off_x_fail`` of cg_compare
+left the plan (section 8.2).
 
 
 9 Not run

@@ -121,8 +121,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Equivalence of the synthesized netlist with the RTL | every unit proved | all 17 units proved in each build, the command unit from its core reset; the flat netlist not proved (no answer in two earlier runs, not run again); the routed netlists of both builds proved equal to the netlists their layouts started from, default in 28 s and lean in 25 s (the routed step of `make eqcheck` run alone) | `make eqcheck` |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | default build 90.0% of lines and 93.6% of branches (met) over 78 passing runs of an earlier run, counted once per parameter set of a module; lean build 86.4% of lines (missed) and 94.4% of branches (met) over 86 passing runs (46 top-level, 40 unit), 4 failing under Verilator, counted once per source position, with 122 of its 130 unreached lines in classes that no test can reach (see the verification plan, section 8.3) | `make coverage`, `make coverage COV_BUILDS=lean` |
-| Functional coverage bins | every bin hit or listed with its reason | 111 of 145 bins hit over 20 default and 9 lean top-level runs, every other bin listed with its reason in the verification plan | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | default build 98.5% of lines and 96.5% of branches after exclusions (89.3% and 95.5% before), lean build 98.8% and 98.2% (86.4% and 94.2% before), both met, over 104 passing runs (67 top-level, 37 unit) of a stopped run on the RTL before the last merges, counted once per source position, 83 runs not run (see Not built) | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 31 default and 36 lean top-level runs, one bin left out of the plan as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
 The synthesis figures of both builds are of the final RTL, after a third
@@ -174,23 +174,14 @@ The features and checks below are not built or not run.
   FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
   their order properties and the two checks that a failed record fires no Update
   or Capture are bounded (depths 7 to 18, `make formal-long`).
-* Coverage of the whole test list. A top-level run costs about six times as
-  much under Verilator with coverage as in the simulator, so `make coverage`
-  runs every unit testbench but only 20 default top-level runs, and the lean
-  list leaves out random_traffic seeds 1, 6, 7 and 8. The lean build reaches
-  86.4% of lines and 94.4% of branches and so misses 90% in lines,
-  and 122 of its 130 unreached lines cannot be reached by any test under this
-  measurement (constant functions, case items that return, logic that the
-  lean build ties off). The default build meets both (90.0% and 93.6%) as
-  counted by the earlier rule, and has not been counted again. 34 of the
-  145 functional bins are not hit by the 20 default and 9 lean top-level runs
-  of the earlier run. In that run the capture unit
-  testbench, forward seed 1 and the lean random_traffic seed 5 failed under
-  Verilator. The capture and forward testbenches were then fixed (a task
-  variable that Verilator shares between calls, and a stall phase that left
-  an output not ready) and pass under Verilator, but they were not counted in
-  the figures. scan seed 1 and scan_dist seed 3 ran past the 1,800 s limit of
-  a run under Verilator and were not counted either.
+* A whole run of `make coverage`, and coverage of the merged RTL. The target
+  takes longer than the 120 minutes that CI allows on two cores, so it stays
+  out of CI. Its last run, on the RTL before the sampling change, the third
+  round of pipelining and the flag reset were merged, was stopped after 2 h
+  31 min with 83 of its 188 runs not run, most of them unit testbench seeds, and
+  the figures in the table come from the 104 runs that had passed (see the
+  verification plan, section 8.3). The exclusion list was carried to the merged
+  RTL by its diff, and the merged RTL has not been measured.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
@@ -260,6 +251,10 @@ counted apart (see `dv/known_failures`).
   the first shift takes the 2 scan cycles of the scan-enable settle in both
   cases. The testbench's stop of idle tile clocks is not the cause, since the
   duty is 84.76% with the tile clocks running free.
+* random_traffic seed 5 of the lean build fails under Verilator, whose
+  constraint solver fails six of its command randomizations, which the test
+  counts as errors. It passes in the simulator. `make coverage` therefore ends
+  with an error even when every other run passes.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
 * CI took 56 min 4 s on two cores with the rest of the machine idle, and
