@@ -1523,7 +1523,8 @@ The exclusion list is checked only against the runs that passed. One entry,
 the capture timeout flag of ``ppr_status`` as tied off in the lean build, was
 dropped, because the lean TAP header testbench drives that event into the unit
 directly. The line numbers of the entries were carried to the merged RTL by
-its diff and have not been checked by a run there.
+its diff and have not been checked by a run there. bridge_moves and
+scan_kinds pass in the simulator on the merged RTL in both builds.
 
 The capture and forward failures of the earlier runs were faults of the
 testbenches and have been corrected. The capture testbench forked its four
