@@ -70,6 +70,7 @@ class ppr_coverage;
   int unsigned           mismatches_before[NUM_DEVICES];
   int unsigned           trst_before      [NUM_DEVICES];
   bit                    hold_before      [NUM_DEVICES];
+  bit                    selected_before  [NUM_DEVICES];
   bit                    timeout_before   [NUM_DEVICES];
   bit                    layout_before    [NUM_DEVICES];
   int unsigned           frames_before    [NUM_DEVICES];
@@ -172,7 +173,10 @@ class ppr_coverage;
   covergroup cg_compare with function sample (bit [1:0] mode, bit fail);
     cp_mode: coverpoint mode {bins off = {0, 3}; bins tile = {1}; bins expected = {2};}
     cp_fail: coverpoint fail {bins pass = {0}; bins fail = {1};}
-    cx_mode_fail: cross cp_mode, cp_fail;
+    // MODE 0 and 3 compare nothing, so they cannot fail
+    cx_mode_fail: cross cp_mode, cp_fail{
+      ignore_bins off_fail = binsof (cp_mode.off) && binsof (cp_fail.fail);
+    }
   endgroup
 
   covergroup cg_raw with function sample (int unsigned finish, int unsigned lanes, bit ring);
@@ -353,7 +357,8 @@ class ppr_coverage;
     foreach (MODE_BINS[i]) begin
       hits[{"cg_compare.cp_mode.", MODE_BINS[i]}] = 0;
       foreach (FAIL_BINS[j])
-      hits[{"cg_compare.cx_mode_fail.", MODE_BINS[i], "_x_", FAIL_BINS[j]}] = 0;
+      if (i != 0 || j != 1)
+        hits[{"cg_compare.cx_mode_fail.", MODE_BINS[i], "_x_", FAIL_BINS[j]}] = 0;
     end
     foreach (FAIL_BINS[j]) hits[{"cg_compare.cp_fail.", FAIL_BINS[j]}] = 0;
     foreach (END_BINS[i]) begin
@@ -475,6 +480,7 @@ class ppr_coverage;
     mismatches_before[link] = model.cmp_mismatches;
     trst_before[link]       = model.trst_packets;
     hold_before[link]       = model.hold;
+    selected_before[link]   = model.selected();
     timeout_before[link]    = model.status_timeout;
     ilv_before[link]        = model.ilv();
     if (item.code() != CMD_SCAN || item.cols.size() < 3) return;
@@ -502,6 +508,13 @@ class ppr_coverage;
 
     for (int d = 0; d < env.ndev; d++) watch_raw(d);
     shared_word(link, item);
+
+    // A packet that CLEAR or a lost lock cuts leaves no record, so the device
+    // never acts on it and the cut is taken from the monitor alone
+    if (item.cut && !item.framing_fail && selected_before[link]) begin
+      if (item.reason == "cut by CLEAR") sample_error(ERR_FRAMING, FRAME_CLEAR);
+      if (item.reason == "lock lost") sample_error(ERR_FRAMING, FRAME_LOCK_LOST);
+    end
     if (env.models[link].acted == acted_before[link]) return;
     // The parsed packet is a new object, which would draw a seed from the
     // monitor's process and change its random sequence
