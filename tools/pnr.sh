@@ -13,8 +13,14 @@ done
 : "${FLOW_HOME:?FLOW_HOME must name the flow scripts folder}"
 cores=${NUM_CORES:-$(nproc)}
 router=$(command -v laypnr) || { echo "pnr $build: laypnr not found"; exit 1; }
+[ -x /usr/bin/time ] || { echo "pnr $build: /usr/bin/time not found, the peak memory can't be measured"; exit 1; }
 rm -rf "$out"
 mkdir -p "$out"
+
+# Peak resident memory of the largest process of a step, in MB
+peak() {
+  awk '/^[0-9]+$/ { printf "%d", $1 / 1024 }' "$1"
+}
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -22,7 +28,8 @@ mkdir -p "$out"
 # The same script as make synth. Its estimate of the layout is not a gate
 # here, since the layout is timed in full below.
 start=$(date +%s)
-TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$out/synth.report" 2> "$out/synth.log" \
+TMPDIR=/tmp /usr/bin/time -f %M -o "$out/synth.peak" \
+  gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$out/synth.report" 2> "$out/synth.log" \
   || { tail -20 "$out/synth.log"; echo "pnr $build: synthesis failed, see $out/synth.log"; exit 1; }
 [ -s "$out/$build.v" ] || { echo "pnr $build: no netlist in $out"; exit 1; }
 synthesized=$(date +%s)
@@ -30,7 +37,8 @@ synthesized=$(date +%s)
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" FLOW_VARIANT="$build" \
+/usr/bin/time -f %M -o "$out/layout.peak" \
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" FLOW_VARIANT="$build" \
   WORK_HOME="$out" SYNTH_NETLIST_FILES="$out/$build.v" OPENROAD_EXE="$router" \
   NUM_CORES="$cores" > "$out/flow.log" 2>&1
 status=$?
@@ -39,11 +47,12 @@ finished=$(date +%s)
   echo "synthesis_seconds $((synthesized - start))"
   echo "layout_seconds $((finished - synthesized))"
   echo "cores $cores"
+  echo "synthesis_peak_mb $(peak "$out/synth.peak")"
+  echo "layout_peak_mb $(peak "$out/layout.peak")"
 } > "$out/run.rpt"
 if [ $status -ne 0 ]; then
   tail -30 "$out/flow.log"
   echo "pnr $build: the layout flow failed, see $out/flow.log"
   exit 1
 fi
-
-syn/layout_summary.sh "$build" "$out"
+echo "pnr $build: GDS written, figures by syn/layout_summary.sh"
