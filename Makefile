@@ -117,9 +117,14 @@ synth:
 # -----------------------------------------------------------------------------
 # Place and route of both builds to GDS (outside CI)
 # -----------------------------------------------------------------------------
+# The lean build is laid out whatever the default build gave, and the summary
+# then fails on a miss in either.
 pnr:
-	@$(PNR_CMD) default $(BUILD)/pnr
-	@$(PNR_CMD) lean $(BUILD)/pnr -D PPR_LEAN
+	@status=0; \
+	$(PNR_CMD) default $(BUILD)/pnr || status=1; \
+	$(PNR_CMD) lean $(BUILD)/pnr -D PPR_LEAN || status=1; \
+	syn/layout_summary.sh $(BUILD)/pnr default lean || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Formal proofs

@@ -6,9 +6,9 @@ The block is placed and routed whole on the ASAP7 PDK by the stock OpenROAD
 flow scripts, from the netlist that synthesis writes at the slow corner. Both
 builds use one configuration (``syn/config.mk``) and the constraints of
 synthesis (``syn/ppr_hstap.sdc``). The flow runs to GDS, with the RAM macros as
-abstracts, and ``make pnr`` runs it for the default build and then the lean
-build. It stops at the first build whose summary fails, and it is not part of
-CI.
+abstracts. ``make pnr`` lays out the default build and then the lean build,
+whatever the first gave, and then prints the figures of both. It fails when
+either build misses, and it is not part of CI.
 
 1 Settings
 ==========
@@ -105,6 +105,9 @@ TNS WC, failing                   sum of the negative setup slacks of those endp
                                   their number
 hold BC                           worst hold or removal slack of the paths that the clock
                                   captures, at the fast corner
+setup BC, hold WC                 the same checks at the other corner
+worst paths                       the ten worst endpoints of setup at WC and of hold at BC,
+                                  with start point and capturing clock
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -112,11 +115,15 @@ utilization                       cell and macro area over the core area
 routing DRC violations            violations in the detailed router's final report
 run time                          wall seconds of synthesis and of the layout, with the
                                   core count
+peak memory                       peak resident memory of the largest process of synthesis
+                                  and of the layout
 ================================= ===========================================================
 
-The script fails on a missing report or section, on a line that it cannot
-read, on a clock that clocks registers but has no timed path, on a reset check
-without a timed path, on a negative slack and on a routing DRC violation.
+The script takes the builds to print and fails on a missing report or
+section, on a line that it cannot read, on a clock that clocks registers but
+has no timed path, on a reset check without a timed path, on a negative setup,
+hold, recovery or removal slack at either corner and on a routing DRC
+violation. It prints every build before it fails.
 
 5 Runs
 ======

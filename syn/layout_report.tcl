@@ -1,5 +1,5 @@
 # =============================================================================
-# layout_report.tcl : slack by clock and corner, cells and area
+# layout_report.tcl : slack by clock and corner, worst paths, cells and area
 # =============================================================================
 # Setup slacks are read at WC and hold slacks at BC, on the extracted wires.
 # A clock or reset check without a timed path reads "none".
@@ -43,11 +43,34 @@ foreach clock [all_clocks] {
   set registers [llength [all_registers -clock $name]]
   set late [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name] \
     -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0]
-  set late_worst [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name]]
-  set early_worst [find_timing_paths -path_delay min -scenes BC -to [get_clocks $name]]
   lassign [negative_total $late] total failing
-  puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s" \
-    $name $registers [worst_slack $late_worst] $total $failing [worst_slack $early_worst]]
+  set slacks {}
+  foreach {delay corner} {max WC min BC max BC min WC} {
+    lappend slacks [worst_slack [find_timing_paths -path_delay $delay -scenes $corner \
+      -to [get_clocks $name]]]
+  }
+  lassign $slacks setup_wc hold_bc setup_bc hold_wc
+  puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s setup_bc %s hold_wc %s" \
+    $name $registers $setup_wc $total $failing $hold_bc $setup_bc $hold_wc]
+}
+
+# -----------------------------------------------------------------------------
+# Worst paths
+# -----------------------------------------------------------------------------
+# The worst endpoints of setup at WC and of hold at BC, one path each
+set path_count 10
+puts $report "section paths"
+foreach {check delay corner} {setup max WC hold min BC} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner \
+    -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+  foreach path [lrange $paths 0 [expr {$path_count - 1}]] {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set clock [get_property $path endpoint_clock]
+    set clock [expr {$clock eq "" ? "none" : [get_name $clock]}]
+    puts $report [format "path %s %s slack %.1f clock %s from %s to %s" $check $corner \
+      [get_property $path slack] $clock $start $end]
+  }
 }
 
 # -----------------------------------------------------------------------------
