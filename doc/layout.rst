@@ -121,7 +121,9 @@ peak memory                       peak resident memory of the largest process of
 
 The script takes the builds to print and fails on a missing report or
 section, on a line that it cannot read, on a clock that clocks registers but
-has no timed path, on a reset check without a timed path, on a negative setup,
+has no timed path, on functional clocks that clock registers when no tile
+clock was declared (the constraints found no clock switch), on a reset check
+without a timed path, on a negative setup,
 hold, recovery or removal slack at either corner and on a routing DRC
 violation. It prints every build before it fails.
 

@@ -1,8 +1,8 @@
 # =============================================================================
 # layout_report.tcl : slack by clock and corner, worst paths, cells and area
 # =============================================================================
-# Setup slacks are read at WC and hold slacks at BC, on the extracted wires.
-# A clock or reset check without a timed path reads "none".
+# Setup and hold are read at both corners on the extracted wires, and the
+# failing endpoints at WC. A check without a timed path reads "none".
 set path_limit 1000000
 
 proc worst_slack {paths} {

@@ -106,6 +106,14 @@ summary() {
       if (negative(setup_bc[c]))               missed = missed " " c "(setup BC)"
       if (negative(hold_wc[c]))                missed = missed " " c "(hold WC)"
     }
+    # A functional clock reaches registers only through the capture
+    # controllers, whose tile clock switches the constraints must have found.
+    tiles = 0; functional = 0
+    for (i = 1; i <= count; i++) {
+      if (order[i] ~ /^tile_core_clk/) tiles++
+      if (order[i] ~ /^func_clk/ && regs[order[i]] > 0) functional++
+    }
+    if (functional > 0 && tiles == 0) fail(functional " functional clocks clock registers but no tile clock was declared")
     printf "  worst setup paths at WC (slack ps, clock, from -> to)\n%s", paths["setup"]
     printf "  worst hold paths at BC (slack ps, clock, from -> to)\n%s", paths["hold"]
     printf "  reset pins %d, %d timed, recovery WC %s BC %s, removal WC %s BC %s (ps)\n", \
