@@ -40,12 +40,20 @@ create_generated_clock -name scan_clk -source [get_ports core_clk] \
 # clock, and its output drives only the clock pin of the tile's clock gate cell.
 # Both clocks are declared at that pin, which puts the mux on the clock path of
 # each. The lean build has no capture controllers, so no tile has a gate, and a
-# build with some but not all of them is refused.
+# build with some but not all of them is refused. The scan distributor is a
+# module of its own in a netlist that keeps the unit boundaries, and the gate
+# is then found below it.
 set tile_core_clocks {}
 set tile_func_clocks {}
 for {set group 0} {$group < $num_groups} {incr group} {
-  set mux_out [get_pins -quiet \
-    "u_scan_dist.u_shift.u_sequencer.g_capture.g_tile\[$group\].u_capture.u_gate.u_cell/CLK"]
+  set mux_out {}
+  foreach separator {. /} {
+    set mux_out [get_pins -quiet \
+      "u_scan_dist${separator}u_shift.u_sequencer.g_capture.g_tile\[$group\].u_capture.u_gate.u_cell/CLK"]
+    if {[llength $mux_out] != 0} {
+      break
+    }
+  }
   if {[llength $mux_out] == 0} {
     continue
   }
