@@ -16,19 +16,21 @@ either build misses, and it is not part of CI.
 The die is square and sized from the netlist area at the core utilization
 below. The settings that differ from the platform defaults are listed below.
 
-==================== ============== ==================================================
-Setting              Value          Reason
-==================== ============== ==================================================
-CORE_UTILIZATION     40 %           room for 42 macros, repair buffers and hold cells
-PLACE_DENSITY        0.55           room for repair buffers and routing between cells
-CORE_MARGIN          2 um           space between the die edge and the rows, for the pins
-GPL_TIMING_DRIVEN    0              global placement by wire length and routability,
-                                    as the timing-driven steps take too long at this size
-SKIP_LAST_GASP       1              no last repair pass, for run time
-HOLD_SLACK_MARGIN    20 ps          margin of the hold repair over the BC corner
-CORNERS              WC BC          setup at the slow corner, hold at the fast one
-GDS_ALLOW_EMPTY      fake.*         the macros have no layout of their own
-==================== ============== ==================================================
+================================== ============== ======================================================
+Setting                            Value          Reason
+================================== ============== ======================================================
+CORE_UTILIZATION                   40 %           room for 42 macros, repair buffers and hold cells
+PLACE_DENSITY                      0.55           room for repair buffers and routing between cells
+CORE_MARGIN                        2 um           space between the die edge and the rows, for the pins
+CELL_PAD_IN_SITES_DETAIL_PLACEMENT 1 site         padding on each side of a cell in detailed
+                                                  placement, for pin access (section 5.3)
+GPL_TIMING_DRIVEN                  0              global placement by wire length and routability,
+                                                  as the timing-driven steps take too long at this size
+SKIP_LAST_GASP                     1              no last repair pass, for run time
+HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair over the BC corner
+CORNERS                            WC BC          setup at the slow corner, hold at the fast one
+GDS_ALLOW_EMPTY                    fake.*         the macros have no layout of their own
+================================== ============== ======================================================
 
 The RAM wrapper maps the arrays below onto the PDK's macros. Each macro has one
 Liberty model, which is read at both corners.

@@ -51,6 +51,12 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 10 10
 
+# One site of padding on each side of every cell in detailed placement. A
+# layout without it ended with three end-of-line faults on M2 among eight
+# small abutting cells, away from every macro, and a second call of the router
+# left them.
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+
 # Timing-driven global placement re-times the whole block at each weighting
 # step, and its first step ran over four minutes at this size on a shared
 # machine. Placement follows wire length and routability only, and the repair
