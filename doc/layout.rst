@@ -124,6 +124,8 @@ hold BC                           worst hold or removal slack of the paths that 
 setup BC, hold WC                 the same checks at the other corner
 worst paths                       the ten worst endpoints of setup at WC and of hold at BC,
                                   with start point and capturing clock
+ports                             worst setup at WC and hold at BC of the paths from each
+                                  input bus and to each output bus, clock ports left out
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -140,7 +142,7 @@ section, on a line that it cannot read, on a clock that clocks registers but
 has no timed path, on functional clocks that clock registers when no tile
 clock was declared (the constraints found no clock switch), on a reset check
 without a timed path, on a negative setup,
-hold, recovery or removal slack at either corner and on a routing DRC
+hold, recovery or removal slack at either corner, on a negative port slack and on a routing DRC
 violation. It prints every build before it fails.
 
 5 Runs

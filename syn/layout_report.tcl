@@ -74,6 +74,44 @@ foreach {check delay corner} {setup max WC hold min BC} {
 }
 
 # -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# Worst setup at WC and hold at BC of the paths from each input bus and to
+# each output bus. Clock ports are left out, and ports whose paths are false
+# read "none".
+puts $report "section ports"
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set buses {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  set bus [regsub {\[[0-9]+\]$} $name {}]
+  if {![dict exists $buses $bus]} {
+    dict set buses $bus {}
+  }
+  dict lappend buses $bus $port
+}
+dict for {bus ports} $buses {
+  if {[get_property [lindex $ports 0] direction] eq "input"} {
+    set direction input
+    set ends -from
+  } else {
+    set direction output
+    set ends -to
+  }
+  puts $report [format "port %s %s setup_wc %s hold_bc %s" $bus $direction \
+    [worst_slack [find_timing_paths -path_delay max -scenes WC $ends $ports]] \
+    [worst_slack [find_timing_paths -path_delay min -scenes BC $ends $ports]]]
+}
+
+# -----------------------------------------------------------------------------
 # Resets
 # -----------------------------------------------------------------------------
 set reset_pins [all_registers -async_pins]

@@ -34,7 +34,7 @@ summary() {
     fail("unread line in the run record: " $0)
   }
 
-  /^section (clocks|paths|resets|cells)$/ { section = $2; seen[section] = 1; next }
+  /^section (clocks|paths|ports|resets|cells)$/ { section = $2; seen[section] = 1; next }
   /^section end$/                        { section = ""; seen["end"] = 1; next }
   section == ""                          { fail("line outside the sections: " $0) }
 
@@ -61,6 +61,16 @@ summary() {
     fail("unread line in the paths: " $0)
   }
 
+  section == "ports" {
+    if (NF == 7 && $1 == "port" && ($3 == "input" || $3 == "output") && $4 == "setup_wc" && \
+        $6 == "hold_bc" && slack($5) && slack($7)) {
+      port_order[++port_count] = $2
+      port_dir[$2] = $3; port_setup[$2] = $5; port_hold[$2] = $7
+      next
+    }
+    fail("unread line in the ports: " $0)
+  }
+
   section == "resets" {
     if ($0 ~ /^reset pins [0-9]+$/)  { reset_pins = $3; next }
     if ($0 ~ /^reset timed [0-9]+$/) { reset_timed = $3; next }
@@ -80,7 +90,7 @@ summary() {
 
   END {
     if (failed) exit 1
-    split("clocks paths resets cells end", names, " ")
+    split("clocks paths ports resets cells end", names, " ")
     for (i in names) if (!seen[names[i]]) fail("report section " names[i] " is missing")
     if (count == 0) fail("no clock in the report")
     if (!("WC" in recovery) || !("BC" in recovery)) fail("reset checks missing at a corner")
@@ -116,6 +126,13 @@ summary() {
     if (functional > 0 && tiles == 0) fail(functional " functional clocks clock registers but no tile clock was declared")
     printf "  worst setup paths at WC (slack ps, clock, from -> to)\n%s", paths["setup"]
     printf "  worst hold paths at BC (slack ps, clock, from -> to)\n%s", paths["hold"]
+    printf "  %-16s %9s %10s %10s\n", "port", "direction", "setup WC", "hold BC"
+    for (i = 1; i <= port_count; i++) {
+      p = port_order[i]
+      printf "  %-16s %9s %10s %10s\n", p, port_dir[p], port_setup[p], port_hold[p]
+      if (negative(port_setup[p])) missed = missed " " p "(setup WC)"
+      if (negative(port_hold[p]))  missed = missed " " p "(hold BC)"
+    }
     printf "  reset pins %d, %d timed, recovery WC %s BC %s, removal WC %s BC %s (ps)\n", \
       reset_pins, reset_timed, recovery["WC"], recovery["BC"], removal["WC"], removal["BC"]
     split("WC BC", corners, " ")
