@@ -141,9 +141,9 @@ The script takes the builds to print and fails on a missing report or
 section, on a line that it cannot read, on a clock that clocks registers but
 has no timed path, on functional clocks that clock registers when no tile
 clock was declared (the constraints found no clock switch), on a reset check
-without a timed path, on a negative setup,
-hold, recovery or removal slack at either corner, on a negative port slack and on a routing DRC
-violation. It prints every build before it fails.
+without a timed path, on a negative setup, hold, recovery or removal slack at
+either corner, on a negative port slack and on a routing DRC violation. It
+prints every build before it fails.
 
 5 Runs
 ======
