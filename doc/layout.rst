@@ -23,7 +23,7 @@ CORE_UTILIZATION                   40 %           room for 42 macros, repair buf
 PLACE_DENSITY                      0.55           room for repair buffers and routing between cells
 CORE_MARGIN                        2 um           space between the die edge and the rows, for the pins
 CELL_PAD_IN_SITES_DETAIL_PLACEMENT 1 site         padding on each side of a cell in detailed
-                                                  placement, for pin access (section 5.3)
+                                                  placement, for pin access (section 5.5)
 GPL_TIMING_DRIVEN                  0              global placement by wire length and routability,
                                                   as the timing-driven steps take too long at this size
 SKIP_LAST_GASP                     1              no last repair pass, for run time
@@ -151,11 +151,14 @@ prints every build before it fails.
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
 last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 5.7 GB.
+The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
+the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
+core cycle after the scan edge that launched it, and of a flat netlist.
 
-5.1 Default build
------------------
+5.1 Default build, earlier sampling point
+-----------------------------------------
 
-The default build was laid out four times in this round.
+The default build was laid out four times on the earlier sampling point.
 
 The first run was ``make pnr`` with the platform's macro abstracts. Timing
 repair closed hold, but detailed routing ended with 1,713 violations and one
@@ -222,8 +225,8 @@ path. In the third run half of the pins (22,941) were found tied off. The
 other 163 pins without a timed path were not traced, and the reset ports,
 which stay false paths, are their likely source.
 
-5.2 Lean build
---------------
+5.2 Lean build, earlier sampling point
+--------------------------------------
 
 The lean build was laid out once, by the lean step of ``make pnr`` run alone,
 because ``make pnr`` stops on the setup miss of the default build before it
@@ -264,10 +267,10 @@ tck                  +5,625.0    0            0         +25.7
 The report counts 36,126 asynchronous pins, of which 18,028 have a timed path.
 The pins without a timed path were not broken down.
 
-5.3 Setup miss
---------------
+5.3 Setup miss of the earlier sampling point
+--------------------------------------------
 
-The setup miss is left open. In both builds every failing path starts at a
+In both builds every failing path starts at a
 ``chan_scan_out`` input and ends at a register of the scan collector. The
 default build fails at its 512 compare data registers (``one_data_q``) and the
 512 write data registers of its sample FIFO (``hold_data``), and the lean
@@ -281,6 +284,8 @@ The arrival of such a path is the latency of scan_clk at the ``chan_clk``
 ports, which is the delay of the clock tree and the channel clock gates from
 ``core_clk``, plus the input delay of 2,048 ps (40 % of the scan period). It is
 captured at the next edge of core_clk, 2,560 ps after the rising scan edge.
+The sampling change moves the capture a whole scan period after the launch,
+and the miss is gone in every later run (sections 5.5 to 5.7).
 
 5.4 Timing outside the flow
 ---------------------------
@@ -327,7 +332,82 @@ port, and its figure is the one recorded. The separate timing of the third
 run (+55.7 ps against -176.0 ps) could not be repeated, because that run's
 outputs were not kept.
 
-5.5 Not run
+5.5 Probe of the multicycle
+---------------------------
+
+Before the sampling change reached the RTL, the default build was laid out
+once on the earlier RTL with the two ``chan_scan_out`` multicycles of section
+2 added to a copy of the constraints, to learn what fails once those paths
+have a whole scan period. The run is a probe and not a result, because that
+RTL samples a core cycle earlier than the multicycles allow. Its hold
+multicycle was written without ``-end``. Counted at the launch end, it moved
+the hold check to the core edge a core cycle before the launching scan edge,
+where the report gave +2,875.7 ps at BC, and the constraints of the RTL change
+count both multicycles at the capture end for that reason. Timed again on the
+same routed design with ``-end``, the hold of ``chan_scan_out`` at the shared
+edge was +315.7 ps at BC and +426.5 ps at WC. Its figures, as the summary
+printed them, are listed below.
+
+==================================== ===================================================
+Figure                               Probe
+==================================== ===================================================
+Netlist                              flat, earlier RTL, 359 s of synthesis
+Standard cells after layout          394,674, area 54,965.6 um2
+Macros                               42, area 31,145.4 um2
+Core area, utilization               203,408.2 um2, 42.3 %
+Setup at WC                          met, worst +649.9 ps (func_clk28), core_clk +741.4 ps
+Hold at BC                           met, worst +13.8 ps (core_clk)
+Setup at BC, hold at WC              met, worst +750.3 ps (func_clk28) and +49.2 ps
+                                     (func_clk31)
+``chan_scan_out`` at WC              setup +2,396.8 ps
+Recovery at WC and BC                +741.4 ps, +986.5 ps
+Removal at WC and BC                 +78.3 ps, +32.5 ps
+Routing DRC violations               3
+Layout run time, peak memory         806 s on four cores, 4,894 MB
+==================================== ===================================================
+
+The worst setup check of core_clk is the recovery of the tile clock switch
+flops (``mux_run_q``) from the core reset synchronizer, which are clocked on
+the falling core edge and so have half a core cycle. The worst data path of
+core_clk, +792.3 ps, runs through the adder tree of the scan collector's setup
+count. The three routing violations were end-of-line spacing faults on M2
+between two nets of eight small abutting cells, away from every macro, and a
+second call of the router on the routed design left the same three. The cell
+padding of section 1 was added for that reason.
+
+5.6 Default build at the new sampling point
+-------------------------------------------
+
+The default build was then laid out once on the RTL of the sampling change
+(commit 2f727b6 merged, with the cell padding), from a flat netlist, by
+``tools/pnr.sh`` alone. It met every check and routed without a violation.
+Its figures, as ``syn/layout_summary.sh`` prints them, are listed below.
+
+==================================== ===================================================
+Figure                               Default build
+==================================== ===================================================
+Netlist                              flat, 362 s of synthesis, peak 1,745 MB
+Standard cells after layout          397,325, area 55,328.3 um2
+Macros                               42, area 31,145.4 um2
+Core area, utilization               203,676.2 um2, 42.5 %
+Setup at WC                          met, worst +504.3 ps (core_clk), TNS 0, no failing
+                                     endpoint
+Hold at BC                           met, worst +15.5 ps (core_clk)
+Setup at BC, hold at WC              met, worst +742.0 ps (func_clk27) and +40.6 ps
+                                     (func_clk13)
+``chan_scan_out``                    setup +2,211.5 ps at WC, hold +321.0 ps at BC
+Recovery at WC and BC                +504.3 ps, +853.6 ps
+Removal at WC and BC                 +69.6 ps, +26.1 ps
+Routing DRC violations               0
+Layout run time, peak memory         1,134 s on four cores, 5,048 MB
+==================================== ===================================================
+
+The worst setup checks are again the recoveries of the tile clock switch flops
+(+504.3 ps to +649.0 ps), and the worst hold checks at BC are the write data of
+the RAM macros (+15.5 ps and up). The lean build was not laid out on this RTL
+alone, and its first layout at the new sampling point is that of section 5.7.
+
+5.8 Not run
 -----------
 
 The last repair pass and any check of the GDS outside the router (DRC by
