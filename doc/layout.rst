@@ -150,7 +150,7 @@ prints every build before it fails.
 
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
-last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 5.7 GB.
+last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB.
 The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
 the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
 core cycle after the scan edge that launched it, and of a flat netlist.
@@ -406,6 +406,80 @@ The worst setup checks are again the recoveries of the tile clock switch flops
 (+504.3 ps to +649.0 ps), and the worst hold checks at BC are the write data of
 the RAM macros (+15.5 ps and up). The lean build was not laid out on this RTL
 alone, and its first layout at the new sampling point is that of section 5.7.
+
+5.7 Final runs
+--------------
+
+The final RTL is that of the sampling change, with the pipelining of the
+paths that the synthesis estimate missed (RX buffer writer and prefetch,
+command ingress, forward FIFO count, pin register write, TDO pad enable), and
+synthesis keeps the 17 units as modules of the netlist, so that each can be
+proved against its RTL. The layout took that netlist as synthesis wrote it.
+``make pnr`` was run once on it (commit 9724e01, which merges 4037a1c of the
+sampling change, b3761a9 of the pipelining and 8d87d51 of the kept units) and
+met every check in both builds. The figures of both builds, as
+``syn/layout_summary.sh`` prints them, are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       355,710, 81,307.5 um2     340,445, 76,133.9 um2
+                                     with the macros           with the macros
+Standard cells after layout          397,953                   372,880
+Standard cell area                   55,239.9 um2              51,495.5 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area                            203,895.6 um2             189,011.0 um2
+Utilization                          42.4 %                    42.2 %
+Setup at WC, worst                   +277.7 ps (core_clk)      +841.4 ps (core_clk)
+TNS at WC, failing endpoints         0, none                   0, none
+Hold at BC, worst                    +14.1 ps (core_clk)       +14.0 ps (core_clk)
+Setup at BC, worst                   +723.7 ps (core_clk)      +1,172.9 ps (core_clk)
+Hold at WC, worst                    +43.3 ps (core_clk)       +37.4 ps (rx_clk0)
+``chan_scan_out``, setup WC          +2,312.7 ps               +2,133.6 ps
+``chan_scan_out``, hold BC           +327.3 ps                 +384.3 ps
+Recovery at WC and BC                +277.7 ps, +723.7 ps      +1,355.0 ps, +1,948.4 ps
+Removal at WC and BC                 +85.3 ps, +30.2 ps        +83.8 ps, +33.5 ps
+Asynchronous pins, timed             45,960, 22,817            39,260, 19,595
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      372 s, 1,750 MB           134 s, 1,471 MB
+Layout run time, peak memory         844 s, 5,955 MB           804 s, 5,736 MB
+==================================== ========================= =========================
+
+The whole call took 2,154 s on four cores. The worst slack of each group of
+clocks is given below in ps, setup at WC and hold at BC. No clock has a failing
+endpoint, and the lean build has no tile clocks and no register on a
+functional clock.
+
+==================== =========== =========== ============ ============
+Clocks               Setup,      Hold,       Setup,       Hold,
+                     default     default     lean         lean
+==================== =========== =========== ============ ============
+core_clk             +277.7      +14.1       +841.4       +14.0
+rx_clk0 to rx_clk3   +1,134.3    +30.1       +1,148.9     +29.1
+func_clk0 to 31      +664.7      +23.4       none         none
+tile clocks (64)     +1,338.6    +32.2       none         none
+scan_clk             +1,291.3    +2,230.9    +1,462.7     +2,058.8
+tck                  +5,504.7    +28.9       +5,579.0     +27.3
+==================== =========== =========== ============ ============
+
+In the default build the worst setup checks are the recoveries of the tile
+clock switch flops from the core reset synchronizer (+277.7 ps to +285.3 ps),
+with half a core cycle, and in the lean build the transmit data outputs
+(+841.4 ps). The worst hold checks of both builds are the write data and
+address pins of the RAM macros. The hold of ``chan_scan_out`` at the shared
+edge is met with more than 300 ps in both builds.
+
+At the clock tree step the repair of the lean build saw -6,255.9 ps of setup
+on the ``chan_scan_out`` paths and -8,323.2 ps of hold at the enables of the
+channel clock gates, and it inserted 1,534 hold buffers before it gave up.
+The lean build drives all 512 channel clock gates from one scan clock gate.
+The clock tree step counted 77,175 sinks of core_clk, about its 77,150
+registers, so it built no tree below that gate, and the net was timed
+unbuffered there. The net is buffered in the routed netlist, the repair after
+global routing found every setup check met (+753.6 ps), and the final figures
+above are met. The
+default build, whose channel gates hang below 32 tile gates of 16 loads each,
+showed no such step.
 
 5.8 Not run
 -----------
