@@ -485,4 +485,9 @@ showed no such step.
 -----------
 
 The last repair pass and any check of the GDS outside the router (DRC by
-KLayout, LVS) were not run.
+KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
+sampling change alone (section 5.6). The timing in OpenSTA of section 5.4 was
+not repeated on the later runs. Every ``chan_scan_out`` input is still timed
+against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
+shared edge is timed with the clock latency that the router's timer picks for
+that clock, and no timing with a clock per channel port was run.
