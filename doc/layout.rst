@@ -344,7 +344,7 @@ multicycle was written without ``-end``. Counted at the launch end, it moved
 the hold check to the core edge a core cycle before the launching scan edge,
 where the report gave +2,875.7 ps at BC, and the constraints of the RTL change
 count both multicycles at the capture end for that reason. Timed again on the
-same routed design with ``-end``, the hold of ``chan_scan_out`` at the shared
+same routed design with ``-end``, the hold of ``chan_scan_out`` at the launching
 edge was +315.7 ps at BC and +426.5 ps at WC. Its figures, as the summary
 printed them, are listed below.
 
@@ -466,7 +466,7 @@ In the default build the worst setup checks are the recoveries of the tile
 clock switch flops from the core reset synchronizer (+277.7 ps to +285.3 ps),
 with half a core cycle, and in the lean build the transmit data outputs
 (+841.4 ps). The worst hold checks of both builds are the write data and
-address pins of the RAM macros. The hold of ``chan_scan_out`` at the shared
+address pins of the RAM macros. The hold of ``chan_scan_out`` at the launching
 edge is met with more than 300 ps in both builds.
 
 At the clock tree step the repair of the lean build saw -6,255.9 ps of setup
@@ -489,5 +489,5 @@ KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
 sampling change alone (section 5.6). The timing in OpenSTA of section 5.4 was
 not repeated on the later runs. Every ``chan_scan_out`` input is still timed
 against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
-shared edge is timed with the clock latency that the router's timer picks for
+launching edge is timed with the clock latency that the router's timer picks for
 that clock, and no timing with a clock per channel port was run.
