@@ -150,7 +150,9 @@ prints every build before it fails.
 
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
-last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB.
+last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB of
+memory, and a call of ``make pnr`` leaves about 20 GB of files below
+``build/pnr``.
 The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
 the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
 core cycle after the scan edge that launched it, and of a flat netlist.
@@ -407,18 +409,18 @@ The worst setup checks are again the recoveries of the tile clock switch flops
 the RAM macros (+15.5 ps and up). The lean build was not laid out on this RTL
 alone, and its first layout at the new sampling point is that of section 5.7.
 
-5.7 Final runs
---------------
+5.7 Runs of the merged RTL
+--------------------------
 
-The final RTL is that of the sampling change, with the pipelining of the
+The merged RTL is that of the sampling change, with the pipelining of the
 paths that the synthesis estimate missed (RX buffer writer and prefetch,
 command ingress, forward FIFO count, pin register write, TDO pad enable), and
 synthesis keeps the 17 units as modules of the netlist, so that each can be
 proved against its RTL. The layout took that netlist as synthesis wrote it.
-``make pnr`` was run once on it (commit 9724e01, which merges 4037a1c of the
-sampling change, b3761a9 of the pipelining and 8d87d51 of the kept units) and
-met every check in both builds. The figures of both builds, as
-``syn/layout_summary.sh`` prints them, are listed below.
+``make pnr`` was first run on commit 9724e01, which merges 4037a1c of the
+sampling change, b3761a9 of the pipelining and 8d87d51 of the kept units, and
+met every check in both builds. Its figures, as ``syn/layout_summary.sh``
+prints them, are listed below.
 
 ==================================== ========================= =========================
 Figure                               Default build             Lean build
@@ -481,12 +483,76 @@ above are met. The
 default build, whose channel gates hang below 32 tile gates of 16 loads each,
 showed no such step.
 
-5.8 Not run
+5.8 Final run
+-------------
+
+The final RTL adds a ``valid`` input to the layout check of the command unit
+(commit 4378c34). ``make pnr`` was run on it (commit cfc2bb2) with the same
+settings and netlist flow, and a repeat of the run of section 5.7 was stopped
+in its clock tree step for it, before any figure. The default build met every
+check. The lean build ran through routing and the final report, but the GDS
+merge failed on a full disk (the layout folders of the earlier runs), so the
+call failed. Its report, read from the file, met every check (setup at WC
++601.0 ps, hold at BC +13.6 ps, no routing violation). The folders of the
+earlier runs were then cleared, and the lean build was laid out again alone
+by ``tools/pnr.sh`` on the same commit, and printed by
+``syn/layout_summary.sh``. The figures of the final RTL are listed below,
+the default build from ``make pnr`` and the lean build from its run alone.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       356,585, 81,302.2 um2     340,478, 76,114.7 um2
+Standard cells after layout          405,218                   372,473
+Standard cell area                   55,640.8 um2              51,673.4 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area                            203,871.2 um2             188,870.2 um2
+Utilization                          42.6 %                    42.4 %
+Setup at WC, worst                   +242.6 ps (core_clk)      +601.0 ps (core_clk)
+Hold at BC, worst                    +16.6 ps (core_clk)       +13.6 ps (core_clk)
+Setup at BC, worst                   +702.2 ps (core_clk)      +1,171.1 ps (core_clk)
+Hold at WC, worst                    +47.8 ps (core_clk)       +34.4 ps (core_clk)
+TNS at WC, failing endpoints         0, 0                      0, 0
+``chan_scan_out``, setup WC          +2,341.1 ps               +2,313.2 ps
+``chan_scan_out``, hold BC           +372.2 ps                 +366.1 ps
+Recovery at WC and BC                +242.6 ps, +702.2 ps      +659.7 ps, +1,556.7 ps
+Removal at WC and BC                 +71.5 ps, +27.3 ps        +73.5 ps, +30.2 ps
+Asynchronous pins, timed             45,960, 22,817            39,260, 19,595
+Synthesis run time, peak memory      295 s, 1,758 MB           115 s, 1,772 MB
+Layout run time, peak memory         640 s, 5,019 MB           612 s, 5,331 MB
+Routing DRC violations               0                         0
+==================================== ========================= =========================
+
+The worst slack of each group of clocks is given below in ps, setup at WC and
+hold at BC. No clock has a failing endpoint.
+
+==================== ============ ============ ============ ============
+Clocks               Setup,       Hold,        Setup,       Hold,
+                     default      default      lean         lean
+==================== ============ ============ ============ ============
+core_clk             +242.6       +16.6        +601.0       +13.6
+rx_clk0 to rx_clk3   +1,103.8     +28.5        +1,012.1     +30.9
+func_clk0 to 31      +642.8       +26.0        none         none
+tile clocks (64)     +1,354.9     +29.3        none         none
+scan_clk             +1,390.7     +2,237.3     +1,428.6     +2,161.2
+tck                  +5,608.6     +26.0        +5,606.7     +27.9
+==================== ============ ============ ============ ============
+
+The worst setup checks of the default build are again the recoveries of the
+tile clock switch flops (+242.6 ps to +293.6 ps), and in the lean build the
+adder tree of the scan collector's setup count (+601.0 ps). The worst hold
+checks of both builds are the write data of the RAM macros. The lean build
+gave the same figures in the failed call and in its run alone, to the tenth of
+a picosecond.
+
+5.9 Not run
 -----------
 
 The last repair pass and any check of the GDS outside the router (DRC by
 KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
-sampling change alone (section 5.6). The timing in OpenSTA of section 5.4 was
+sampling change alone (section 5.6), and the final RTL was not laid out in
+both builds by one call of ``make pnr`` that ended well (section 5.8). The
+timing in OpenSTA of section 5.4 was
 not repeated on the later runs. Every ``chan_scan_out`` input is still timed
 against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
 launching edge is timed with the clock latency that the router's timer picks for
