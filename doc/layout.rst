@@ -6,9 +6,9 @@ The block is placed and routed whole on the ASAP7 PDK by the stock OpenROAD
 flow scripts, from the netlist that synthesis writes at the slow corner. Both
 builds use one configuration (``syn/config.mk``) and the constraints of
 synthesis (``syn/ppr_hstap.sdc``). The flow runs to GDS, with the RAM macros as
-abstracts, and ``make pnr`` runs it for the default build and then the lean
-build. It stops at the first build whose summary fails, and it is not part of
-CI.
+abstracts. ``make pnr`` lays out the default build and then the lean build,
+whatever the first gave, and then prints the figures of both. It fails when
+either build misses, and it is not part of CI.
 
 1 Settings
 ==========
@@ -16,19 +16,21 @@ CI.
 The die is square and sized from the netlist area at the core utilization
 below. The settings that differ from the platform defaults are listed below.
 
-==================== ============== ==================================================
-Setting              Value          Reason
-==================== ============== ==================================================
-CORE_UTILIZATION     40 %           room for 42 macros, repair buffers and hold cells
-PLACE_DENSITY        0.55           room for repair buffers and routing between cells
-CORE_MARGIN          2 um           space between the die edge and the rows, for the pins
-GPL_TIMING_DRIVEN    0              global placement by wire length and routability,
-                                    as the timing-driven steps take too long at this size
-SKIP_LAST_GASP       1              no last repair pass, for run time
-HOLD_SLACK_MARGIN    20 ps          margin of the hold repair over the BC corner
-CORNERS              WC BC          setup at the slow corner, hold at the fast one
-GDS_ALLOW_EMPTY      fake.*         the macros have no layout of their own
-==================== ============== ==================================================
+================================== ============== ======================================================
+Setting                            Value          Reason
+================================== ============== ======================================================
+CORE_UTILIZATION                   40 %           room for 42 macros, repair buffers and hold cells
+PLACE_DENSITY                      0.55           room for repair buffers and routing between cells
+CORE_MARGIN                        2 um           space between the die edge and the rows, for the pins
+CELL_PAD_IN_SITES_DETAIL_PLACEMENT 1 site         padding on each side of a cell in detailed
+                                                  placement, for pin access (section 5.5)
+GPL_TIMING_DRIVEN                  0              global placement by wire length and routability,
+                                                  as the timing-driven steps take too long at this size
+SKIP_LAST_GASP                     1              no last repair pass, for run time
+HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair over the BC corner
+CORNERS                            WC BC          setup at the slow corner, hold at the fast one
+GDS_ALLOW_EMPTY                    fake.*         the macros have no layout of their own
+================================== ============== ======================================================
 
 The RAM wrapper maps the arrays below onto the PDK's macros. Each macro has one
 Liberty model, which is read at both corners.
@@ -119,6 +121,11 @@ TNS WC, failing                   sum of the negative setup slacks of those endp
                                   their number
 hold BC                           worst hold or removal slack of the paths that the clock
                                   captures, at the fast corner
+setup BC, hold WC                 the same checks at the other corner
+worst paths                       the ten worst endpoints of setup at WC and of hold at BC,
+                                  with start point and capturing clock
+ports                             worst setup at WC and hold at BC of the paths from each
+                                  input bus and to each output bus, clock ports left out
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -126,23 +133,34 @@ utilization                       cell and macro area over the core area
 routing DRC violations            violations in the detailed router's final report
 run time                          wall seconds of synthesis and of the layout, with the
                                   core count
+peak memory                       peak resident memory of the largest process of synthesis
+                                  and of the layout
 ================================= ===========================================================
 
-The script fails on a missing report or section, on a line that it cannot
-read, on a clock that clocks registers but has no timed path, on a reset check
-without a timed path, on a negative slack and on a routing DRC violation.
+The script takes the builds to print and fails on a missing report or
+section, on a line that it cannot read, on a clock that clocks registers but
+has no timed path, on functional clocks that clock registers when no tile
+clock was declared (the constraints found no clock switch), on a reset check
+without a timed path, on a negative setup, hold, recovery or removal slack at
+either corner, on a negative port slack and on a routing DRC violation. It
+prints every build before it fails.
 
 5 Runs
 ======
 
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
-last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 5.7 GB.
+last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB of
+memory, and a call of ``make pnr`` leaves about 20 GB of files below
+``build/pnr``.
+The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
+the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
+core cycle after the scan edge that launched it, and of a flat netlist.
 
-5.1 Default build
------------------
+5.1 Default build, earlier sampling point
+-----------------------------------------
 
-The default build was laid out four times in this round.
+The default build was laid out four times on the earlier sampling point.
 
 The first run was ``make pnr`` with the platform's macro abstracts. Timing
 repair closed hold, but detailed routing ended with 1,713 violations and one
@@ -209,8 +227,8 @@ path. In the third run half of the pins (22,941) were found tied off. The
 other 163 pins without a timed path were not traced, and the reset ports,
 which stay false paths, are their likely source.
 
-5.2 Lean build
---------------
+5.2 Lean build, earlier sampling point
+--------------------------------------
 
 The lean build was laid out once, by the lean step of ``make pnr`` run alone,
 because ``make pnr`` stops on the setup miss of the default build before it
@@ -251,10 +269,10 @@ tck                  +5,625.0    0            0         +25.7
 The report counts 36,126 asynchronous pins, of which 18,028 have a timed path.
 The pins without a timed path were not broken down.
 
-5.3 Setup miss
---------------
+5.3 Setup miss of the earlier sampling point
+--------------------------------------------
 
-The setup miss is left open. In both builds every failing path starts at a
+In both builds every failing path starts at a
 ``chan_scan_out`` input and ends at a register of the scan collector. The
 default build fails at its 512 compare data registers (``one_data_q``) and the
 512 write data registers of its sample FIFO (``hold_data``), and the lean
@@ -268,6 +286,8 @@ The arrival of such a path is the latency of scan_clk at the ``chan_clk``
 ports, which is the delay of the clock tree and the channel clock gates from
 ``core_clk``, plus the input delay of 2,048 ps (40 % of the scan period). It is
 captured at the next edge of core_clk, 2,560 ps after the rising scan edge.
+The sampling change moves the capture a whole scan period after the launch,
+and the miss is gone in every later run (sections 5.5 to 5.7).
 
 5.4 Timing outside the flow
 ---------------------------
@@ -314,8 +334,226 @@ port, and its figure is the one recorded. The separate timing of the third
 run (+55.7 ps against -176.0 ps) could not be repeated, because that run's
 outputs were not kept.
 
-5.5 Not run
+5.5 Probe of the multicycle
+---------------------------
+
+Before the sampling change reached the RTL, the default build was laid out
+once on the earlier RTL with the two ``chan_scan_out`` multicycles of section
+2 added to a copy of the constraints, to learn what fails once those paths
+have a whole scan period. The run is a probe and not a result, because that
+RTL samples a core cycle earlier than the multicycles allow. Its hold
+multicycle was written without ``-end``. Counted at the launch end, it moved
+the hold check to the core edge a core cycle before the launching scan edge,
+where the report gave +2,875.7 ps at BC, and the constraints of the RTL change
+count both multicycles at the capture end for that reason. Timed again on the
+same routed design with ``-end``, the hold of ``chan_scan_out`` at the launching
+edge was +315.7 ps at BC and +426.5 ps at WC. Its figures, as the summary
+printed them, are listed below.
+
+==================================== ===================================================
+Figure                               Probe
+==================================== ===================================================
+Netlist                              flat, earlier RTL, 359 s of synthesis
+Standard cells after layout          394,674, area 54,965.6 um2
+Macros                               42, area 31,145.4 um2
+Core area, utilization               203,408.2 um2, 42.3 %
+Setup at WC                          met, worst +649.9 ps (func_clk28), core_clk +741.4 ps
+Hold at BC                           met, worst +13.8 ps (core_clk)
+Setup at BC, hold at WC              met, worst +750.3 ps (func_clk28) and +49.2 ps
+                                     (func_clk31)
+``chan_scan_out`` at WC              setup +2,396.8 ps
+Recovery at WC and BC                +741.4 ps, +986.5 ps
+Removal at WC and BC                 +78.3 ps, +32.5 ps
+Routing DRC violations               3
+Layout run time, peak memory         806 s on four cores, 4,894 MB
+==================================== ===================================================
+
+The worst setup check of core_clk is the recovery of the tile clock switch
+flops (``mux_run_q``) from the core reset synchronizer, which are clocked on
+the falling core edge and so have half a core cycle. The worst data path of
+core_clk, +792.3 ps, runs through the adder tree of the scan collector's setup
+count. The three routing violations were end-of-line spacing faults on M2
+between two nets of eight small abutting cells, away from every macro, and a
+second call of the router on the routed design left the same three. The cell
+padding of section 1 was added for that reason.
+
+5.6 Default build at the new sampling point
+-------------------------------------------
+
+The default build was then laid out once on the RTL of the sampling change
+(commit 2f727b6 merged, with the cell padding), from a flat netlist, by
+``tools/pnr.sh`` alone. It met every check and routed without a violation.
+Its figures, as ``syn/layout_summary.sh`` prints them, are listed below.
+
+==================================== ===================================================
+Figure                               Default build
+==================================== ===================================================
+Netlist                              flat, 362 s of synthesis, peak 1,745 MB
+Standard cells after layout          397,325, area 55,328.3 um2
+Macros                               42, area 31,145.4 um2
+Core area, utilization               203,676.2 um2, 42.5 %
+Setup at WC                          met, worst +504.3 ps (core_clk), TNS 0, no failing
+                                     endpoint
+Hold at BC                           met, worst +15.5 ps (core_clk)
+Setup at BC, hold at WC              met, worst +742.0 ps (func_clk27) and +40.6 ps
+                                     (func_clk13)
+``chan_scan_out``                    setup +2,211.5 ps at WC, hold +321.0 ps at BC
+Recovery at WC and BC                +504.3 ps, +853.6 ps
+Removal at WC and BC                 +69.6 ps, +26.1 ps
+Routing DRC violations               0
+Layout run time, peak memory         1,134 s on four cores, 5,048 MB
+==================================== ===================================================
+
+The worst setup checks are again the recoveries of the tile clock switch flops
+(+504.3 ps to +649.0 ps), and the worst hold checks at BC are the write data of
+the RAM macros (+15.5 ps and up). The lean build was not laid out on this RTL
+alone, and its first layout at the new sampling point is that of section 5.7.
+
+5.7 Runs of the merged RTL
+--------------------------
+
+The merged RTL is that of the sampling change, with the pipelining of the
+paths that the synthesis estimate missed (RX buffer writer and prefetch,
+command ingress, forward FIFO count, pin register write, TDO pad enable), and
+synthesis keeps the 17 units as modules of the netlist, so that each can be
+proved against its RTL. The layout took that netlist as synthesis wrote it.
+``make pnr`` was first run on commit 9724e01, which merges 4037a1c of the
+sampling change, b3761a9 of the pipelining and 8d87d51 of the kept units, and
+met every check in both builds. Its figures, as ``syn/layout_summary.sh``
+prints them, are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       355,710, 81,307.5 um2     340,445, 76,133.9 um2
+                                     with the macros           with the macros
+Standard cells after layout          397,953                   372,880
+Standard cell area                   55,239.9 um2              51,495.5 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area                            203,895.6 um2             189,011.0 um2
+Utilization                          42.4 %                    42.2 %
+Setup at WC, worst                   +277.7 ps (core_clk)      +841.4 ps (core_clk)
+TNS at WC, failing endpoints         0, none                   0, none
+Hold at BC, worst                    +14.1 ps (core_clk)       +14.0 ps (core_clk)
+Setup at BC, worst                   +723.7 ps (core_clk)      +1,172.9 ps (core_clk)
+Hold at WC, worst                    +43.3 ps (core_clk)       +37.4 ps (rx_clk0)
+``chan_scan_out``, setup WC          +2,312.7 ps               +2,133.6 ps
+``chan_scan_out``, hold BC           +327.3 ps                 +384.3 ps
+Recovery at WC and BC                +277.7 ps, +723.7 ps      +1,355.0 ps, +1,948.4 ps
+Removal at WC and BC                 +85.3 ps, +30.2 ps        +83.8 ps, +33.5 ps
+Asynchronous pins, timed             45,960, 22,817            39,260, 19,595
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      372 s, 1,750 MB           134 s, 1,471 MB
+Layout run time, peak memory         844 s, 5,955 MB           804 s, 5,736 MB
+==================================== ========================= =========================
+
+The whole call took 2,154 s on four cores. The worst slack of each group of
+clocks is given below in ps, setup at WC and hold at BC. No clock has a failing
+endpoint, and the lean build has no tile clocks and no register on a
+functional clock.
+
+==================== =========== =========== ============ ============
+Clocks               Setup,      Hold,       Setup,       Hold,
+                     default     default     lean         lean
+==================== =========== =========== ============ ============
+core_clk             +277.7      +14.1       +841.4       +14.0
+rx_clk0 to rx_clk3   +1,134.3    +30.1       +1,148.9     +29.1
+func_clk0 to 31      +664.7      +23.4       none         none
+tile clocks (64)     +1,338.6    +32.2       none         none
+scan_clk             +1,291.3    +2,230.9    +1,462.7     +2,058.8
+tck                  +5,504.7    +28.9       +5,579.0     +27.3
+==================== =========== =========== ============ ============
+
+In the default build the worst setup checks are the recoveries of the tile
+clock switch flops from the core reset synchronizer (+277.7 ps to +285.3 ps),
+with half a core cycle, and in the lean build the transmit data outputs
+(+841.4 ps). The worst hold checks of both builds are the write data and
+address pins of the RAM macros. The hold of ``chan_scan_out`` at the launching
+edge is met with more than 300 ps in both builds.
+
+At the clock tree step the repair of the lean build saw -6,255.9 ps of setup
+on the ``chan_scan_out`` paths and -8,323.2 ps of hold at the enables of the
+channel clock gates, and it inserted 1,534 hold buffers before it gave up.
+The lean build drives all 512 channel clock gates from one scan clock gate.
+The clock tree step counted 77,175 sinks of core_clk, about its 77,150
+registers, so it built no tree below that gate, and the net was timed
+unbuffered there. The net is buffered in the routed netlist, the repair after
+global routing found every setup check met (+753.6 ps), and the final figures
+above are met. The
+default build, whose channel gates hang below 32 tile gates of 16 loads each,
+showed no such step.
+
+5.8 Final run
+-------------
+
+The final RTL adds a ``valid`` input to the layout check of the command unit
+(commit 4378c34). ``make pnr`` was run on it (commit cfc2bb2) with the same
+settings and netlist flow, and a repeat of the run of section 5.7 was stopped
+in its clock tree step for it, before any figure. The default build met every
+check. The lean build ran through routing and the final report, but the GDS
+merge failed on a full disk (the layout folders of the earlier runs), so the
+call failed. Its report, read from the file, met every check (setup at WC
++601.0 ps, hold at BC +13.6 ps, no routing violation). The folders of the
+earlier runs were then cleared, and the lean build was laid out again alone
+by ``tools/pnr.sh`` on the same commit, and printed by
+``syn/layout_summary.sh``. The figures of the final RTL are listed below,
+the default build from ``make pnr`` and the lean build from its run alone.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       356,585, 81,302.2 um2     340,478, 76,114.7 um2
+Standard cells after layout          405,218                   372,473
+Standard cell area                   55,640.8 um2              51,673.4 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area                            203,871.2 um2             188,870.2 um2
+Utilization                          42.6 %                    42.4 %
+Setup at WC, worst                   +242.6 ps (core_clk)      +601.0 ps (core_clk)
+Hold at BC, worst                    +16.6 ps (core_clk)       +13.6 ps (core_clk)
+Setup at BC, worst                   +702.2 ps (core_clk)      +1,171.1 ps (core_clk)
+Hold at WC, worst                    +47.8 ps (core_clk)       +34.4 ps (core_clk)
+TNS at WC, failing endpoints         0, 0                      0, 0
+``chan_scan_out``, setup WC          +2,341.1 ps               +2,313.2 ps
+``chan_scan_out``, hold BC           +372.2 ps                 +366.1 ps
+Recovery at WC and BC                +242.6 ps, +702.2 ps      +659.7 ps, +1,556.7 ps
+Removal at WC and BC                 +71.5 ps, +27.3 ps        +73.5 ps, +30.2 ps
+Asynchronous pins, timed             45,960, 22,817            39,260, 19,595
+Synthesis run time, peak memory      295 s, 1,758 MB           115 s, 1,772 MB
+Layout run time, peak memory         640 s, 5,019 MB           612 s, 5,331 MB
+Routing DRC violations               0                         0
+==================================== ========================= =========================
+
+The worst slack of each group of clocks is given below in ps, setup at WC and
+hold at BC. No clock has a failing endpoint.
+
+==================== ============ ============ ============ ============
+Clocks               Setup,       Hold,        Setup,       Hold,
+                     default      default      lean         lean
+==================== ============ ============ ============ ============
+core_clk             +242.6       +16.6        +601.0       +13.6
+rx_clk0 to rx_clk3   +1,103.8     +28.5        +1,012.1     +30.9
+func_clk0 to 31      +642.8       +26.0        none         none
+tile clocks (64)     +1,354.9     +29.3        none         none
+scan_clk             +1,390.7     +2,237.3     +1,428.6     +2,161.2
+tck                  +5,608.6     +26.0        +5,606.7     +27.9
+==================== ============ ============ ============ ============
+
+The worst setup checks of the default build are again the recoveries of the
+tile clock switch flops (+242.6 ps to +293.6 ps), and in the lean build the
+adder tree of the scan collector's setup count (+601.0 ps). The worst hold
+checks of both builds are the write data of the RAM macros. The lean build
+gave the same figures in the failed call and in its run alone, to the tenth of
+a picosecond.
+
+5.9 Not run
 -----------
 
 The last repair pass and any check of the GDS outside the router (DRC by
-KLayout, LVS) were not run.
+KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
+sampling change alone (section 5.6), and the final RTL was not laid out in
+both builds by one call of ``make pnr`` that ended well (section 5.8). The
+timing in OpenSTA of section 5.4 was
+not repeated on the later runs. Every ``chan_scan_out`` input is still timed
+against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
+launching edge is timed with the clock latency that the router's timer picks for
+that clock, and no timing with a clock per channel port was run.

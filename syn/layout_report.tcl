@@ -1,8 +1,8 @@
 # =============================================================================
-# layout_report.tcl : slack by clock and corner, cells and area
+# layout_report.tcl : slack by clock and corner, worst paths, cells and area
 # =============================================================================
-# Setup slacks are read at WC and hold slacks at BC, on the extracted wires.
-# A clock or reset check without a timed path reads "none".
+# Setup and hold are read at both corners on the extracted wires, and the
+# failing endpoints at WC. A check without a timed path reads "none".
 set path_limit 1000000
 
 proc worst_slack {paths} {
@@ -43,11 +43,72 @@ foreach clock [all_clocks] {
   set registers [llength [all_registers -clock $name]]
   set late [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name] \
     -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0]
-  set late_worst [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name]]
-  set early_worst [find_timing_paths -path_delay min -scenes BC -to [get_clocks $name]]
   lassign [negative_total $late] total failing
-  puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s" \
-    $name $registers [worst_slack $late_worst] $total $failing [worst_slack $early_worst]]
+  set slacks {}
+  foreach {delay corner} {max WC min BC max BC min WC} {
+    lappend slacks [worst_slack [find_timing_paths -path_delay $delay -scenes $corner \
+      -to [get_clocks $name]]]
+  }
+  lassign $slacks setup_wc hold_bc setup_bc hold_wc
+  puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s setup_bc %s hold_wc %s" \
+    $name $registers $setup_wc $total $failing $hold_bc $setup_bc $hold_wc]
+}
+
+# -----------------------------------------------------------------------------
+# Worst paths
+# -----------------------------------------------------------------------------
+# The worst endpoints of setup at WC and of hold at BC, one path each
+set path_count 10
+puts $report "section paths"
+foreach {check delay corner} {setup max WC hold min BC} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner \
+    -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+  foreach path [lrange $paths 0 [expr {$path_count - 1}]] {
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set clock [get_property $path endpoint_clock]
+    set clock [expr {$clock eq "" ? "none" : [get_name $clock]}]
+    puts $report [format "path %s %s slack %.1f clock %s from %s to %s" $check $corner \
+      [get_property $path slack] $clock $start $end]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+# Worst setup at WC and hold at BC of the paths from each input bus and to
+# each output bus. Clock ports are left out, and ports whose paths are false
+# read "none".
+puts $report "section ports"
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set buses {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  set bus [regsub {\[[0-9]+\]$} $name {}]
+  if {![dict exists $buses $bus]} {
+    dict set buses $bus {}
+  }
+  dict lappend buses $bus $port
+}
+dict for {bus ports} $buses {
+  if {[get_property [lindex $ports 0] direction] eq "input"} {
+    set direction input
+    set ends -from
+  } else {
+    set direction output
+    set ends -to
+  }
+  puts $report [format "port %s %s setup_wc %s hold_bc %s" $bus $direction \
+    [worst_slack [find_timing_paths -path_delay max -scenes WC $ends $ports]] \
+    [worst_slack [find_timing_paths -path_delay min -scenes BC $ends $ports]]]
 }
 
 # -----------------------------------------------------------------------------
