@@ -374,7 +374,9 @@ built block.
        (chain outputs that change 100 ps after the channel clock edge, every
        shift edge at a sampling edge), the shift_sequencer proof (sampling
        edge at every shift edge of the tracked channel), top-level
-       sample_edge.
+       sample_edge, and make pnr of both builds, which meets setup and hold
+       with ``chan_scan_out`` at +2,341.1 ps setup and +372.2 ps hold in the
+       default build.
    * - DR-33
      - The layout estimate of synthesis missed the 1,667 ps clock by 55 ps on
        the path from the core flop that drives the reset of a RESET of type

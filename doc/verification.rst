@@ -478,7 +478,7 @@ idle_gap_ring                   three-device ring in x4, 1,024-column packets   
                                 SCAN for the target now and then, D0 targeted
                                 for about 16,000 words, then D1 and D2: at most
                                 4,095 blocks between IDLE sets on every output
-random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 (4 in          resets
+random_traffic, one_lane_e2e    random_traffic with seeds 3 and 4 (4 in           resets
 from a random start state       ``make regress``) and one_lane_e2e with seed 3,
                                 all state of ``ppr_hstap`` at random values at
                                 time zero
@@ -1075,8 +1075,7 @@ and 10 GB by default. No stages guide the unit proofs, because the stages of
 the whole block name the registers from the top level.
 
 ====================== ============== ===================== ============== ======================
-Module                        Default Default result                  Lean Lean result
-                                cells                                cells
+Module                 Default cells  Default result        Lean cells     Lean result
 ====================== ============== ===================== ============== ======================
 ``ppr_bridge``                  8,852 proved, 3 s, 0.20 GB           8,878 proved, 3 s, 0.21 GB
 ``ppr_cmd``                    21,840 proved, 58 s, 0.65 GB         21,699 proved, 40 s, 0.64 GB

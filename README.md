@@ -68,7 +68,9 @@ The features below are built and exercised by the tests that `make test` runs.
 * Response collection into SCANR in the layout of its SCAN, and broadcast
   compare (default build), tile against tile and against expected data under
   mask, with a sticky fail flag per channel and the first failing shift of each
-  tile.
+  tile. The scan outputs are sampled at the core edge that raises the channel
+  clock of the next shift, a whole scan period after the edge that launched
+  them.
 * Forwarding with a fixed-latency pass-through and a forward FIFO, TX
   arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
@@ -113,64 +115,47 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
 | Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses the 1,667 ps clock by 31 ps at the clock switch of a tile, whose crossing from the core clock it times although the clocks are asynchronous, 356,585 cells, 91,207 registers, 81,302 um2 with the units kept as modules (the flat netlist of the same RTL: missed by 25 ps, 352,555 cells, 90,828 registers, 81,123 um2) | `make synth` (default build alone) |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | met by the layout estimate with 31 ps to spare on core_clk, 340,478 cells, 86,960 registers, 76,115 um2 with the units kept as modules (the flat netlist of the same RTL: met with 23 ps, 320,726 cells, 84,062 registers, 74,005 um2) | `make synth` (lean step alone) |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed: the layout estimate meets core_clk with 31 ps to spare, short of the 128 ps asked, and core_clk is at -238 ps before repair, 340,478 cells, 86,960 registers, 76,115 um2 with the units kept as modules (the flat netlist of the same RTL: met with 23 ps, 320,726 cells, 84,062 registers, 74,005 um2) | `make synth` (lean step alone) |
 | Worst slack of each clock before repair, default build | not negative | core_clk -385 ps, scan_clk +1,409 ps, rx_clk -188 to +265 ps, func_clk +279 to +330 ps, tck +5,883 ps with the units kept (flat: core_clk -428 ps, rx_clk -80 to +338 ps, func_clk +319 to +602 ps) | `make synth` (default build alone) |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps with the units kept (flat: core_clk -285 ps, rx_clk +347 to +476 ps) | `make synth` (lean step alone) |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -263.0 ps (TNS -240,972 ps, 1,024 endpoints), every other clock met; hold met on every clock, worst +6.3 ps; 401,000 cells, 55,740 um2 of cells and 31,145 um2 of 42 macros, 42.7% of the core; 562 s of synthesis and 1,229 s of layout on 4 cores (fourth run; the third run on the same RTL and settings gave -176.0 ps, TNS -155,965 ps and hold +12.0 ps) | `make pnr` (default build; stops there on the setup miss) |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | GDS written with 0 routing DRC violations; setup core_clk -222.4 ps (TNS -104,610 ps, 512 endpoints), every other clock met; hold met on every clock, worst +16.1 ps; 359,440 cells, 50,273 um2 of cells and 28,336 um2 of 32 macros, 42.3% of the core; 286 s of synthesis and 987 s of layout on 4 cores | `make pnr` (its lean step, run alone) |
-| Equivalence of the synthesized netlist with the RTL | every unit proved | the netlist that keeps the units proved equal to the RTL in both builds: every unit module (22 with the variants of the lane receiver and the reset synchronizer) against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB; the final layouts' netlists (RTL before the executor's flag change) proved the same way against their RTL, and their routed netlists against them in 15 s and 14 s; the whole netlist in one proof gave no answer within 1,800 s | `make eqcheck` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC at the shared edge; 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core; 295 s of synthesis and 640 s of layout on 4 cores, peak 5,019 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps; 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core; 115 s of synthesis and 612 s of layout on 4 cores, peak 5,331 MB | `make pnr` (lean step rerun alone, see below) |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds in two steps: the netlist that keeps the units, which the layouts started from, against the RTL (every unit module, 22 with the variants of the lane receiver and the reset synchronizer, against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB), and each routed netlist against that netlist (19 s default, 31 s lean); the whole netlist in one proof gave no answer within 1,800 s | `make eqcheck` (its steps run one by one, see below) |
 | Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 98.5% of lines and 96.5% of branches after exclusions (89.3% and 95.5% before), lean build 98.8% and 98.2% (86.4% and 94.2% before), both met, over 104 passing runs (67 top-level, 37 unit) of a stopped run on the RTL before the last merges, counted once per source position, 83 runs not run (see Not built) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 31 default and 36 lean top-level runs, one bin left out of the plan as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 
-The synthesis figures of both builds are of the final RTL, after a third
-round of pipelining (RX buffer writer and prefetch, forward FIFO free count,
-pin write stage, command ingress, TDO pad enable) and with the scan outputs
-sampled at the core edge that raises the channel clock. The layout figures are of the
-RTL before that round, with the port budgets of the scan outputs and TDO set
-against the half cycles that they have (see `doc/layout.rst`). The test and mutant figures come from
-the two-core runs of `.ci/run` and the run of `make regress` on the RTL before
-that round that are described under Running, and each measured value of the table was
-read again from their logs. The RX buffer level is not visible at the ports and is inferred by the
-testbench.
-
-The synthesis figures and the equivalence proofs are of the netlist that keeps
-the 17 units as modules, which `make synth` and `make pnr` now write, on the
-final RTL with the change of the executor's flags described below. The
-gate-level runs, the routed netlists, the mutants and the coverage are of the
-RTL before the third round of pipelining and were not run again on the final
-RTL. On the final RTL the unit testbenches of the RX
-buffer, forwarder, TAP, bridge, command and transmit units and the top-level
-tests forward_latency (seeds 1 and 2), xoff_level_single, xoff_level_ring seed
-2, scan_duty, scan_no_stall, one_lane_e2e, random_traffic (seeds 1, 2, 3 and
-10), the register and TAP tests (reg_pin, reg_bridge, reg_same_cycle,
-reg_scan_in_flight, interleave_regs, write_tck_stopped, bridge_reset_tms,
-tap_trst, tap_walk, tap_after_reset, reset_tck, status_counters,
-status_overflow), and scan_duty, xoff_level_single and random_traffic seed 5 of
-the lean build, pass with the figures of the table. The whole of `make test` was not run on
-it. The executor's layout check has since been changed to hold its flags while
-no check is in progress. Each
-figure comes from one run on a shared machine (see section 7 of the
+Every figure of the table is of the final RTL, with the scan outputs sampled
+a whole scan period after their launch, except the coverage figures, which are
+of the RTL before the sampling change, the third round of pipelining and the
+hold of the executor's layout flags, and the figures of `make regress`, which
+are older still (see Running). The synthesis and equivalence figures are of the
+netlist that keeps the 17 units as modules, which `make synth` and `make pnr`
+write. The layouts of both builds were made from that netlist by one call of
+`make pnr`, which laid out the default build in full and then ended on the lean
+build's GDS merge because the disk was full. The lean build was laid out again
+alone by the same script on the same commit, and its timing report is the same
+byte for byte. The equivalence steps were run one at a time on these netlists
+rather than by one call of `make eqcheck`. The netlist that each layout started
+from is the one that the proofs of the units and the top module read, byte for
+byte, and each routed netlist was proved against it. The test and mutant
+figures come from the local run of `.ci/run` described under Running. The RX
+buffer level is not visible at the ports and is inferred by the testbench.
+Each figure comes from one run on a shared machine (see section 7 of the
 [verification plan](doc/verification.rst)).
 
 ## Not built
 
 The features and checks below are not built or not run.
 
-* A layout that meets timing. Both builds reach GDS with no routing DRC
-  violation and hold met at the BC corner, but setup at the WC corner is
-  missed on core_clk (see Known issues). `make pnr` stops on that miss after
-  the default build, so its lean step was run alone.
-* A proof of the layouts on the final RTL. `make eqcheck` proves the netlist
-  that keeps the units equal to the final RTL in both builds, unit module by
-  unit module and the top module around them. The final layouts started from
-  the netlist of the RTL before the change of the executor's flags, which
-  differs in the command unit alone, so the routed step of the target gave no
-  answer. Those layout netlists were proved against their own RTL and their
-  routed netlists against them (see section 7.1 of the verification plan).
-  The whole netlist in one proof gave no answer within 1,800 s.
+* A proof of the whole netlist in one run. The chain from the RTL to each
+  routed netlist is proved in the steps of the table, but the proof of the whole
+  netlist against the whole RTL gave no answer within 1,800 s on the RTL before
+  the sampling change and was not tried on the final RTL.
+* DRC and LVS of the GDS outside the router, and the last repair pass of the
+  layout flow (`SKIP_LAST_GASP`), which is left out for run time.
 * Gate-level runs on the netlist that keeps the units. `make gls` lists the
   flops of a flat netlist by their path, and it has not been run on the
   netlist that `make synth` now writes.
@@ -197,37 +182,31 @@ The features and checks below are not built or not run.
 The issues below are open. The tests they make fail still run in CI and are
 counted apart (see `dv/known_failures`).
 
-* Timing at the ASAP7 slow corner is not met after three rounds of
-  pipelining (see the table above). The layout estimate of the default build
-  times the crossing of each tile's clock switch from the falling-edge enable
-  of the core side to the request flop of the functional side, through one
-  gate, although the constraints declare the two clocks asynchronous. The
-  paths left before repair run through the deskew lane FIFO count of the
-  other lanes, the shift sequencer's state, the RX buffer writer's free
-  column count, the executor's record header into the response queue, the
-  layout check and the bridge job, the command ingress length from the framer
-  output, the RAW loop count and the lane alignment offset on the receive
-  clocks. The set changes by some hundreds of picoseconds from one synthesis
-  run to the next on RTL that a change did not touch.
+* `make synth` fails on both builds, because core_clk has negative paths
+  before repair (-385 ps in the default build and -238 ps in the lean build),
+  and in the default build also because the layout estimate misses the
+  1,667 ps functional clocks by 31 ps. That estimate times the crossing of a
+  tile's clock switch, from the falling-edge enable of the core side through
+  one gate to the request flop of the functional side, although the
+  constraints declare the two clocks asynchronous, and a false path between
+  the two clocks, tried once, left it as it was and was not kept. The lean
+  build meets the estimate with 31 ps to spare. The paths negative before
+  repair run through the deskew lane FIFO count of the other lanes, the shift
+  sequencer's state, the RX buffer writer's free column count, the executor's
+  record header into the response queue, the layout check and the bridge job,
+  the command ingress length from the framer output and the lane alignment
+  offset on the receive clocks, and the set changes by some hundreds of
+  picoseconds from one synthesis run to the next. The layout, which times the
+  block in full after repair, meets every clock in both builds.
 * `trst_n` has no input delay on TCK, so that the estimate of synthesis does not
   time its asynchronous path to `tdo_en`, and its release is therefore not
   timed against TCK in the layout either.
-* The layout of the default build misses setup on core_clk at the WC corner by
-  263.0 ps (TNS -240,972 ps) at 1,024 endpoints after timing repair, the
-  compare data registers and the sample FIFO write data registers of the scan
-  collector, in its latest run. The run before it, on the same RTL and
-  settings, missed by 176.0 ps. It routes clean only with a copy of the
-  fakeregfile_128x64 abstract whose M4 supply rails are set back from the pins
-  (see `doc/layout.rst`).
-* The layout of the lean build misses setup on core_clk at the WC corner by
-  222.4 ps (TNS -104,610 ps) at 512 endpoints after timing repair, the sample
-  FIFO write data registers of the scan collector. Hold is met.
-* In both builds every failing path starts at a `chan_scan_out` input, whose
-  delay refers to scan_clk, one generated clock on all 512 `chan_clk` ports.
-  The flow's report starts these paths from the latest clock latency of those
-  ports. OpenSTA, given the same netlist, constraints, libraries and SPEF,
-  takes the latency of `chan_clk[511]` and reports -97.1 ps (default) and
-  -50.5 ps (lean) instead (see `doc/layout.rst`, section 5.4).
+* `chan_scan_out` is timed against one generated scan clock on all 512
+  `chan_clk` ports, whose latency the flow takes from the latest of those
+  ports, and no timing per port was run. In the lean build the clock tree step
+  builds no tree below the scan clock gate that drives the 512 channel gates,
+  so the repair of that step works on an unbuffered net. The routed lean
+  netlist has the net buffered and its final report is met.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data. Those of the RX buffer, the executor and the scan extractor are
   compared with the RTL in section 7.2 of the verification plan.
