@@ -1102,8 +1102,9 @@ clock edge of the next shift, the third round of pipelining and the hold of the
 executor's layout check flags. ``make eqcheck`` took 18 min 33 s for both
 builds, of which the default synthesis took 5 min 7 s and its proofs 4 min
 55 s, and the lean synthesis 3 min 11 s and its proofs 5 min 23 s. Its peak
-of 2.5 GB came from synthesis, and no proof took more than 1 GB. The target
-still failed, on the routed step alone, as described below.
+of 2.5 GB came from synthesis, and no proof took more than 1 GB. Its routed
+steps gave no answer in that run, because the layouts of the final RTL did
+not exist yet, and they were run afterwards as described below.
 
 The whole netlist was also proved in one run against the reference of the
 whole RTL, with the stages as hints (``EQ_WHOLE=1``), on the RTL before the
@@ -1122,12 +1123,19 @@ the one written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
 netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
 layout.
 
-The final layouts (section 5.7 of ``doc/layout.rst``) started from the netlist
-that keeps the units, synthesized from the RTL of commit 9724e01, which lacks
-the change of the executor's flags. That netlist is therefore not byte for byte
-the one that ``make eqcheck`` writes from the final RTL, and both routed steps
-of the target ended without an answer. The layout netlists and their routed
-netlists were then proved by the same scripts on their own, each unit module
+The final layouts (``doc/layout.rst``, section 5) started from the netlist
+that keeps the units, synthesized from the final RTL by the same script with
+four threads. Both layout netlists are byte for byte the ones that the unit and
+top module proofs above read, written with two threads. The routed step of
+the target was then run alone on each build (``EQUIV_CMD`` on the layout
+netlist and the routed netlist, two threads). The default routed netlist was
+proved in 19 s with a peak of 1.30 GB and the lean one in 31 s with a peak of
+1.21 GB. The chain from the final RTL to each routed netlist is therefore
+proved, in these steps rather than in one call of ``make eqcheck``.
+
+An earlier pair of layouts started from the netlist of commit 9724e01, which
+lacks the change of the executor's flags. Those layout netlists and their
+routed netlists were proved by the same scripts on their own, each unit module
 and the top module against the RTL of that commit and the routed netlist
 against the layout netlist, with two threads and a 3 GB budget. The table
 below gives the results.
@@ -1145,10 +1153,7 @@ layout netlist           230,258 register inputs kept        215,683 register in
 
 The routed netlists hold fewer registers than the layout netlists, because the
 floorplan step of the layout removes instances that drive no load, and more of
-them are left in a netlist whose units keep their unread outputs. The final RTL
-differs from that of the layouts in the command unit alone
-(``ppr_cmd_layout.sv`` and ``ppr_cmd_scan_check.sv``), so the routed netlists
-are proved equal to the RTL of commit 9724e01 and not to the final RTL.
+them are left in a netlist whose units keep their unread outputs.
 
 The routed netlists of the earlier layout runs, which started from flat
 netlists of the RTL before the third round of pipelining, were proved against
