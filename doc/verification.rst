@@ -1167,95 +1167,116 @@ the end of the run that every control flop of the netlist is known, and that
 ``tx_data``, ``tdo_en``, ``chan_clk``, ``tile_scan_en`` and
 ``tile_scan_update`` are known. A control flop is a flop with an asynchronous
 reset outside the data registers of ``dv/gls/data_registers``, each listed with
-its reason. ``dv/bin/gls_flops`` lists the flops from the netlist before the
-run. A device that never reaches the check fails, and the names of unknown
-control flops go to the log and to a file beside it. The test itself runs with
-all its own checks.
+its reason. A device that never reaches the check fails, and the names of
+unknown control flops go to the log and to a file beside it. The test itself
+runs with all its own checks.
 
-The runs were made on the flat netlists that ``make eqcheck`` and ``make
-synth`` wrote before synthesis kept the units as modules, from the RTL before
-the IDLE spacing of own responses was shortened to 504 blocks (a constant of
-the transmit arbiter). That default
-netlist holds 351,956 cells and 90,751 flops, of which 21,345 are control
-flops, and the lean netlist 319,280 cells and 84,026 flops, of which 16,734 are
-control flops. The same four tests were run again on the netlists of the final
-RTL (351,161 and 320,730 cells, with the same control flops), marked "final
-RTL" in the table. An earlier netlist with the reset of one counter
-(``u_regs.snap_count_q[0]``) tied off was run as a check of the check, and it
-failed on the counter and the flag behind it. ``dv/bin/gls_flops`` names the
-flops by their path in a flat netlist, so the synthesized step of ``make gls``
-has not been run on a netlist that keeps the units, and its flop list would
-name the flops of a kept unit without the path of its instance. The routed
-netlist is flat, as the layout flattens the units.
+``dv/bin/gls_flops`` lists the flops from the netlist before the run. It reads
+the synthesized netlist, which keeps the 17 units as modules, and the routed
+netlist, which the layout flattens. In the first it walks the unit instances
+from the top module and names each flop by its instance path. A reset pin on a
+port of a unit module is followed to the net that the instance above connects,
+because one module can be placed with a driven reset in one place and a tied
+one in another. The router writes the path of a unit with a slash, which is
+read as a dot, so the names of ``dv/gls/data_registers`` match the same flops
+in both forms. A flop whose name carries the asynchronous set or reset that
+synthesis gave it (``$_DFF_PN0_``, ``$_DFFE_PN1P_`` and the like) counts as a
+control flop even when its pins are tied high, so that a reset lost in a later
+step fails the run rather than moving the flop to the data flops. In the
+netlists below every flop with such a name has a driven set or reset pin, and
+every other flop has both pins tied high. A register of the list that matches
+no flop is reported. It fails nothing, because its flops would then be checked
+as control flops, and the lean build has no flops of ``blk_plain``.
+
+The runs of the table below are of the final RTL. The synthesized netlists are
+those that ``make eqcheck`` proved equal to the RTL (section 7.1), and the
+routed netlist of the default build comes from a layout that started from the
+same netlist, byte for byte. The routed netlist of the lean build has not been
+run. The flops of each netlist are counted below.
+
+=================== ========== ============= =============== ================
+Netlist             Flops      Control flops Data registers  Module instances
+                                             with a reset
+=================== ========== ============= =============== ================
+default, synthesis  91,207     21,509        1,597           76
+default, routed     90,836     21,387        1,593           flat
+lean, synthesis     86,960     18,779        1,333           44
+=================== ========== ============= =============== ================
+
+The layout drops 371 flops of the default netlist, 122 of them control flops
+(parts of the forward and frame words of the command ingress, of the
+executor's SCAN descriptor and of the RX buffer's free count, and the
+``lock_lost`` flag of each lane). Every control flop of the routed netlist is a
+control flop of the synthesized one, under the same name.
 
 The table below gives every run with its wall and processor time, on a machine
-shared with other jobs. Every run passed its own checks, found every control
-flop and control output known at each check, and ended with ``TEST PASSED``.
+shared with other jobs. The runs of the default build are those of one call of
+``make gls``, and those of the lean build are the synthesized step of ``make
+gls GLS_BUILD=lean``. Every run passed its own checks, found every control flop
+and control output known at each check, and ended with ``TEST PASSED``.
 
-======================== ========== =================================== =============
-Test                     Netlist    Result                              Wall, CPU
-======================== ========== =================================== =============
-one_lane_e2e seed 1      default    pass, 21,345 control flops known    143 s, 105 s
-                         synthesis  at each of 12 checks
-raw_clear seed 2         default    pass, 21,345 control flops known    518 s, 242 s
-(x4, 64 blocks of skew)  synthesis  at each of 32 checks
-one_lane_e2e seed 1      default    pass, 21,345 control flops known    44 s, 77 s
-                         synthesis, at each of 12 checks
-                         final RTL
-raw_clear seed 2         default    pass, 21,345 control flops known    90 s, 132 s
-(x4, 64 blocks of skew)  synthesis, at each of 32 checks
-                         final RTL
-one_lane_e2e seed 1      lean       pass, 16,734 control flops known    69 s, 74 s
-                         synthesis  at each of 12 checks
-random_traffic seed 5    lean       pass, 16,734 control flops known    1,147 s, 594 s
-(x4, 80 commands, bit    synthesis  at each of 110 checks
+======================== =========== =================================== =============
+Test                     Netlist     Result                              Wall, CPU
+======================== =========== =================================== =============
+one_lane_e2e seed 1      default     pass, 21,509 control flops known    38 s, 59 s
+                         synthesis   at each of 12 checks
+raw_clear seed 2         default     pass, 21,509 control flops known    74 s, 97 s
+(x4, 64 blocks of skew)  synthesis   at each of 32 checks
+one_lane_e2e seed 1      default     pass, 21,387 control flops known    25 s, 60 s
+                         routed      at each of 12 checks
+raw_clear seed 2         default     pass, 21,387 control flops known    51 s, 86 s
+                         routed      at each of 32 checks
+one_lane_e2e seed 1      lean        pass, 18,779 control flops known    12 s, 42 s
+                         synthesis   at each of 12 checks
+random_traffic seed 5    lean        pass, 18,779 control flops known    138 s, 181 s
+(x4, 80 commands, bit    synthesis   at each of 110 checks
 errors)
-one_lane_e2e seed 1      lean       pass, 16,734 control flops known    47 s, 68 s
-                         synthesis, at each of 12 checks
-                         final RTL
-random_traffic seed 5    lean       pass, 16,734 control flops known    427 s, 450 s
-                         synthesis, at each of 110 checks
-                         final RTL
-one_lane_e2e seed 1      default    pass, 21,345 control flops known    44 s, 89 s
-                         routed,    at each of 12 checks
-                         final RTL
-raw_clear seed 2         default    pass, 21,345 control flops known    164 s, 219 s
-                         routed,    at each of 32 checks
-                         final RTL
-one_lane_e2e seed 1      lean       pass, 16,734 control flops known    40 s, 64 s
-                         routed,    at each of 12 checks
-                         final RTL
-random_traffic seed 5    lean       pass, 16,734 control flops known    519 s, 522 s
-                         routed,    at each of 110 checks
-                         final RTL
-======================== ========== =================================== =============
+======================== =========== =================================== =============
 
-The first routed netlist of the default build described in section 7.1 was
-run with the same tests by ``dv/bin/run_gls``, as ``make gls`` runs it. Both
-passed, with the 21,345 control flops known at each of 12 and 32 checks
-(one_lane_e2e in 46 s, raw_clear in 144 s of wall time). The routed netlists
-of the latest layout runs, marked "routed, final RTL" in the table, were run
-by the routed step of ``make gls`` and ``make gls GLS_BUILD=lean`` alone, with
-the same settings. The routed default netlist holds 90,751 flops, as the
-synthesized one, and the routed lean netlist 84,009. A routed netlist runs
+As a check of the check, the reset pin of one counter flop
+(``u_regs.snap_count_q[0]``, whose set pin is tied high) was tied high in a
+copy of each default netlist, and one_lane_e2e seed 1 was run on each copy by
+``dv/bin/run_gls``. Both runs failed, as the table below shows. The flop stays
+on the list of control flops by its name, and without that rule it would have
+moved to the data flops. At the first check the counter, the STATUS and
+COMPARE snapshot registers that it gates and the flag ``snap_due_q`` were
+unknown, 1,020 control flops in all, and 1,023 by the end of the run.
+
+======================== =========== =================================== =============
+Test                     Netlist     Result                              Wall, CPU
+======================== =========== =================================== =============
+one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  38 s, 54 s
+                         synthesis,  unknown at each of 12 checks
+                         reset tied
+one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  32 s, 62 s
+                         routed,     unknown at each of 12 checks
+                         reset tied
+======================== =========== =================================== =============
+
+Earlier runs of the same four tests passed on flat synthesized and routed
+netlists of earlier RTL, with 21,345 control flops in the default build and
+16,734 in the lean build as the list was then drawn. A routed netlist runs
 without its delays, as the synthesized one does.
 
-Before the last two entries of ``dv/gls/data_registers`` were added, raw_clear
-left four flops of the scan extractor (``u_scan_dist.u_extract``) unknown at 9
-of its 32 checks, ``head_q.last`` and ``ptr_q[7:5]``. The cause is neither a
-reset gap nor pessimism of the cell models. When the extractor pops its last
-head word while the executor's beat FIFO (``u_cmd.u_exec.u_records.beat_q``, a
-data array without reset) is empty, it clears ``head_q.valid`` and loads the
-other head fields and ``ptr_q`` from the idle output of the FIFO. That output
-is an entry not yet written since reset. A trace of the netlist run leads from
-each of the four flops back to the ``last`` and ``col_valid`` bits of that
-entry, and an RTL run of the same test with the same seed holds
-``head_q.first`` and ``head_q.last`` unknown over the same span, from about
-10.2 ms to 16.2 ms of simulated time. ``ptr_q`` stays known in the RTL only
-because its search for the first valid column takes an unknown ``col_valid``
-bit as false. No logic reads these fields while ``head_q.valid`` is low, and
-``ptr_q`` is loaded again as a beat enters the head, so both registers are
-listed as data and no RTL change was made.
+The scan extractor (``u_scan_dist.u_extract``) keeps a head word whose fields
+are listed in part as data. When the extractor pops its last head word while
+the executor's beat FIFO (``u_cmd.u_exec.u_records.beat_q``, a data array
+without reset) is empty, it clears ``head_q.valid`` and loads the other head
+fields and ``ptr_q`` from the idle output of the FIFO. That output is an entry
+not yet written since reset. On the flat netlists raw_clear left
+``head_q.last`` and ``ptr_q[7:5]`` unknown at 9 of its 32 checks, and a trace
+of the netlist led from each of them back to the ``last`` and ``col_valid``
+bits of that entry. On the netlists that keep the units, ``head_q.first`` and
+the low column ``head_q.lo`` (``head_q[4]`` and ``head_q[2:0]``) were unknown
+as well, at 9 of the 32 checks of the synthesized netlist from 10.7 ms to
+15.9 ms of simulated time, and the routed netlist left the same four flops
+unknown. An RTL run of the same test with
+the same seed holds ``head_q.first`` and ``head_q.last`` unknown from 10.2 ms
+to 16.2 ms. ``head_q.lo`` and ``ptr_q`` stay known in the RTL only because
+their search for the first valid column takes an unknown ``col_valid`` bit as
+false. No logic reads these fields while ``head_q.valid`` is low, and
+``ptr_q`` is loaded again as a beat enters the head, so they are listed as data
+and no RTL change was made. ``head_q.valid`` remains a control flop.
 
 The RX buffer read window (``u_rx_buffer.u_read.window_q``) and the check input
 of the executor (``u_cmd.u_exec.u_check.check_in_q``) hold unknown values in
@@ -1274,9 +1295,7 @@ been written since reset. Its registers of round counts and sizes, slot size,
 partial products, product and frame counts then hold unknown values, as in the
 RTL, and are listed as data. Its bad flags are held set and its triple flags
 clear while no check is in progress, so these flags and ``pass`` count as
-control flops. The runs of the table above were made while every register of
-the pipeline was listed as data and before the flags were held, and they have
-not been repeated since.
+control flops in the runs above.
 
 8 Coverage
 ==========
@@ -1756,8 +1775,6 @@ proof of the whole netlist in one   no answer within 1,800 s (section 7.1), so e
 run                                 the top module are proved apart
 proof of a layout of the final RTL  the final layouts started from the RTL before the change of the
                                     executor's flags, and are proved against that RTL (section 7.1)
-gate-level tests on the netlist     ``dv/bin/gls_flops`` names the flops by their path in a flat
-that keeps the units                netlist (section 7.2)
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
                                     machine, so the netlist runs as one device
 =================================== ==================================================================
