@@ -1189,10 +1189,9 @@ no flop is reported. It fails nothing, because its flops would then be checked
 as control flops, and the lean build has no flops of ``blk_plain``.
 
 The runs of the table below are of the final RTL. The synthesized netlists are
-those that ``make eqcheck`` proved equal to the RTL (section 7.1), and the
-routed netlist of the default build comes from a layout that started from the
-same netlist, byte for byte. The routed netlist of the lean build has not been
-run. The flops of each netlist are counted below.
+those that ``make eqcheck`` proved equal to the RTL (section 7.1), and each
+routed netlist comes from a layout that started from the same netlist, byte for
+byte. The flops of each netlist are counted below.
 
 =================== ========== ============= =============== ================
 Netlist             Flops      Control flops Data registers  Module instances
@@ -1201,18 +1200,20 @@ Netlist             Flops      Control flops Data registers  Module instances
 default, synthesis  91,207     21,509        1,597           76
 default, routed     90,836     21,387        1,593           flat
 lean, synthesis     86,960     18,779        1,333           44
+lean, routed        85,590     18,301        1,329           flat
 =================== ========== ============= =============== ================
 
-The layout drops 371 flops of the default netlist, 122 of them control flops
-(parts of the forward and frame words of the command ingress, of the
-executor's SCAN descriptor and of the RX buffer's free count, and the
-``lock_lost`` flag of each lane). Every control flop of the routed netlist is a
-control flop of the synthesized one, under the same name.
+The layout drops 371 flops of the default netlist, 122 of them control flops,
+and 1,370 flops of the lean netlist, 478 of them control flops. Most are bits
+of the forward and frame words of the command ingress, the executor's SCAN
+descriptor and the RX buffer's free count, and the ``lock_lost`` flag of each
+lane. Every control flop of a routed netlist is a control flop of the
+synthesized one, under the same name.
 
 The table below gives every run with its wall and processor time, on a machine
 shared with other jobs. The runs of the default build are those of one call of
-``make gls``, and those of the lean build are the synthesized step of ``make
-gls GLS_BUILD=lean``. Every run passed its own checks, found every control flop
+``make gls``, and those of the lean build of one call of ``make gls
+GLS_BUILD=lean``. Every run passed its own checks, found every control flop
 and control output known at each check, and ended with ``TEST PASSED``.
 
 ======================== =========== =================================== =============
@@ -1226,11 +1227,15 @@ one_lane_e2e seed 1      default     pass, 21,387 control flops known    25 s, 6
                          routed      at each of 12 checks
 raw_clear seed 2         default     pass, 21,387 control flops known    51 s, 86 s
                          routed      at each of 32 checks
-one_lane_e2e seed 1      lean        pass, 18,779 control flops known    12 s, 42 s
+one_lane_e2e seed 1      lean        pass, 18,779 control flops known    26 s, 52 s
                          synthesis   at each of 12 checks
-random_traffic seed 5    lean        pass, 18,779 control flops known    138 s, 181 s
+random_traffic seed 5    lean        pass, 18,779 control flops known    151 s, 176 s
 (x4, 80 commands, bit    synthesis   at each of 110 checks
 errors)
+one_lane_e2e seed 1      lean        pass, 18,301 control flops known    16 s, 38 s
+                         routed      at each of 12 checks
+random_traffic seed 5    lean        pass, 18,301 control flops known    217 s, 241 s
+                         routed      at each of 110 checks
 ======================== =========== =================================== =============
 
 As a check of the check, the reset pin of one counter flop
