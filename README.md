@@ -121,7 +121,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC at the shared edge; 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core; 295 s of synthesis and 640 s of layout on 4 cores, peak 5,019 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps; 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core; 115 s of synthesis and 612 s of layout on 4 cores, peak 5,331 MB | `make pnr` (lean step rerun alone, see below) |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds in two steps: the netlist that keeps the units, which the layouts started from, against the RTL (every unit module, 22 with the variants of the lane receiver and the reset synchronizer, against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB), and each routed netlist against that netlist (19 s default, 31 s lean); the whole netlist in one proof gave no answer within 1,800 s | `make eqcheck` (its steps run one by one, see below) |
-| Gate-level runs on the synthesized netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass with all 21,345 control flops known at each of 12 and 32 checks; lean: one_lane_e2e and random_traffic seed 5 (x4) pass with all 16,734 known at each of 12 and 110 checks; both tests of each build also pass on its routed netlist, with every control flop known at every check | `make gls`, `make gls GLS_BUILD=lean` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist that keeps the units with all 21,509 control flops known at each of 12 and 32 checks, and on its routed netlist with all 21,387 known; lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on its routed netlist with all 18,301 known; a copy with the reset of one counter flop tied off fails on both default netlists | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 98.5% of lines and 96.5% of branches after exclusions (89.3% and 95.5% before), lean build 98.8% and 98.2% (86.4% and 94.2% before), both met, over 104 passing runs (67 top-level, 37 unit) of a stopped run on the RTL before the last merges, counted once per source position, 83 runs not run (see Not built) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 31 default and 36 lean top-level runs, one bin left out of the plan as impossible (verification plan, section 8.2) | `make coverage` |
@@ -156,9 +156,6 @@ The features and checks below are not built or not run.
   the sampling change and was not tried on the final RTL.
 * DRC and LVS of the GDS outside the router, and the last repair pass of the
   layout flow (`SKIP_LAST_GASP`), which is left out for run time.
-* Gate-level runs on the netlist that keeps the units. `make gls` lists the
-  flops of a flat netlist by their path, and it has not been run on the
-  netlist that `make synth` now writes.
 * Gate-level runs of the ring. `make gls` passes on the synthesized and the
   routed netlists of both builds, but the netlist runs as one device without
   the ring.
@@ -208,12 +205,16 @@ counted apart (see `dv/known_failures`).
   so the repair of that step works on an unbuffered net. The routed lean
   netlist has the net buffered and its final report is met.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
-  as data. Those of the RX buffer, the executor and the scan extractor are
-  compared with the RTL in section 7.2 of the verification plan.
-  The executor's layout check holds its bad flags set and its triple flags
-  clear while no check is in progress, and these flags and its pass flag count
-  as control flops. The gate-level runs were made before the flags were held
-  and have not been repeated since.
+  as data, each with its reason. Those of the RX buffer, the executor and the
+  scan extractor are compared with the RTL in section 7.2 of the verification
+  plan. On the netlist that keeps the units, raw_clear seed 2 left the first
+  flag and the low column of an empty scan extractor head unknown at 9 of its
+  32 checks, where the RTL holds the first flag unknown over the same span and
+  keeps the column known only because its search takes an unknown bit as
+  false, so both were added to the list beside the head's last flag. The
+  head's valid flag stays a control flop. The layout removes 122 control flops
+  of the default netlist and 478 of the lean one that drive no load, and the
+  routed runs cannot check those.
 * Two mutants are waived (m040 and m055). No port can see either fault, but
   the reset-started proof of each ends without an answer. m055 sets the
   collector's setup bank valid at the start of a setup, where the design clears
