@@ -73,14 +73,7 @@ sed "s|^$top_file\$|$out/ppr_hstap_boxes.sv|" rtl/ppr_rtl.f > "$out/rtl.f"
 # -----------------------------------------------------------------------------
 # Reference with the units as boxes
 # -----------------------------------------------------------------------------
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for lib in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz fakeram7_256x256.lib fakeregfile_64x64.lib \
-  fakeregfile_128x64.lib; do
-  libs+=(--lib "$lib_dir/$lib")
-done
+. "$(dirname "$0")/ref_libs.sh"
 boxes=()
 for unit in $units; do
   boxes+=(--blackbox "$unit")

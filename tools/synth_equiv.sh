@@ -24,14 +24,7 @@ SYNTH_STAGES=$out/$build.stages tools/synth.sh "$build" "$out" "${options[@]}"
 [ "${EQUIV_WHOLE:-}" = "1" ] || exit 0
 
 # Reference of the whole RTL, with the same libraries and the macros as cells
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
-libs=()
-for lib in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz fakeram7_256x256.lib fakeregfile_64x64.lib \
-  fakeregfile_128x64.lib; do
-  libs+=(--lib "$lib_dir/$lib")
-done
+. "$(dirname "$0")/ref_libs.sh"
 gatesyn ref --top ppr_hstap "${libs[@]}" "${options[@]}" -o "$out/$build.ref.v" \
   --findings "$out/$build.ref.findings" -f rtl/ppr_rtl.f > "$out/$build.ref.log" 2>&1 \
   || { tail -20 "$out/$build.ref.log"; echo "synth_equiv $build: reference failed, see $out/$build.ref.log"; exit 1; }
