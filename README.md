@@ -244,10 +244,11 @@ counted apart (see `dv/known_failures`).
   with an error even when every other run passes.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
-* CI took 56 min 4 s on two cores with the rest of the machine idle, and
-  57 min 14 s on an earlier revision with six other cores busy (see Running),
-  under the hour aimed at by a small margin. `make test` is bound by processor
-  time rather than by its longest job.
+* CI took 56 min 4 s on two cores on the revision before this round, under
+  the hour aimed at by a small margin, and the final revision has not been
+  timed on two cores. Its `make test` needs 69.3 minutes of processor time
+  against 85.7 then. `make test` is bound by processor time rather than by its
+  longest job.
 
 ## Running
 
@@ -276,22 +277,20 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-The last local run of `.ci/run` was made on the final revision from a fresh
-clone with an empty home folder, held to two cores (`JOBS=2 taskset -c 0,1`)
-while the rest of the machine was idle. It passed in 56 min 4 s, with 109
-minutes of processor time. Lint, elab and formal took about 3.5 minutes, and
-`make test` and `make mutants` side by side then ended after 3,158 s. `make
-test` alone took 2,837 s on the two slots and 85.7 minutes of processor time,
-and all 208 jobs passed, the longest (xoff_level_ring seed 2) at 227 s. The mutants
-gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. A run of
-the revision before the lean unit testbenches, tap_walk and the lean
-hold_deselected were added, held to two cores in the same way while `make
-regress` held four other cores and a coverage run two, passed in 57 min 14 s,
-and its `make test` took 2,956 s and 87.8 minutes of processor time. Of the 55
-jobs over 30 s of processor time in both runs, a job took 10% more processor
-time on the loaded machine at the median, with a spread from 38% less to 74%
-more. The margin to
-the hour is small, so a test added to `make test` must be weighed against it.
+The last local run of `.ci/run` was made on the final RTL and tests from a
+fresh clone with an empty home folder and `JOBS=5`, while a layout held four
+other cores and gate-level runs two. It passed in 15 min 49 s. Lint, elab and
+formal took about 3 minutes, and `make test` and `make mutants` side by side
+then ended after 823 s. `make test` took 789 s on the five slots and 69.3
+minutes of processor time, and all 210 jobs passed, the longest
+(forward_latency seed 2) at 173 s of processor time. An earlier `make test` of
+the same RTL took 1,447 s on three slots with 67.3 minutes of processor time.
+The mutants gave 63 killed, 9 proved equivalent from kept proofs, 2 waived and
+m041 not placed, because the pipelining had moved its line and the harness
+found several lines of its text. Its line number was then corrected, and the
+row alone was killed by the cmd testbench. The last run held to two cores
+(`JOBS=2 taskset -c 0,1`), on the revision before this round, passed in
+56 min 4 s, when `make test` took 85.7 minutes of processor time.
 
 Three changes brought the two-core time from 78 minutes to under the hour. The
 nine mutant proofs are kept while their inputs are unchanged (see
@@ -303,8 +302,7 @@ processor time, moved to `make regress`. The rest of the cut came from a
 quieter machine than in the 78-minute run. The x1 ring run of xoff_level_ring
 took 128 s of processor time on the RTL and testbench of an earlier day and 175
 to 181 s on a later one, on a single free core with both, and the cause of that
-growth has not been traced. No run on all eight cores has been timed since the
-top-level compile was kept.
+growth has not been traced.
 
 The top-level jobs of `make test` and `make top-NAME` start from a compiled
 design that is kept in `build/test/cache` for each build, which saved about
@@ -331,9 +329,10 @@ there, and every other test keeps a seed in `make test`. The runs added for the
 functional bins (one_lane_e2e seeds 6 and 7, target_two_packets_one_word seed
 3, bridge_moves and scan_kinds) passed in single runs in the simulator and have
 not been part of a full `make regress`. The tx unit testbench in `make test` checks the
-IDLE spacing of the device's own responses, which idle_rate relies on. The last `make regress`, on the final RTL and
-testbench with `JOBS=4` on four cores beside a two-core CI run and a coverage
-run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
+IDLE spacing of the device's own responses, which idle_rate relies on. The
+last complete `make regress`, on the RTL and testbench of the revision before
+this round, with `JOBS=4` on four cores beside a two-core CI run and a
+coverage run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
 random_traffic runs of `dv/top/regress_seeds` in 1,362 s (87.3 processor
 minutes), 2,105 s in all. That run came before the lean unit testbenches and
 the nine lean runs after scan_no_stall in `dv/top/testlist_lean_long` were
