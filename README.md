@@ -130,8 +130,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 Every figure of the table is of the final RTL, with the scan outputs sampled
 a whole scan period after their launch, except the coverage figures, which are
 of the RTL before the sampling change, the third round of pipelining and the
-hold of the executor's layout flags, and the figures of `make regress`, which
-are older still (see Running). The synthesis and equivalence figures are of the
+hold of the executor's layout flags. The synthesis and equivalence figures are of the
 netlist that keeps the 17 units as modules, which `make synth` and `make pnr`
 write. The layouts of both builds were made from that netlist by one call of
 `make pnr`, which laid out the default build in full and then ended on the lean
@@ -325,20 +324,13 @@ builds, seeds 2 and 3 of the scan unit testbench,
 the lean runs of reg_same_cycle, four bond tests, scan_duty_csu and
 random_traffic seeds 6 to 8, and the long seeds of the lean unit testbenches.
 idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
-there, and every other test keeps a seed in `make test`. The runs added for the
-functional bins (one_lane_e2e seeds 6 and 7, target_two_packets_one_word seed
-3, bridge_moves and scan_kinds) passed in single runs in the simulator and have
-not been part of a full `make regress`. The tx unit testbench in `make test` checks the
+there, and every other test keeps a seed in `make test`. The tx unit testbench in `make test` checks the
 IDLE spacing of the device's own responses, which idle_rate relies on. The
-last complete `make regress`, on the RTL and testbench of the revision before
-this round, with `JOBS=4` on four cores beside a two-core CI run and a
-coverage run, passed all 17 long runs in 744 s (48.6 processor minutes) and all 24
-random_traffic runs of `dv/top/regress_seeds` in 1,362 s (87.3 processor
-minutes), 2,105 s in all. That run came before the lean unit testbenches and
-the nine lean runs after scan_no_stall in `dv/top/testlist_lean_long` were
-added. Those passed in single runs in the simulator, scan_collect_lean seed 2
-only once its testbench sent a SCAN without shift cycles on purpose (see
-section 8.3 of the verification plan).
+last `make regress`, on the final RTL and testbench from a fresh clone with
+`JOBS=5` on six cores shared with an equivalence run, passed all 61 long runs
+in 354 s (32.6 processor minutes) and all 24 random_traffic runs of
+`dv/top/regress_seeds` in 519 s (47.3 processor minutes), and the `make
+regress` figures of the table were read again from its logs.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
