@@ -1130,8 +1130,13 @@ top module proofs above read, written with two threads. The routed step of
 the target was then run alone on each build (``EQUIV_CMD`` on the layout
 netlist and the routed netlist, two threads). The default routed netlist was
 proved in 19 s with a peak of 1.30 GB and the lean one in 31 s with a peak of
-1.21 GB. The chain from the final RTL to each routed netlist is therefore
-proved, in these steps rather than in one call of ``make eqcheck``.
+1.21 GB. A last call of ``make eqcheck`` on both builds, with ``LAYOUT_default``,
+``LAYOUT_lean``, ``ROUTED_default`` and ``ROUTED_lean`` naming the netlists of
+these layouts, then proved every step in one run of 23 min 12 s with a peak of
+2.6 GB: every unit module (the longest ``ppr_scan_dist``, 46 s default and
+108 s lean), the top modules, and the routed netlists in 10 s and 15 s. The
+chain from the final RTL to each routed netlist is therefore proved by the
+target itself.
 
 An earlier pair of layouts started from the netlist of commit 9724e01, which
 lacks the change of the executor's flags. Those layout netlists and their

@@ -120,7 +120,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps with the units kept (flat: core_clk -285 ps, rx_clk +347 to +476 ps) | `make synth` (lean step alone) |
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC at the shared edge; 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core; 295 s of synthesis and 640 s of layout on 4 cores, peak 5,019 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps; 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core; 115 s of synthesis and 612 s of layout on 4 cores, peak 5,331 MB | `make pnr` (lean step rerun alone, see below) |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds in two steps: the netlist that keeps the units, which the layouts started from, against the RTL (every unit module, 22 with the variants of the lane receiver and the reset synchronizer, against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 136 s and 1 GB), and each routed netlist against that netlist (19 s default, 31 s lean); the whole netlist in one proof gave no answer within 1,800 s | `make eqcheck` (its steps run one by one, see below) |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck` in 23 min 12 s, peak 2.6 GB: the netlist that keeps the units, which the layouts started from byte for byte, against the RTL (every unit module, 22 with the variants of the lane receiver and the reset synchronizer, against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 108 s and 1 GB), and each routed netlist against that netlist (10 s default, 15 s lean); the whole netlist in one proof gave no answer within 1,800 s on an earlier RTL | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist that keeps the units with all 21,509 control flops known at each of 12 and 32 checks, and on its routed netlist with all 21,387 known; lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on its routed netlist with all 18,301 known; a copy with the reset of one counter flop tied off fails on both default netlists | `make gls`, `make gls GLS_BUILD=lean` |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | default build 98.5% of lines and 96.5% of branches after exclusions (89.3% and 95.5% before), lean build 98.8% and 98.2% (86.4% and 94.2% before), both met, over 104 passing runs (67 top-level, 37 unit) of a stopped run on the RTL before the last merges, counted once per source position, 83 runs not run (see Not built) | `make coverage` |
@@ -136,10 +136,9 @@ write. The layouts of both builds were made from that netlist by one call of
 `make pnr`, which laid out the default build in full and then ended on the lean
 build's GDS merge because the disk was full. The lean build was laid out again
 alone by the same script on the same commit, and its timing report is the same
-byte for byte. The equivalence steps were run one at a time on these netlists
-rather than by one call of `make eqcheck`. The netlist that each layout started
-from is the one that the proofs of the units and the top module read, byte for
-byte, and each routed netlist was proved against it. The test and mutant
+byte for byte. `make eqcheck` was then run once on both builds with the
+routed netlists of these layouts, and the netlist that it synthesized was the
+one that each layout started from, byte for byte. The test and mutant
 figures come from the local run of `.ci/run` described under Running. The RX
 buffer level is not visible at the ports and is inferred by the testbench.
 Each figure comes from one run on a shared machine (see section 7 of the
