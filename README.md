@@ -242,11 +242,6 @@ counted apart (see `dv/known_failures`).
   with an error even when every other run passes.
 * The simulator sometimes restarts a run after an internal fault of its own,
   which about doubles the run time of that job.
-* CI took 56 min 4 s on two cores on the revision before this round, under
-  the hour aimed at by a small margin, and the final revision has not been
-  timed on two cores. Its `make test` needs 69.3 minutes of processor time
-  against 85.7 then. `make test` is bound by processor time rather than by its
-  longest job.
 
 ## Running
 
@@ -276,19 +271,19 @@ slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
 The last local run of `.ci/run` was made on the final RTL and tests from a
-fresh clone with an empty home folder and `JOBS=5`, while a layout held four
-other cores and gate-level runs two. It passed in 15 min 49 s. Lint, elab and
-formal took about 3 minutes, and `make test` and `make mutants` side by side
-then ended after 823 s. `make test` took 789 s on the five slots and 69.3
-minutes of processor time, and all 210 jobs passed, the longest
-(forward_latency seed 2) at 173 s of processor time. An earlier `make test` of
-the same RTL took 1,447 s on three slots with 67.3 minutes of processor time.
-The mutants gave 63 killed, 9 proved equivalent from kept proofs, 2 waived and
-m041 not placed, because the pipelining had moved its line and the harness
-found several lines of its text. Its line number was then corrected, and the
-row alone was killed by the cmd testbench. The last run held to two cores
-(`JOBS=2 taskset -c 0,1`), on the revision before this round, passed in
-56 min 4 s, when `make test` took 85.7 minutes of processor time.
+fresh clone with an empty home folder, held to two cores (`JOBS=2 taskset -c
+0,1`) while `make regress` and `make eqcheck` ran on the other six. It passed
+in 28 min 42 s. Lint, elab and formal took about 2.5 minutes, and `make test`
+and `make mutants` side by side then ended after 1,572 s. `make test` took
+1,383 s on the two slots and 42.0 minutes of processor time, and all 210 jobs
+passed, the longest (xoff_level_ring seed 2) at 122 s of processor time. The
+mutants gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. A
+run just before it with `JOBS=5`, while a layout held four other cores and
+gate-level runs two, passed in 15 min 49 s, and its `make test` took 789 s on
+five slots and 69.3 minutes of processor time, so the processor time of a job
+grows markedly when the machine is busy. In that run m041 was not placed,
+because the pipelining had moved its line and the harness found several lines
+of its text, and its line number was corrected before the two-core run.
 
 Three changes brought the two-core time from 78 minutes to under the hour. The
 nine mutant proofs are kept while their inputs are unchanged (see
