@@ -260,10 +260,6 @@ module ppr_rx_buffer_write
   logic                 fail_marked_mid;
   logic                 fail_marked_next;
 
-  count_t               both_count;
-
-  assign both_count = s1_both_count;
-
   function automatic logic fits(count_t cols, room_t space);
     return ROOM_W'(cols) <= space;
   endfunction
@@ -297,8 +293,8 @@ module ppr_rx_buffer_write
     })
       2'b00:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS), space_wr);
       2'b01:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 1), space_wr);
-      2'b10:   w_new_fit = fits(both_count + count_t'(RESERVE_COLS), space_wr);
-      default: w_new_fit = fits(both_count + count_t'(RESERVE_COLS + 1), space_wr);
+      2'b10:   w_new_fit = fits(s1_both_count + count_t'(RESERVE_COLS), space_wr);
+      default: w_new_fit = fits(s1_both_count + count_t'(RESERVE_COLS + 1), space_wr);
     endcase
     w_new_overflow = new_keep_try && !w_new_fit;
     w_new_len = (new_keep_try && w_new_fit) ? s1_new_count : '0;
