@@ -202,11 +202,10 @@ gls: $(DPI_LIB).so
 # Top-level runs as NAME/SEED of a line of the test list or its long list.
 # Each runs about six times as long as in the simulator, so the default list
 # keeps a representative set: x1, x2 and x4 links, the ring, capture, compare,
-# RAW, the TAP and the functional bins that only some runs reach. The lean
-# list takes every lean line but random_traffic seeds 1, 6, 7 and 8, whose
-# command randomization Verilator's constraint solver fails in the lean build
-# as it does for seed 5. COV_UNITS_LONG adds the seeds_long seeds of the lean
-# unit testbenches as UNIT/SEED.
+# RAW, the TAP, random traffic and the functional bins that only some runs
+# reach. The lean list takes every lean line but random_traffic seeds 6, 7
+# and 8. COV_UNITS_LONG adds the seeds_long seeds of the lean unit
+# testbenches as UNIT/SEED.
 COV_UNITS    = $(filter-out tb_%,$(UNIT_TESTS))
 COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/1 \
                raw_count/7 raw_trst/2 bond_lock_loss/1 xoff_mid_packet/2 \
@@ -215,7 +214,8 @@ COV_TOP     ?= one_lane_e2e/1 crc_last_frame/1 crc_last_frame/2 xoff_mid_packet/
                tap_idcode/1 interleave_regs/1 bridge_reset_tms/1 status_counters/1 \
                framing_errors/1 layout_sweep/1 raw_clear/1 raw_clear/2 raw_clear/4 \
                raw_count/3 raw_trst/4 one_lane_e2e/5 one_lane_e2e/6 one_lane_e2e/7 \
-               target_two_packets_one_word/3 bridge_moves/1 scan_kinds/1
+               target_two_packets_one_word/3 bridge_moves/1 scan_kinds/1 \
+               random_traffic/1 random_traffic/10
 COV_TOP_LEAN ?= one_lane_e2e/1 interleave_examples/1 crc_last_frame/1 \
                target_two_packets_one_word/1 xoff_mid_packet/1 reset_core/1 \
                reset_lane/1 xoff_level_single/1 xoff_level_ring/1 back_to_back/1 \
@@ -223,7 +223,8 @@ COV_TOP_LEAN ?= one_lane_e2e/1 interleave_examples/1 crc_last_frame/1 \
                interleave_regs/1 reg_scan_in_flight/1 tap_trst/1 tap_after_reset/1 \
                status_counters/1 status_timeout/1 status_overflow/1 \
                bridge_reset_tms/1 reg_bridge/1 write_tck_stopped/1 scan_duty/1 \
-               scan_no_stall/1 one_lane_e2e/4 random_traffic/5 bond_lane_reset/1 \
+               scan_no_stall/1 one_lane_e2e/4 random_traffic/1 random_traffic/5 \
+               bond_lane_reset/1 \
                lean_capture/1 trst_pin_bonded/1 trst_packet_bonded/1 \
                status_align_saturation/1 status_overflow_saturation/1 \
                deselect_no_xoff/1 deselect_flow/1 forward_overlength/1 \

@@ -32,28 +32,30 @@ typedef enum {
 // One random command, or one episode of a feature that needs a quiet link
 // -----------------------------------------------------------------------------
 class ppr_random_cmd;
-  bit                      allow_bcast      = 1'b1;
-  bit                      allow_raw        = 1'b1;
+  bit                     allow_bcast  = 1'b1;
+  bit                     allow_raw    = 1'b1;
 
-  rand cmd_kind_e          kind;
-  rand fault_e             fault;
-  rand bit          [ 3:0] icsu;
-  rand int unsigned        cycles;
-  rand int unsigned        group;
-  rand int unsigned        count;
-  rand int unsigned        target_pick;
-  rand bit          [ 3:0] reg_code;
-  rand bit          [ 1:0] ilv_log2;
-  rand bit                 fixed_round;
-  rand int unsigned        divider;
-  rand int unsigned        pulses;
-  rand int unsigned        spacing;
-  rand int unsigned        settle;
-  rand bit                 split;
+  rand cmd_kind_e         kind;
+  rand fault_e            fault;
+  rand bit          [3:0] icsu;
+  rand int unsigned       cycles;
+  rand int unsigned       group;
+  rand int unsigned       count;
+  rand int unsigned       target_pick;
+  rand bit          [3:0] reg_code;
+  rand bit          [1:0] ilv_log2;
+  rand bit                fixed_round;
+  rand int unsigned       divider;
+  rand int unsigned       pulses;
+  rand int unsigned       spacing;
+  rand int unsigned       settle;
+  rand bit                split;
+
+  localparam int unsigned DRAW_ATTEMPTS = 32;
 
   // Filled after randomization, because randomize() is slow on arrays
-  bit               [15:0] entries     [$];
-  bit               [31:0] value;
+  bit [15:0] entries[$];
+  bit [31:0] value;
 
   constraint c_kind {
     kind dist {
@@ -112,6 +114,32 @@ class ppr_random_cmd;
     };
     settle inside {[1 : 4]};
   }
+
+  // The solver of Verilator settles each dist bucket before the other
+  // constraints and fails where they rule that bucket out, so a failed draw
+  // is repeated
+  function bit draw();
+    for (int attempt = 0; attempt < DRAW_ATTEMPTS; attempt++) if (randomize()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The kind and fault weights are set aside only when that solver misses
+  // the pair through them
+  function bit draw_long_scan();
+    if (randomize() with {
+          kind == CMD_KIND_SCAN;
+          fault == FAULT_LONG;
+        })
+      return 1'b1;
+    c_kind.constraint_mode(0);
+    c_fault.constraint_mode(0);
+    draw_long_scan = randomize() with {
+      kind == CMD_KIND_SCAN;
+      fault == FAULT_LONG;
+    };
+    c_kind.constraint_mode(1);
+    c_fault.constraint_mode(1);
+  endfunction
 
   function void post_randomize();
     entries.delete();
@@ -737,11 +765,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     ppr_pkt response = new(RSP_CONFIGR + $urandom_range(RSP_BONDR - RSP_CONFIGR));
     response.pack();
     send_faulty(response, FAULT_LONG);
-    if (!cmd.randomize() with {
-          kind == CMD_KIND_SCAN;
-          fault == FAULT_LONG;
-        })
-      ppr_log::error("command randomization failed");
+    if (!cmd.draw_long_scan()) ppr_log::error("command randomization failed");
     random_scan(cmd);
   endtask
 
@@ -901,7 +925,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
         if (i <= raw_at) raw_episode();
         break;
       end
-      if (!cmd.randomize()) ppr_log::error("command randomization failed");
+      if (!cmd.draw()) ppr_log::error("command randomization failed");
       // Every run holds a broadcast episode and a RAW episode at least
       if (i == bcast_at) cmd.kind = CMD_KIND_BCAST;
       if (i == raw_at) cmd.kind = CMD_KIND_RAW;
