@@ -110,9 +110,12 @@ elab:
 # -----------------------------------------------------------------------------
 # Synthesis of both builds (outside CI)
 # -----------------------------------------------------------------------------
+# The lean build is synthesized whatever the default build gave.
 synth:
-	@$(SYNTH_CMD) default $(BUILD)/synth
-	@$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN
+	@status=0; \
+	$(SYNTH_CMD) default $(BUILD)/synth || status=1; \
+	$(SYNTH_CMD) lean $(BUILD)/synth -D PPR_LEAN || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Place and route of both builds to GDS (outside CI)
