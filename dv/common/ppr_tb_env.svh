@@ -186,6 +186,7 @@ class ppr_env extends ppr_item_sink;
   // End of test
   // ---------------------------------------------------------------------------
   function void final_check();
+    for (int l = 0; l <= last_link(); l++) mons[l].close_error_run();
     for (int d = 0; d < ndev; d++) begin
       int unsigned own = models[d].holds;
       int unsigned seen = mons[d+1].error_words;

@@ -523,6 +523,8 @@ class ppr_link_rx;
   endfunction
 
   function void idle_set();
+    // A bonded IDLE set skips block_in, so it ends an E run here
+    close_error_run();
     idles++;
     if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
     if (gap_armed && blocks_since_idle - rate_mark > max_rate_gap)
