@@ -824,8 +824,12 @@ payload, and every other framing error counts in FORMAT_ERRORS.
 
 A selected device enters error hold when it discards an acted-on packet. On entry
 it sends one ERROR word (E in every column of one word) at the next packet
-boundary of its TX stream. Further errors in error hold send no further ERROR
-word. Records are discarded between the FAIL marker and the next CLEAR marker.
+boundary of its TX stream. Forwarded words and link words that wait at that
+boundary go first, so a CLEAR set that closely follows the failed packet on
+the received stream can be regenerated ahead of the ERROR word. The position
+of an ERROR word among the CLEAR sets on TX therefore does not name the CLEAR
+interval that held the error. Further errors in error hold send no further
+ERROR word. Records are discarded between the FAIL marker and the next CLEAR marker.
 
 Error hold is counted per CLEAR interval of the received stream, so at most one
 ERROR word is sent for the records between two CLEAR sets. A failed packet, a
