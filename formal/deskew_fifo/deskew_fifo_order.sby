@@ -1,9 +1,8 @@
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -G DEPTH=4 -G ORDER=1 ppr_pkg.sv ppr_ram_1r1w.sv fakeregfile_64x64.sv ppr_deskew_fifo.sv deskew_fifo_formal.sv --top deskew_fifo_formal

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 17
+depth 20
 
 [engines]
 abc bmc3

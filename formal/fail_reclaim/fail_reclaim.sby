@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 10
+depth 11
 
 [engines]
 abc bmc3

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 7
+depth 12
 
 [engines]
 abc bmc3

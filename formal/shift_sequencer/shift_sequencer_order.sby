@@ -4,7 +4,7 @@ last
 
 [options]
 mode bmc
-depth 18
+depth 27
 
 [engines]
 abc bmc3
