@@ -139,8 +139,9 @@ FORMAL_LONG  = deskew_fifo deskew_fifo_order forward_order shift_sequencer_order
 formal:
 	@formal/run_formal $(BUILD)/formal $(FORMAL_SHORT)
 
+# The unbounded deskew FIFO order proof takes up to about 900 s on a busy machine
 formal-long:
-	@formal/run_formal $(BUILD)/formal_long $(FORMAL_LONG)
+	@FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-1800} formal/run_formal $(BUILD)/formal_long $(FORMAL_LONG)
 
 # -----------------------------------------------------------------------------
 # Equivalence of the netlists and gate-level tests (outside CI)
