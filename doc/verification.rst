@@ -748,7 +748,8 @@ A job of mode prove runs ``abc pdr``, whose PASS is an unbounded proof. A job
 of mode bmc runs ``abc bmc3`` and checks every trace from reset up to its stated
 depth, so its PASS is a bounded result and is reported with the depth, never as
 a proof. ``formal/run_formal`` fails on any other status, on a run past
-``FORMAL_TIMEOUT`` (900 s by default) and on a job of neither mode. Jobs with
+``FORMAL_TIMEOUT`` (900 s by default, 1,800 s in ``make formal-long``) and on
+a job of neither mode. Jobs with
 several clocks run with ``multiclock on``. ``make formal`` runs the short jobs
 in CI, and ``make formal-long`` runs the long ones outside it.
 
@@ -762,47 +763,49 @@ concurrent assertions at the end of each unit, and the unit testbenches
 5.1 Results
 -----------
 
-The jobs, their sizes and their results are listed below. Times are wall
-seconds on a shared machine, with the engine given one core.
+The jobs, their sizes and their results on the release revision are listed
+below. Times are wall seconds, with the engine given one core, from the
+two-core CI run for the short jobs and from one call of ``make formal-long``
+beside equivalence and gate-level runs for the others.
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
 =============================== ============================ ============================= ======== ======= ===== ========
-async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  36, 32
-clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  2, 1
-tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  2
-deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  497
-deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc bmc3 bounded 12    75
-forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  15
-forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 7     130
-shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  33, 29
+async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  15, 13
+clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  1, 0
+tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  1
+deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  77
+deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  888
+forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  2
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    213
+shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  4, 4
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
-shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 18    13, 18
-fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 10    101
+shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 27    251, 215
+fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    106
                                                              each column
-fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 17    288
+fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    222
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
-and shift_sequencer, which took 201 s of wall time and 81 s of processor time
-together in one run on the shared machine, the two async_fifo tasks most of
-it. The others run in ``make
-formal-long``.
+and shift_sequencer, which took about 40 s together, the two async_fifo tasks
+most of it. The others run in ``make formal-long``, which took 32 min 53 s.
 
-The three order jobs and the two jobs on failed records are bounded because
-``abc pdr`` gave no answer on them. deskew_fifo_order ran 900 s, forward_order
-and shift_sequencer_order 480 s each, and fail_reclaim and fail_hold about 600 s
+deskew_fifo_order is proved by ``abc pdr`` in 700 to 900 s on one core of a
+busy machine. The other two order jobs and the two jobs on failed records
+are bounded because ``abc pdr`` gave no answer on them. forward_order ran
+900 s, shift_sequencer_order 480 s, and fail_reclaim and fail_hold about 600 s
 each before they were stopped. Each bounded depth is the largest that finished
-within a few minutes, and each counts clock cycles from the first cycle of
-reset. A depth of 7 lets at most six items into the forwarder, so the four RAM
-words are reached only in a few traces. A depth of 18 covers about eight scan
-cycles at the smallest divider, so only SCANs of a few shifts, and fewer scan
-cycles at larger dividers. A depth of 10 gives at most nine record writes, and
-the words of the last three have not left the write side by the last step, so
-only a few records pass through the store of four words. A depth of 17 lets at
-most sixteen beats into the executor, and a SCAN checked against the layout
-takes several of those cycles.
+within about five minutes on one core, and each counts clock cycles from the
+first cycle of reset. A depth of 12 lets at most eleven items into the
+forwarder. A depth of 27 covers about twelve scan cycles at the smallest
+divider, so only SCANs of a few shifts, and fewer scan cycles at larger
+dividers. A depth of 11
+gives at most ten record writes, and the words of the last three have not
+left the write side by the last step, so only a few records pass through the
+store of four words. A depth of 20 lets at most nineteen beats into the
+executor, and a SCAN checked against the layout takes several of those
+cycles.
 
 5.2 Properties
 --------------
@@ -829,7 +832,7 @@ deskew_fifo_order      each write not flagged by ``overflow`` carries its      `
                        number among such writes, and head and next always
                        equal the count of entries popped and its successor, so
                        no entry is lost, repeated or reordered
-forward                the link sends nothing while ``fifo_free`` is 0: no     ``a_no_drop`` (existing)
+forward                the link sends nothing while ``fifo_free`` is 0: no     ``a_no_drop``
                        queued item is dropped, the items held equal those
                        pushed less those sent, at most 6 are held, and a held
                        item is on the output within three cycles
@@ -841,13 +844,13 @@ shift_sequencer        a vector is taken only from a non-empty FIFO, and the   `
                        channel enable, scan pulse enable, scan data and tile   ``a_data_at_boundary``,
                        scan enable change only at the edge that opens a scan   ``a_tiles_at_boundary``,
                        cycle, so the scan clock pauses on whole cycles only;   ``a_sample_at_shift_edge``
-                       the scan outputs are sampled at the core edge of every  (existing)
+                       the scan outputs are sampled at the core edge of every
                        shift edge and at no other
 shift_sequencer_order  every vector taken gives exactly one shift edge, in     ``a_vector_edge``,
                        the next scan cycle, with its own bit and on a          ``a_edge_has_vector``,
                        selected channel only; no shift edge comes without a    ``a_exact_shift_count`` and
                        vector; the vector the sequencer tags as the last of a  ``a_last_vector_matches``
-                       SCAN is the Cycle-Count-th of that SCAN                 (existing)
+                       SCAN is the Cycle-Count-th of that SCAN
 fail_reclaim           no column between the read point and the commit point   the write-side assertions on a
                        belongs to a record whose verdict is FAIL or DROP, so   new record and a failed close,
                        the store never offers such a record to the reader      and the rx_buffer scoreboard
@@ -896,7 +899,7 @@ The harnesses leave parts of the block out, as listed below.
 
 Each harness of the first three jobs was run once against a copy of its unit
 with a planted fault, and each such run failed. The same was done for the
-newer jobs with copies kept under ``build/``, with the outcomes below.
+other jobs with copies kept under ``build/``, with the outcomes below.
 
 ====================== ================================================= ===================================
 Job                    Planted fault                                     Outcome
@@ -1058,114 +1061,63 @@ the block the unit's reset is the synchronized core reset, so the claim for
 the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
-As a check of the unit proofs, one AND gate of the default ``ppr_tap`` module
-was changed to an OR gate on the RTL before the third round of pipelining, and
-the proof ended with a difference after 4 s. One AND gate of the default top
-module was changed in the same way, and the proof of the top module ended with
-a difference after 1 s.
-
-The table below gives every proof of ``make eqcheck`` on the final RTL, with
+The table below gives every proof of one call of ``make eqcheck`` on the
+release revision, with
 the cells of each module as synthesis reports them (without those of the
 modules below it), the wall time of the proof and the peak memory that the
 checker reports. A number in parentheses counts the variants of a unit, and
 their row gives the range of their cells and the longest of their proofs. The
-proofs ran one at a time with two threads and a 3 GB budget each, on a
-machine shared with other jobs, where ``make eqcheck`` gives each four threads
-and 10 GB by default. No stages guide the unit proofs, because the stages of
-the whole block name the registers from the top level.
+proofs ran one at a time with the default four threads and 10 GB budget, on
+four cores of a machine that ran synthesis, gate-level runs and a formal job
+beside them. No stages guide the unit proofs, because the stages of the whole block
+name the registers from the top level.
 
 ====================== ============== ===================== ============== ======================
 Module                 Default cells  Default result        Lean cells     Lean result
 ====================== ============== ===================== ============== ======================
-``ppr_bridge``                  8,852 proved, 3 s, 0.20 GB           8,878 proved, 3 s, 0.21 GB
-``ppr_cmd``                    21,840 proved, 58 s, 0.65 GB         21,699 proved, 40 s, 0.64 GB
-``ppr_deskew``                 18,671 proved, 14 s, 0.40 GB         19,164 proved, 12 s, 0.38 GB
-``ppr_forward``                 4,410 proved, 2 s, 0.16 GB           6,761 proved, 1 s, 0.16 GB
-``ppr_framer``                  7,786 proved, 2 s, 0.21 GB           7,789 proved, 2 s, 0.21 GB
-``ppr_lane_rx`` (4)    6,710 to 6,737 proved, 3 s, 0.18 GB  6,597 to 6,640 proved, 2 s, 0.18 GB
-``ppr_pulse_queue``                40 proved, 0 s, 0.14 GB              41 proved, 1 s, 0.14 GB
-``ppr_regs``                    8,366 proved, 2 s, 0.19 GB           8,342 proved, 1 s, 0.18 GB
-``ppr_reset_sync`` (3)              5 proved, 1 s, 0.16 GB               5 proved, 1 s, 0.14 GB
-``ppr_resp_buffer``             7,304 proved, 1 s, 0.16 GB           6,286 proved, 2 s, 0.16 GB
-``ppr_resp_mux``                  323 proved, 1 s, 0.15 GB             325 proved, 1 s, 0.17 GB
-``ppr_rx_buffer``              48,782 proved, 22 s, 0.64 GB         49,550 proved, 19 s, 0.66 GB
-``ppr_scan_collect``           87,951 proved, 18 s, 0.60 GB         78,883 proved, 20 s, 0.66 GB
-``ppr_scan_dist``              90,835 proved, 77 s, 0.93 GB         83,511 proved, 136 s, 0.95 GB
-``ppr_status``                    281 proved, 1 s, 0.14 GB             279 proved, 0 s, 0.14 GB
-``ppr_tap``                     5,005 proved, 2 s, 0.17 GB           4,973 proved, 1 s, 0.17 GB
-``ppr_tx``                     18,863 proved, 12 s, 0.52 GB         17,316 proved, 19 s, 0.87 GB
-top module                         11 proved, 1 s, 0.14 GB              10 proved, 1 s, 0.14 GB
+``ppr_bridge``                  8,852 proved, 2 s, 0.21 GB           8,878 proved, 2 s, 0.22 GB
+``ppr_cmd``                    21,840 proved, 31 s, 0.81 GB         21,699 proved, 28 s, 0.70 GB
+``ppr_deskew``                 18,671 proved, 9 s, 0.43 GB          19,164 proved, 10 s, 0.43 GB
+``ppr_forward``                 4,410 proved, 1 s, 0.17 GB           6,761 proved, 1 s, 0.14 GB
+``ppr_framer``                  7,786 proved, 1 s, 0.22 GB           7,789 proved, 1 s, 0.21 GB
+``ppr_lane_rx`` (4)    6,710 to 6,737 proved, 2 s, 0.20 GB  6,597 to 6,640 proved, 2 s, 0.19 GB
+``ppr_pulse_queue``                40 proved, 1 s, 0.15 GB              41 proved, 0 s, 0.14 GB
+``ppr_regs``                    8,366 proved, 1 s, 0.22 GB           8,342 proved, 2 s, 0.22 GB
+``ppr_reset_sync`` (3)              5 proved, 1 s, 0.15 GB               5 proved, 1 s, 0.15 GB
+``ppr_resp_buffer``             7,304 proved, 1 s, 0.17 GB           6,286 proved, 1 s, 0.17 GB
+``ppr_resp_mux``                  323 proved, 0 s, 0.15 GB             325 proved, 0 s, 0.14 GB
+``ppr_rx_buffer``              48,782 proved, 13 s, 0.78 GB         49,550 proved, 18 s, 0.64 GB
+``ppr_scan_collect``           87,951 proved, 10 s, 0.66 GB         78,883 proved, 14 s, 0.69 GB
+``ppr_scan_dist``              90,835 proved, 28 s, 0.94 GB         83,511 proved, 78 s, 0.88 GB
+``ppr_status``                    281 proved, 0 s, 0.14 GB             279 proved, 0 s, 0.14 GB
+``ppr_tap``                     5,005 proved, 0 s, 0.18 GB           4,973 proved, 1 s, 0.18 GB
+``ppr_tx``                     18,863 proved, 7 s, 0.64 GB          17,316 proved, 6 s, 0.58 GB
+top module                         11 proved, 1 s, 0.15 GB              10 proved, 1 s, 0.19 GB
 ====================== ============== ===================== ============== ======================
 
-The RTL of these runs holds the sampling of the scan outputs at the channel
-clock edge of the next shift, the third round of pipelining and the hold of the
-executor's layout check flags. ``make eqcheck`` took 18 min 33 s for both
-builds, of which the default synthesis took 5 min 7 s and its proofs 4 min
-55 s, and the lean synthesis 3 min 11 s and its proofs 5 min 23 s. Its peak
-of 2.5 GB came from synthesis, and no proof took more than 1 GB. Its routed
-steps gave no answer in that run, because the layouts of the final RTL did
-not exist yet, and they were run afterwards as described below.
+The call took 12 min 2 s for both builds with a peak of 3.1 GB, which came
+from synthesis, and no proof took more than 1 GB. It proved 48 steps: every
+unit module and the top module of each build, and each routed netlist
+against the netlist that its layout started from (9 s and 1.36 GB default,
+9 s and 1.30 GB lean). The layouts of ``make pnr`` (Layout,
+section 5.8) started from the netlists that ``make synth`` and ``make
+eqcheck`` write, byte for byte, so the chain from the RTL to each routed
+netlist is proved by the target itself. ``make eqcheck`` checks that identity
+before it runs the routed step.
 
 The whole netlist was also proved in one run against the reference of the
-whole RTL, with the stages as hints (``EQ_WHOLE=1``), on the RTL before the
-third round of pipelining (358,295 cells, default build). It ended without an answer after
+whole RTL, with the stages as hints (``EQ_WHOLE=1``), on an earlier revision of
+the RTL (358,295 cells, default build). It ended without an answer after
 1,783 s of its 1,800 s budget, with 8 compare points undecided and a peak of
-2.6 GB, and the checker had left out the guide of the stages, as its time or
-memory ran short while it read them. An earlier flow, in which each unit was
-synthesized apart as a top of its own, proved every unit of both builds, but
-those netlists were not the one that the layout starts from, and two runs on
-the flat netlist of the block (348,986 cells) ended without an answer after
-1,800 s and 1,150 s.
+2.6 GB, and was not run on the release revision.
 
-The routed netlist is proved against the netlist that its layout started
-from, and ``make eqcheck`` does so only where that netlist is byte for byte
-the one written here. ``ROUTED_default`` and ``ROUTED_lean`` name the routed
-netlists, and ``LAYOUT_default`` and ``LAYOUT_lean`` the netlists given to the
-layout.
-
-The final layouts (``doc/layout.rst``, section 5) started from the netlist
-that keeps the units, synthesized from the final RTL by the same script with
-four threads. Both layout netlists are byte for byte the ones that the unit and
-top module proofs above read, written with two threads. The routed step of
-the target was then run alone on each build (``EQUIV_CMD`` on the layout
-netlist and the routed netlist, two threads). The default routed netlist was
-proved in 19 s with a peak of 1.30 GB and the lean one in 31 s with a peak of
-1.21 GB. A last call of ``make eqcheck`` on both builds, with ``LAYOUT_default``,
-``LAYOUT_lean``, ``ROUTED_default`` and ``ROUTED_lean`` naming the netlists of
-these layouts, then proved every step in one run of 23 min 12 s with a peak of
-2.6 GB: every unit module (the longest ``ppr_scan_dist``, 46 s default and
-108 s lean), the top modules, and the routed netlists in 10 s and 15 s. The
-chain from the final RTL to each routed netlist is therefore proved by the
-target itself.
-
-An earlier pair of layouts started from the netlist of commit 9724e01, which
-lacks the change of the executor's flags. Those layout netlists and their
-routed netlists were proved by the same scripts on their own, each unit module
-and the top module against the RTL of that commit and the routed netlist
-against the layout netlist, with two threads and a 3 GB budget. The table
-below gives the results.
-
-======================== =================================== ===================================
-Proof                    Default build                       Lean build
-======================== =================================== ===================================
-unit modules             22 of 22 proved, the longest        21 of 21 proved, the longest
-                         ``ppr_scan_dist`` in 56 s,          ``ppr_scan_dist`` in 282 s,
-                         peak 0.93 GB                        peak 1.63 GB
-top module               proved, 1 s, 0.14 GB                proved, 1 s, 0.18 GB
-routed netlist against   proved, 15 s, 1.28 GB, 229,264 of   proved, 14 s, 1.17 GB, 211,979 of
-layout netlist           230,258 register inputs kept        215,683 register inputs kept
-======================== =================================== ===================================
-
-The routed netlists hold fewer registers than the layout netlists, because the
-floorplan step of the layout removes instances that drive no load, and more of
-them are left in a netlist whose units keep their unread outputs.
-
-The routed netlists of the earlier layout runs, which started from flat
-netlists of the RTL before the third round of pipelining, were proved against
-those netlists (default in 28 s, lean in 25 s, each under 1 GB). As checks, one
-AND gate of each of two routed netlists was changed to an OR gate, and both
-proofs ended without a pass. With the stages written, synthesis gave the same
-default netlist of the final RTL byte for byte as without them.
+As checks of the method, one AND gate of a unit module and one of the top
+module were each changed to an OR gate, and one AND gate of each of two routed
+netlists was changed in the same way, on earlier revisions of the RTL. Every
+one of those proofs ended without a pass. With the stages written, synthesis
+gave the same default netlist byte for byte as without them. The routed
+netlists hold fewer registers than the layout netlists, because the floorplan
+step of the layout removes instances that drive no load.
 
 7.2 Gate-level tests
 --------------------
@@ -1210,10 +1162,10 @@ every other flop has both pins tied high. A register of the list that matches
 no flop is reported. It fails nothing, because its flops would then be checked
 as control flops, and the lean build has no flops of ``blk_plain``.
 
-The runs of the table below are of the final RTL. The synthesized netlists are
-those that ``make eqcheck`` proved equal to the RTL (section 7.1), and each
-routed netlist comes from a layout that started from the same netlist, byte for
-byte. The flops of each netlist are counted below.
+The runs of the table below are of the release revision. The synthesized
+netlists are those that ``make eqcheck`` proved equal to the RTL (section 7.1),
+and each routed netlist comes from a layout that started from the same netlist,
+byte for byte. The flops of each netlist are counted below.
 
 =================== ========== ============= =============== ================
 Netlist             Flops      Control flops Data registers  Module instances
@@ -1233,7 +1185,8 @@ lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
 The table below gives every run with its wall and processor time, on a machine
-shared with other jobs. The runs of the default build are those of one call of
+shared with an equivalence run and a formal job. The runs of the default build
+are those of one call of
 ``make gls``, and those of the lean build of one call of ``make gls
 GLS_BUILD=lean``. Every run passed its own checks, found every control flop
 and control output known at each check, and ended with ``TEST PASSED``.
@@ -1241,29 +1194,29 @@ and control output known at each check, and ended with ``TEST PASSED``.
 ======================== =========== =================================== =============
 Test                     Netlist     Result                              Wall, CPU
 ======================== =========== =================================== =============
-one_lane_e2e seed 1      default     pass, 21,509 control flops known    38 s, 59 s
+one_lane_e2e seed 1      default     pass, 21,509 control flops known    12 s, 23 s
                          synthesis   at each of 12 checks
-raw_clear seed 2         default     pass, 21,509 control flops known    74 s, 97 s
+raw_clear seed 2         default     pass, 21,509 control flops known    35 s, 54 s
 (x4, 64 blocks of skew)  synthesis   at each of 32 checks
-one_lane_e2e seed 1      default     pass, 21,387 control flops known    25 s, 60 s
+one_lane_e2e seed 1      default     pass, 21,387 control flops known    20 s, 38 s
                          routed      at each of 12 checks
-raw_clear seed 2         default     pass, 21,387 control flops known    51 s, 86 s
+raw_clear seed 2         default     pass, 21,387 control flops known    52 s, 76 s
                          routed      at each of 32 checks
-one_lane_e2e seed 1      lean        pass, 18,779 control flops known    26 s, 52 s
+one_lane_e2e seed 1      lean        pass, 18,779 control flops known    33 s, 33 s
                          synthesis   at each of 12 checks
-random_traffic seed 5    lean        pass, 18,779 control flops known    151 s, 176 s
+random_traffic seed 5    lean        pass, 18,779 control flops known    184 s, 181 s
 (x4, 80 commands, bit    synthesis   at each of 110 checks
 errors)
-one_lane_e2e seed 1      lean        pass, 18,301 control flops known    16 s, 38 s
+one_lane_e2e seed 1      lean        pass, 18,301 control flops known    27 s, 27 s
                          routed      at each of 12 checks
-random_traffic seed 5    lean        pass, 18,301 control flops known    217 s, 241 s
+random_traffic seed 5    lean        pass, 18,301 control flops known    190 s, 190 s
                          routed      at each of 110 checks
 ======================== =========== =================================== =============
 
 As a check of the check, the reset pin of one counter flop
-(``u_regs.snap_count_q[0]``, whose set pin is tied high) was tied high in a
-copy of each default netlist, and one_lane_e2e seed 1 was run on each copy by
-``dv/bin/run_gls``. Both runs failed, as the table below shows. The flop stays
+(``u_regs.snap_count_q[0]``) was tied high in a copy of each default netlist
+of the release revision, and ``make gls GLS_TESTS=one_lane_e2e/1`` was run on
+the two copies. Both runs failed, as the table below shows. The flop stays
 on the list of control flops by its name, and without that rule it would have
 moved to the data flops. At the first check the counter, the STATUS and
 COMPARE snapshot registers that it gates and the flag ``snap_due_q`` were
@@ -1272,18 +1225,15 @@ unknown, 1,020 control flops in all, and 1,023 by the end of the run.
 ======================== =========== =================================== =============
 Test                     Netlist     Result                              Wall, CPU
 ======================== =========== =================================== =============
-one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  38 s, 54 s
+one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  17 s, 58 s
                          synthesis,  unknown at each of 12 checks
                          reset tied
-one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  32 s, 62 s
+one_lane_e2e seed 1      default     fail, 1,020 to 1,023 control flops  18 s, 47 s
                          routed,     unknown at each of 12 checks
                          reset tied
 ======================== =========== =================================== =============
 
-Earlier runs of the same four tests passed on flat synthesized and routed
-netlists of earlier RTL, with 21,345 control flops in the default build and
-16,734 in the lean build as the list was then drawn. A routed netlist runs
-without its delays, as the synthesized one does.
+A routed netlist runs without its delays, as the synthesized one does.
 
 The scan extractor (``u_scan_dist.u_extract``) keeps a head word whose fields
 are listed in part as data. When the extractor pops its last head word while
@@ -1349,8 +1299,8 @@ points but no point of its own. A unit testbench counts in the build that its
 file list defines, and the lean unit testbenches (``dv/unit/*_lean``) are the
 unit testbenches of that name built with ``PPR_LEAN``. A run that fails, times
 out or writes no data is listed as not counted and fails the target. The
-target stays out of CI, because it takes longer than the CI run itself (section
-8.3).
+target stays out of CI, because a whole run takes longer on two cores than CI
+allows (section 8.3).
 
 The points that no test can reach are listed in ``dv/coverage_exclusions``, one
 entry a line with the file, the first line of each point it takes, the kind of
@@ -1389,27 +1339,33 @@ the two compiles follow one after the other, because a verilation takes 1.5 GB
 and a compile 3.0 GB. Nothing new starts while a compile waits for its slots.
 Runs go ahead of unit builds, the longest first by ``dv/bin/durations``.
 
-The build times below were measured in the run of section 8.3, on a machine
-with a load average of 11 to 27 from other work.
+The build times below were measured in the second pass of section 8.3.
 
 ========================================= ================= =================
 Step                                      Default build     Lean build
 ========================================= ================= =================
-Verilation, both builds side by side      2.6 min, 1.5 GB   2.4 min, 1.5 GB
-Compile at -O0, 12 groups, 2 jobs         3.4 min, 3.0 GB   3.5 min, 3.0 GB
+Verilation, both builds side by side      1.5 min, 1.5 GB   1.5 min, 1.5 GB
+Compile at -O0, 12 groups, 3 jobs         1.6 min, 3.0 GB   1.7 min, 3.0 GB
 ========================================= ================= =================
 
-An earlier build of the default model at -O0 in 6 groups took 13.7 min from
-verilation to link. An earlier attempt at -O1 was stopped after 7 minutes of
-compile, in which only the Verilator runtime files had been built, and -O1 was
-not measured further. A top-level run costs about six times its processor time in the
-simulator: one_lane_e2e seed 1 took 137 s in the coverage model against 21 s,
-compile included, in the simulator. ``COV_TOP`` therefore holds a
+The model code compiles at -O0, because the default optimization of Verilator
+took hours on the 170 MB of C++.
+
+A top-level run costs about six times its processor time in the simulator.
+one_lane_e2e seed 1 took 137 s in the coverage model against 21 s, compile
+included, in the simulator. ``COV_TOP`` therefore holds a
 representative set of the test list (x1, x2 and x4 links, the ring, capture,
-compare, RAW, the TAP and the runs that reach bins no other run reaches) rather
-than the whole list. ``COV_TOP_LEAN`` holds every lean line but random_traffic
-seeds 1, 6, 7 and 8, because the lean list is shorter and its runs cost 2 to 18
-times their processor time in the simulator.
+compare, RAW, the TAP, random traffic and the runs that reach bins no other run
+reaches) rather than the whole list. ``COV_TOP_LEAN`` holds every lean line but
+random_traffic seeds 6, 7 and 8 of the long list, because the lean list is
+shorter and its runs cost 2 to 18 times their processor time in the simulator.
+
+The constraint solver of Verilator settles the bucket of each ``dist`` before
+the other constraints and fails where they rule that bucket out. random_traffic
+therefore repeats a failed command draw up to 32 times, and sets the kind and
+fault weights aside for its over-length SCAN only when the first draw fails.
+The simulator failed no draw in any run before the repeat was added, so its
+draws are unchanged.
 
 8.2 Functional coverage
 -----------------------
@@ -1495,26 +1451,24 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-The figures below come from ``make coverage`` on the RTL of this revision
-before the sampling change of the scan collector, the third round of
-pipelining and the reset of the executor's layout flags were merged, with the
-testbench, lists and exclusion list of this revision. The merged RTL has not
-been measured. The target ran with two processes (``JOBS=2
-COV_BUILD_JOBS=2``) on a machine with a load average of 11 to 27 from other
-work, in passes with ``COV_REUSE=1`` that reordered the work so that the runs
-named in this section came first. It was stopped for lack of time after 2 h
-31 min of wall time and about 4 hours of processor time, and the figures were
-then made with ``COV_REPORT_ONLY=1`` from the 104 runs that had passed,
-67 top-level and 37 unit runs. 83 of the 188 runs of the lists were
-not run, listed below, and random_traffic seed 5 of the lean build failed under
-Verilator's constraint solver as before, so the target ends with an error. A
-whole run therefore takes longer than the 120 minutes that CI allows on two
-cores, against the hour that CI aims at, which is why it stays out of CI.
+The figures below come from ``make coverage`` on the RTL, testbench, lists and
+exclusion list of the release revision, with six processes (``JOBS=6
+COV_BUILD_JOBS=3``) on an eight-core machine that ran synthesis, a formal job
+and single simulator runs beside it. Every one of the 191 runs of the lists passed, 98 in
+the default build (33 top-level and 65 unit runs) and 93 in the lean build (50
+top-level and 43 unit runs), and no excluded point was reached.
 
-scan seed 1 passed in 1,739 s and scan_dist seeds 1 and 3 in 1,237 s and
-1,831 s, within the limit of 3,600 s. The capture and forward unit testbenches
-passed every seed (capture 1, 2, 3 and 9, forward 1 to 3), and so did every
-new top-level run of the lists.
+The target ran in two passes. The first pass built and ran everything in
+57 min of wall time and 4.6 hours of processor time. It found the fault of the
+link monitor described below in lean random_traffic seed 5, and three excluded
+points of the lean build reached. The second pass, with ``COV_REUSE=1`` after
+the monitor was corrected and the three entries were removed, built both
+top-level models again and ran every top-level run again in 29 min and 2.3
+hours of processor time. It kept the data of the unit runs of the first pass,
+whose models were unchanged. A whole run, as the first pass was, takes about
+4.6 hours of processor time, which is over two hours on the two cores of CI
+and beyond the 120 minutes that a CI run may take, so the target stays out of
+CI.
 
 The lines and branches of each unit are given below for the default build.
 
@@ -1523,18 +1477,18 @@ Unit        Lines                Branches             Lines after          Branc
                                                       exclusions           exclusions
 =========== ==================== ==================== ==================== ====================
 capture     88.9% (16/18)        97.2% (35/36)        94.1% (16/17)        97.2% (35/36)
-cmd         93.0% (106/114)      94.6% (229/242)      100.0% (106/106)     96.6% (229/237)
+cmd         93.0% (107/115)      95.1% (232/244)      100.0% (107/107)     97.1% (232/239)
 common      82.9% (29/35)        98.1% (51/52)        100.0% (29/29)       98.1% (51/52)
-deskew      84.4% (92/109)       92.0% (92/100)       91.1% (92/101)       92.0% (92/100)
-forward     100.0% (26/26)       98.0% (49/50)        100.0% (26/26)       98.0% (49/50)
-framer      87.2% (41/47)        98.8% (79/80)        100.0% (41/41)       98.8% (79/80)
+deskew      90.8% (99/109)       100.0% (100/100)     98.0% (99/101)       100.0% (100/100)
+forward     100.0% (26/26)       98.1% (51/52)        100.0% (26/26)       98.1% (51/52)
+framer      87.2% (41/47)        100.0% (80/80)       100.0% (41/41)       100.0% (80/80)
 lane_rx     80.0% (32/40)        100.0% (34/34)       100.0% (32/32)       100.0% (34/34)
-rx_buffer   97.4% (75/77)        100.0% (170/170)     97.4% (75/77)        100.0% (170/170)
-scan        97.0% (255/263)      97.2% (412/424)      100.0% (255/255)     99.0% (412/416)
-tap         98.5% (131/133)      92.7% (152/164)      99.2% (131/132)      92.7% (152/164)
-top         22.7% (5/22)         52.8% (19/36)        100.0% (5/5)         54.3% (19/35)
+rx_buffer   97.6% (81/83)        100.0% (172/172)     97.6% (81/83)        100.0% (172/172)
+scan        96.6% (255/264)      97.2% (414/426)      99.6% (255/256)      99.0% (414/418)
+tap         98.5% (133/135)      97.6% (162/166)      99.3% (133/134)      97.6% (162/166)
+top         22.7% (5/22)         58.3% (21/36)        100.0% (5/5)         60.0% (21/35)
 tx          75.2% (97/129)       98.0% (147/150)      99.0% (97/98)        98.7% (147/149)
-all         89.3% (905/1,013)    95.5% (1,469/1,538)  98.5% (905/919)      96.5% (1,469/1,523)
+all         90.0% (921/1,023)    96.8% (1,499/1,548)  99.1% (921/929)      97.8% (1,499/1,533)
 =========== ==================== ==================== ==================== ====================
 
 The same figures are given below for the lean build.
@@ -1543,27 +1497,28 @@ The same figures are given below for the lean build.
 Unit        Lines                Branches             Lines after          Branches after
                                                       exclusions           exclusions
 =========== ==================== ==================== ==================== ====================
-cmd         88.6% (101/114)      93.0% (225/242)      99.0% (101/102)      97.0% (225/232)
-common      80.6% (25/31)        97.9% (47/48)        100.0% (25/25)       97.9% (47/48)
+cmd         88.7% (102/115)      93.4% (228/244)      99.0% (102/103)      97.4% (228/234)
+common      80.0% (24/30)        97.7% (43/44)        100.0% (24/24)       97.7% (43/44)
 deskew      90.8% (99/109)       100.0% (100/100)     98.0% (99/101)       100.0% (100/100)
-forward     69.2% (18/26)        62.0% (31/50)        100.0% (18/18)       93.9% (31/33)
+forward     69.2% (18/26)        63.5% (33/52)        100.0% (18/18)       94.3% (33/35)
 framer      87.2% (41/47)        100.0% (80/80)       100.0% (41/41)       100.0% (80/80)
-lane_rx     79.5% (31/39)        96.7% (29/30)        100.0% (31/31)       96.7% (29/30)
-rx_buffer   97.4% (75/77)        100.0% (170/170)     97.4% (75/77)        100.0% (170/170)
-scan        90.4% (217/240)      93.0% (372/400)      99.1% (217/219)      99.2% (372/375)
-tap         99.2% (132/133)      97.0% (159/164)      100.0% (132/132)     97.0% (159/164)
+lane_rx     79.5% (31/39)        100.0% (30/30)       100.0% (31/31)       100.0% (30/30)
+rx_buffer   97.6% (81/83)        100.0% (172/172)     97.6% (81/83)        100.0% (172/172)
+scan        91.3% (220/241)      93.5% (376/402)      99.1% (220/222)      99.5% (376/378)
+tap         99.3% (134/135)      97.0% (161/166)      100.0% (134/134)     97.0% (161/166)
 top         22.7% (5/22)         97.2% (35/36)        100.0% (5/5)         100.0% (35/35)
 tx          70.0% (84/120)       91.3% (126/138)      96.6% (84/87)        95.5% (126/132)
-all         86.4% (828/958)      94.2% (1,374/1,458)  98.8% (828/838)      98.2% (1,374/1,399)
+all         86.8% (839/967)      94.5% (1,384/1,464)  98.8% (839/849)      98.4% (1,384/1,406)
 =========== ==================== ==================== ==================== ====================
 
 Both builds meet the 90% target in lines and branches after the exclusions.
-Before them both meet it in branches but not in lines, where the constant
-functions and returning blocks weigh most. A point counts once
-per source position (section 8.1). The points that a unit testbench builds
-outside the build's top-level model are left out, 5 in the default build and
-26 in the lean build, the clock multiplexer and pulse synchronizer that the lean
-build does not build among them.
+Before them the default build meets it in both, and the lean build in
+branches but not in lines, where the constant functions, returning blocks and
+lean tie-offs weigh most. A point counts once per source position (section
+8.1). The points that a unit testbench builds outside the build's top-level
+model are left out, 18 in the default build and 31 in the lean build, the
+clock multiplexer and pulse synchronizer that the lean build does not build
+among them.
 
 The excluded points of each class are counted below, as points on lines and
 branch points.
@@ -1573,55 +1528,27 @@ Class                Default build Lean build    Reason
 ==================== ============= ============= ===============================================================================
 Constant functions   35 / 8        35 / 8        run only at elaboration, to set localparams
 Returning blocks     49 / 4        46 / 4        a case item or if block that returns from a function, counted as never run
-Lean tie-offs        0 / 0         30 / 44       RAW, forwarding, compare and capture controllers absent in the lean build
+Lean tie-offs        0 / 0         28 / 43       RAW, forwarding, compare and capture controllers absent in the lean build
 Defensive defaults   4 / 3         3 / 3         a default or check that the specification or the state encoding makes unreachable
 Two-state simulation 6 / 0         6 / 0         a write of X after an unknown enable or address in the macro models
 ==================== ============= ============= ===============================================================================
 
-The unreached points that are not excluded are mostly error paths that no
-counted run drives, such as the executor's drop of a multi-beat record in error
-hold, a deskew set reader path of a mixed BOND set, the upper half of the RAW
-COUNT down-counter, a withdrawn capture request, and pin and bridge writes of
-read-only registers. The unit testbenches that were not run (below) reach some
-of them.
+The lean scan_dist unit testbench sends broadcast CH-SELECT and SCAN records
+straight into the unit, which the lean top level never passes on. The write of
+the broadcast entry, the broadcast descriptor and the broadcast tile set are
+therefore reached in the lean build and are not excluded. The unreached points
+that are not excluded are marked in the annotated sources that the target
+writes for each build.
 
-The runs of the lists that were not run are given below.
-
-=========== =========================================================================
-Build       Runs
-=========== =========================================================================
-lean        lean_capture 1, deselect_no_xoff 1, deselect_flow 1,
-            forward_overlength 1, hold_deselected 1, reg_same_cycle 1,
-            layout_sweep 1, bond_idle_damage 1, bond_lane_repeat 1,
-            bond_skew_past 1, bond_lock_loss 1, scan_duty_csu 1
-unit        scan_dist 2, cmd 1/2/4/5/6/8, rx_buffer 2/3/4/5, tap 1/2/3,
-            async_fifo 1/2/3, common_ram 1/2/3, common_sync 1/2/3/4, deskew
-            1/2/3, deskew_fifo 1/2, framer 1/2/3, length_limit 1/2/3, raw_loop
-            1/2, async_fifo_lean 2/3, common_ram_lean 2/3, crc32 1/2,
-            common_sync_lean 2/3/4, crc32_lean 2, deskew_fifo_lean 2,
-            lane_rx_lean 1/2/3, framer_lean 2/3, scan_collect_lean 1/2/3,
-            deskew_lean 2/3, scan_dist_lean 1/2/3, tap_bridge 1/2/3, tap_header
-            1, rx_buffer_lean 2/3/4/5, tap_bridge_lean 2/3
-=========== =========================================================================
-
-The exclusion list is checked only against the runs that passed. One entry,
-the capture timeout flag of ``ppr_status`` as tied off in the lean build, was
-dropped, because the lean TAP header testbench drives that event into the unit
-directly. The line numbers of the entries were carried to the merged RTL by
-its diff and have not been checked by a run there. bridge_moves and
-scan_kinds pass in the simulator on the merged RTL in both builds.
-
-The capture and forward failures of the earlier runs were faults of the
-testbenches and have been corrected. The capture testbench forked its four
-tiles from one call of a task in a loop, and Verilator keeps a single copy of a
-task variable that a wait reads, so all four used the last tile number. Each
-tile now runs from a process of its own. The stall phase of the forward
-testbench now sets the lean ready itself. scan_collect_lean failed its own
-check of its stimulus because the kind of each count was a static variable,
-which Verilator set once, and in the simulator seed 2 sent no SCAN without
-shift cycles. The kind is now automatic and the testbench sends one SCAN
-without shift cycles, and in the default build one broadcast SCAN, after its
-directed phase.
+The check of random_traffic that a device sends one ERROR word for each entry
+into error hold failed in lean seed 5 under Verilator, whose draws differ from
+the simulator's. The device had sent the ERROR word, after the CLEAR set that
+followed the failed packet, and only IDLE sets came after it before the end of
+the run. The link monitor ended a run of E columns only at a column or link
+word that went through its block decoder, which a bonded IDLE set skips, so
+the word was never counted. An IDLE set now ends the run, and so does the end
+of the test. The order of the ERROR word and the CLEAR set is as section 8.2
+of the specification states.
 
 The functional bins of the counted top-level runs, merged over both builds,
 are counted below.
@@ -1641,14 +1568,14 @@ cg_scan     22    22
 all         144   144
 =========== ===== ====
 
-Every bin of the plan is hit, 144 of 144 over 31 default and 36 lean runs. The new tests bridge_moves and
-scan_kinds hit the ICSU combinations, group 32, the 32-entry CH-SELECT with
-empty entries, a clean expected-and-mask compare, the FRAMES mismatch and the
-packet cut by CLEAR. one_lane_e2e seeds 5 to 7 hit the x2 and x4 skews,
-target_two_packets_one_word seed 3 the bonded TARGET sharing a word, the RAW
-lines of the default list the ends by CLEAR and ``trst_n`` at every width, and
-reset_lane the packet cut by a lost lock. The bin ``off_x_fail`` of cg_compare
-left the plan (section 8.2).
+Every bin is hit, 144 of 144 over 33 default and 50 lean top-level runs. The
+tests bridge_moves and scan_kinds hit the ICSU combinations, group 32, the
+32-entry CH-SELECT with empty entries, a clean expected-and-mask compare, the
+FRAMES mismatch and the packet cut by CLEAR. one_lane_e2e seeds 5 to 7 hit the
+x2 and x4 skews, target_two_packets_one_word seed 3 the bonded TARGET sharing
+a word, the RAW lines of the default list the ends by CLEAR and ``trst_n`` at
+every width, and reset_lane the packet cut by a lost lock. The bin
+``off_x_fail`` of cg_compare is left out as impossible (section 8.2).
 
 
 9 Not run
@@ -1666,8 +1593,6 @@ a ring on x2 or x4 links            device, and so can no longer check the forwa
                                     device before it until the next BOND set
 proof of the whole netlist in one   no answer within 1,800 s (section 7.1), so each unit module and
 run                                 the top module are proved apart
-proof of a layout of the final RTL  the final layouts started from the RTL before the change of the
-                                    executor's flags, and are proved against that RTL (section 7.1)
 gate-level tests in the ring        three copies of the netlist do not fit in the memory of the shared
                                     machine, so the netlist runs as one device
 =================================== ==================================================================

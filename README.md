@@ -6,7 +6,8 @@ their scan stimulus is shifted into 512 scan channels in 32 tile groups, and the
 scan response returns as packets on the transmit lanes. A device that is not the
 target of a packet forwards it to the next device of a daisy chain. An IEEE
 1149.1 TAP and a packet bridge give access to the configuration registers. The
-interface is specified in [doc/interface.rst](doc/interface.rst).
+interface is specified in [doc/interface.rst](doc/interface.rst). This is
+release 1.0 of the block, tagged v1.0.
 
 ## Block diagram
 
@@ -80,9 +81,9 @@ The features below are built and exercised by the tests that `make test` runs.
 * RAW mode (default build): RAWR, then each lane's blocks looped back to the
   same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset.
 * Pin TAP with the IEEE 1149.1 state machine, IDCODE and BYPASS without the core
-  clock, `trst_n` acting directly; register file with a core master copy and a
-  TCK mirror, STATUS counters and flags, the COMPARE register; the packet bridge,
-  a second TAP controller run by SCAN packets to ID 0.
+  clock, and `trst_n` acting directly. A register file with a core master copy
+  and a TCK mirror, STATUS counters and flags and the COMPARE register. The
+  packet bridge, a second TAP controller run by SCAN packets to ID 0.
 * The lean build (no compare, capture controllers, RAW or forwarding), which
   discards and counts the packets that it would forward.
 * Concurrent assertions at the ports of `ppr_hstap`: `tx_data` zero in core
@@ -111,37 +112,31 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Largest gap between IDLE sets or re-sent flow words on a device's output, ring, x1 | fewer than 4,096 blocks (one IDLE set in every 4,096) | 1,016 blocks | `make test` (top: forward_latency) |
 | The same, three-device ring, x4, 64 blocks of skew, every device targeted in turn at full load | fewer than 4,096 blocks | 1,023, 1,023 and 1,534 blocks on the outputs of the three devices | `make regress` (top: idle_gap_ring) |
 | Largest gap between IDLE sets or re-sent flow words on each device's output, three-device ring, x4, forwarding at full load, clocks alternating at +100 and -100 ppm | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks (IDLE sets alone 1,534, 1,534 and 2,045), re-sends 205 ppm from the first device alone | `make regress` (top: idle_rate seed 1) |
-| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm (5,115 blocks on the third device at the earlier ATE rate of one set in 1,024 blocks) | `make regress` (top: idle_rate seed 2) |
+| The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed: the layout estimate misses the 1,667 ps clock by 31 ps at the clock switch of a tile, whose crossing from the core clock it times although the clocks are asynchronous, 356,585 cells, 91,207 registers, 81,302 um2 with the units kept as modules (the flat netlist of the same RTL: missed by 25 ps, 352,555 cells, 90,828 registers, 81,123 um2) | `make synth` (default build alone) |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed: the layout estimate meets core_clk with 31 ps to spare, short of the 128 ps asked, and core_clk is at -238 ps before repair, 340,478 cells, 86,960 registers, 76,115 um2 with the units kept as modules (the flat netlist of the same RTL: met with 23 ps, 320,726 cells, 84,062 registers, 74,005 um2) | `make synth` (lean step alone) |
-| Worst slack of each clock before repair, default build | not negative | core_clk -385 ps, scan_clk +1,409 ps, rx_clk -188 to +265 ps, func_clk +279 to +330 ps, tck +5,883 ps with the units kept (flat: core_clk -428 ps, rx_clk -80 to +338 ps, func_clk +319 to +602 ps) | `make synth` (default build alone) |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps with the units kept (flat: core_clk -285 ps, rx_clk +347 to +476 ps) | `make synth` (lean step alone) |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC at the shared edge; 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core; 295 s of synthesis and 640 s of layout on 4 cores, peak 5,019 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met: GDS written with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps; 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core; 115 s of synthesis and 612 s of layout on 4 cores, peak 5,331 MB | `make pnr` (lean step rerun alone, see below) |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck` in 23 min 12 s, peak 2.6 GB: the netlist that keeps the units, which the layouts started from byte for byte, against the RTL (every unit module, 22 with the variants of the lane receiver and the reset synchronizer, against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 108 s and 1 GB), and each routed netlist against that netlist (10 s default, 15 s lean); the whole netlist in one proof gave no answer within 1,800 s on an earlier RTL | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist that keeps the units with all 21,509 control flops known at each of 12 and 32 checks, and on its routed netlist with all 21,387 known; lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on its routed netlist with all 18,301 known; a copy with the reset of one counter flop tied off fails on both default netlists | `make gls`, `make gls GLS_BUILD=lean` |
-| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy, shift sequencer whole-cycle pauses; bounded: forwarder order (depth 7), deskew FIFO order (12), sequencer order (18), failed records never released (10) and never firing Update or Capture behind a FAIL marker (17) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | default build 98.5% of lines and 96.5% of branches after exclusions (89.3% and 95.5% before), lean build 98.8% and 98.2% (86.4% and 94.2% before), both met, over 104 passing runs (67 top-level, 37 unit) of a stopped run on the RTL before the last merges, counted once per source position, 83 runs not run (see Not built) | `make coverage` |
-| Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 31 default and 36 lean top-level runs, one bin left out of the plan as impossible (verification plan, section 8.2) | `make coverage` |
-| Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed by 31 ps at the functional clocks in the layout estimate, core_clk at -385 ps before repair (see Known issues). 356,585 cells, 91,207 registers, 81,302 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 31 ps to spare, short of the 128 ps asked, and core_clk is at -238 ps before repair. 340,478 cells, 86,960 registers, 76,115 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -385 ps, scan_clk +1,409 ps, rx_clk -188 to +265 ps, func_clk +279 to +330 ps, tck +5,883 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps | `make synth` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC. 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core. 220 s of synthesis and 505 s of layout on 4 cores, peak 5,007 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps. 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core. 98 s of synthesis and 446 s of layout on 4 cores, peak 5,350 MB | `make pnr` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 12 min 2 s with a peak of 3.1 GB. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 78 s and 1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.4 GB in each build) | `make eqcheck` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,509 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,387 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on the routed netlist with all 18,301 known | `make gls`, `make gls GLS_BUILD=lean` |
+| Gate-level reset check against a planted fault | fails | a copy of each default netlist with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
+| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20) | `make formal`, `make formal-long` |
+| Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
+| Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Limits) | `make mutants` |
 
-Every figure of the table is of the final RTL, with the scan outputs sampled
-a whole scan period after their launch, except the coverage figures, which are
-of the RTL before the sampling change, the third round of pipelining and the
-hold of the executor's layout flags. The synthesis and equivalence figures are of the
-netlist that keeps the 17 units as modules, which `make synth` and `make pnr`
-write. The layouts of both builds were made from that netlist by one call of
-`make pnr`, which laid out the default build in full and then ended on the lean
-build's GDS merge because the disk was full. The lean build was laid out again
-alone by the same script on the same commit, and its timing report is the same
-byte for byte. `make eqcheck` was then run once on both builds with the
-routed netlists of these layouts, and the netlist that it synthesized was the
-one that each layout started from, byte for byte. The test and mutant
-figures come from the local run of `.ci/run` described under Running. The RX
-buffer level is not visible at the ports and is inferred by the testbench.
-Each figure comes from one run on a shared machine (see section 7 of the
+Every figure of the table is of the release revision, with the scan outputs
+sampled a whole scan period after their launch. The synthesis and equivalence
+figures are of the netlist that keeps the 17 units as modules, which `make
+synth` and `make pnr` write. Both layouts start from that netlist, and `make
+eqcheck` proves each routed netlist against it. The test and mutant figures
+come from the two-core run of `.ci/run` described under Running. The RX buffer
+level is not visible at the ports and is inferred by the testbench. Each
+figure comes from one run (see section 7 of the
 [verification plan](doc/verification.rst)).
 
 ## Not built
@@ -149,99 +144,78 @@ Each figure comes from one run on a shared machine (see section 7 of the
 The features and checks below are not built or not run.
 
 * A proof of the whole netlist in one run. The chain from the RTL to each
-  routed netlist is proved in the steps of the table, but the proof of the whole
-  netlist against the whole RTL gave no answer within 1,800 s on the RTL before
-  the sampling change and was not tried on the final RTL.
+  routed netlist is proved in the steps of the table. The proof of the whole
+  netlist against the whole RTL (`make eqcheck EQ_WHOLE=1`) gave no answer
+  within 1,800 s on an earlier revision of the RTL and was not run on this
+  one.
 * DRC and LVS of the GDS outside the router, and the last repair pass of the
   layout flow (`SKIP_LAST_GASP`), which is left out for run time.
-* Gate-level runs of the ring. `make gls` passes on the synthesized and the
-  routed netlists of both builds, but the netlist runs as one device without
-  the ring.
-* Unbounded proofs of order. The forwarder's count and no-drop, the deskew lane
-  FIFO's occupancy and the shift sequencer's whole-cycle pauses are proved, but
-  their order properties and the two checks that a failed record fires no Update
-  or Capture are bounded (depths 7 to 18, `make formal-long`).
-* A whole run of `make coverage`, and coverage of the merged RTL. The target
-  takes longer than the 120 minutes that CI allows on two cores, so it stays
-  out of CI. Its last run, on the RTL before the sampling change, the third
-  round of pipelining and the flag reset were merged, was stopped after 2 h
-  31 min with 83 of its 188 runs not run, most of them unit testbench seeds, and
-  the figures in the table come from the 104 runs that had passed (see the
-  verification plan, section 8.3). The exclusion list was carried to the merged
-  RTL by its diff, and the merged RTL has not been measured.
+* Gate-level runs of the ring. The netlist runs as one device, because three
+  copies of it do not fit in the memory of the machine.
+* Unbounded proofs of the forwarder's and the shift sequencer's order, and of
+  the two checks that a failed record fires no Update or Capture. These are
+  bounded (depths 11 to 27, `make formal-long`). The deskew lane FIFO's order
+  and occupancy, the forwarder's count and no-drop and the shift sequencer's
+  whole-cycle pauses are proved.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
   an IEEE 1687 network behind the bridge and packet injection from a host port.
 
 ## Known issues
 
-The issues below are open. The tests they make fail still run in CI and are
-counted apart (see `dv/known_failures`).
+The issue below is open. No test fails, and `dv/known_failures` lists none.
 
-* `make synth` fails on both builds, because core_clk has negative paths
-  before repair (-385 ps in the default build and -238 ps in the lean build),
-  and in the default build also because the layout estimate misses the
-  1,667 ps functional clocks by 31 ps. That estimate times the crossing of a
-  tile's clock switch, from the falling-edge enable of the core side through
-  one gate to the request flop of the functional side, although the
-  constraints declare the two clocks asynchronous, and a false path between
-  the two clocks, tried once, left it as it was and was not kept. The lean
-  build meets the estimate with 31 ps to spare. The paths negative before
+* `make synth` fails on both builds, because core_clk has negative slack
+  before repair (-385 ps in the default build and -238 ps in the lean build).
+  In the default build the layout estimate of synthesis also misses the
+  1,667 ps functional clocks by 31 ps. It times the crossing of a tile's clock
+  switch from the core clock, although the constraints declare the two clocks
+  asynchronous. The lean build meets the estimate with 31 ps to spare, short
+  of the 5% asked. The paths that are negative before
   repair run through the deskew lane FIFO count of the other lanes, the shift
   sequencer's state, the RX buffer writer's free column count, the executor's
-  record header into the response queue, the layout check and the bridge job,
-  the command ingress length from the framer output and the lane alignment
-  offset on the receive clocks, and the set changes by some hundreds of
-  picoseconds from one synthesis run to the next. The layout, which times the
-  block in full after repair, meets every clock in both builds.
-* `trst_n` has no input delay on TCK, so that the estimate of synthesis does not
-  time its asynchronous path to `tdo_en`, and its release is therefore not
+  record header into the response queue, the layout check, the bridge job, the
+  command ingress length from the framer output and the lane alignment offset
+  on the receive clocks. The layout times the block in full after repair and
+  meets every clock in both builds.
+
+## Limits
+
+The block and its checks have the limits below. None of them is a known data
+corruption or hang.
+
+* A forwarded packet that an accepted S ends without a T is closed on TX with
+  an E column and a T column, which can take the place of columns already
+  received (interface specification, section 5.2). The packet then arrives
+  shorter than it was sent and marked as failed.
+* Forwarded words and link words that wait at a packet boundary go ahead of
+  a device's ERROR word, so a CLEAR set that closely follows a failed packet
+  can be regenerated on TX before the ERROR word of that packet (interface
+  specification, section 8.2). The ATE cannot tell from the position of an
+  ERROR word which CLEAR interval held the error.
+* `trst_n` has no input delay on TCK, so that the estimate of synthesis does
+  not time its asynchronous path to `tdo_en`. Its release is therefore not
   timed against TCK in the layout either.
 * `chan_scan_out` is timed against one generated scan clock on all 512
   `chan_clk` ports, whose latency the flow takes from the latest of those
-  ports, and no timing per port was run. In the lean build the clock tree step
-  builds no tree below the scan clock gate that drives the 512 channel gates,
-  so the repair of that step works on an unbuffered net. The routed lean
-  netlist has the net buffered and its final report is met.
+  ports. No timing per port was run.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
-  as data, each with its reason. Those of the RX buffer, the executor and the
-  scan extractor are compared with the RTL in section 7.2 of the verification
-  plan. On the netlist that keeps the units, raw_clear seed 2 left the first
-  flag and the low column of an empty scan extractor head unknown at 9 of its
-  32 checks, where the RTL holds the first flag unknown over the same span and
-  keeps the column known only because its search takes an unknown bit as
-  false, so both were added to the list beside the head's last flag. The
-  head's valid flag stays a control flop. The layout removes 122 control flops
-  of the default netlist and 478 of the lean one that drive no load, and the
-  routed runs cannot check those.
-* Two mutants are waived (m040 and m055). No port can see either fault, but
-  the reset-started proof of each ends without an answer. m055 sets the
-  collector's setup bank valid at the start of a setup, where the design clears
-  it. The flag is read only outside a setup, and the end of every setup sets it
-  in the design as well, so the two differ only while nothing reads the flag.
-* A forwarded packet that an accepted S ends without a T is closed with E and
-  T, and the close may take the place of columns already received (section
-  5.2), so such a failed packet can arrive shorter than it was sent.
+  as data, each with its reason (verification plan, section 7.2). The layout
+  removes control flops that drive no load (122 of the default netlist and 478
+  of the lean one), and the runs on the routed netlists cannot check those.
+* Two mutants are waived (m040 and m055), because no port can see either
+  fault and the reset-started proof of each ends without an answer. m055 sets
+  the collector's setup bank valid at the start of a setup, where the design
+  clears it. The flag is read only outside a setup, and the end of every setup
+  sets it in the design as well, so the two differ only while nothing reads the
+  flag.
 * Only the capture tests and random_traffic run the tile functional clocks
   free. The other tests start a tile clock at its capture, so only those tests
   meet the clock switch at arbitrary phases.
-* The default build's scan-clock duty with C, S and U in every 1,024-frame SCAN
-  is 84.95% (scan_duty), where 87.13% was first reported. The pipelining did
-  not cause the fall, and the RTL gives 87.13% again when every tile clock of
-  the testbench runs at 600 MHz (a local run with the clock range narrowed).
-  The first figure was measured while every tile shared one 600 MHz functional
-  clock, and the testbench now gives each tile a clock of its own between 300
-  and 600 MHz. The sequencer waits for the acknowledge of every tile, so the
-  slowest tile clock sets the capture, which takes 8 scan cycles from the
-  request to the last acknowledge instead of 6. From the last acknowledge to
-  the first shift takes the 2 scan cycles of the scan-enable settle in both
-  cases. The testbench's stop of idle tile clocks is not the cause, since the
-  duty is 84.76% with the tile clocks running free.
-* random_traffic seed 5 of the lean build fails under Verilator, whose
-  constraint solver fails six of its command randomizations, which the test
-  counts as errors. It passes in the simulator. `make coverage` therefore ends
-  with an error even when every other run passes.
-* The simulator sometimes restarts a run after an internal fault of its own,
-  which about doubles the run time of that job.
+* With C, S and U in every SCAN, the sequencer waits for the acknowledge of
+  every tile, so the slowest tile clock sets the length of the capture. The
+  testbench gives each tile a clock of its own between 300 and 600 MHz, and
+  the capture then takes 8 scan cycles from the request to the last
+  acknowledge, against 6 with every tile at 600 MHz.
 
 ## Running
 
@@ -270,45 +244,33 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-The last local run of `.ci/run` was made on the final RTL and tests from a
-fresh clone with an empty home folder, held to two cores (`JOBS=2 taskset -c
-0,1`) while `make regress` and `make eqcheck` ran on the other six. It passed
-in 28 min 42 s. Lint, elab and formal took about 2.5 minutes, and `make test`
-and `make mutants` side by side then ended after 1,572 s. `make test` took
-1,383 s on the two slots and 42.0 minutes of processor time, and all 210 jobs
-passed, the longest (xoff_level_ring seed 2) at 122 s of processor time. The
-mutants gave 64 killed, 9 proved equivalent from kept proofs and 2 waived. A
-run just before it with `JOBS=5`, while a layout held four other cores and
-gate-level runs two, passed in 15 min 49 s, and its `make test` took 789 s on
-five slots and 69.3 minutes of processor time, so the processor time of a job
-grows markedly when the machine is busy. In that run m041 was not placed,
-because the pipelining had moved its line and the harness found several lines
-of its text, and its line number was corrected before the two-core run.
+A run of `.ci/run` on the release revision, from a fresh clone with an empty
+home folder and held to two cores (`JOBS=2 taskset -c 4,5`), passed in
+20 min 37 s while a layout and `make regress` ran on the other cores. Lint,
+elab and formal took about 1.7 minutes. `make test` and `make mutants` side by
+side then ended after 1,135 s. `make test` took 1,027 s on the two slots and
+30.7 minutes of processor time, and all 210 jobs passed, the longest
+(xoff_level_ring seed 2) at 66 s of processor time. The mutants gave 64
+killed, 9 proved equivalent from kept proofs and 2 waived.
 
-Three changes brought the two-core time from 78 minutes to under the hour. The
-nine mutant proofs are kept while their inputs are unchanged (see
-`dv/mutants/README.rst`), which saves about 25 minutes of processor time that
-they had spent on every run. idle_rate (both seeds), idle_gap_ring, the x1 ring
-run of xoff_level_ring, the x4 ring run of target_two_packets_one_word,
-random_traffic seeds 4 and 9 and the lean scan_no_stall, about 1,500 s of
-processor time, moved to `make regress`. The rest of the cut came from a
-quieter machine than in the 78-minute run. The x1 ring run of xoff_level_ring
-took 128 s of processor time on the RTL and testbench of an earlier day and 175
-to 181 s on a later one, on a single free core with both, and the cause of that
-growth has not been traced.
+The proofs of surviving mutants are kept while their inputs are unchanged
+(see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
+a run. The top-level jobs of `make test` and `make top-NAME` start from a
+compiled design that is kept in `build/test/cache` for each build, and every
+simulator run is held to one simulation thread (see [tools/](tools/README.rst)).
+Each ring and four-lane run holds about 2.2 GB.
 
-The top-level jobs of `make test` and `make top-NAME` start from a compiled
-design that is kept in `build/test/cache` for each build, which saved about
-40 s of processor time a run on two cores, and every simulator run is held to
-one simulation thread (see [tools/](tools/README.rst)). The 126 top-level runs
-that passed in both this run and the six-core run before these changes gave the
-same measured values and check counts. Each ring and four-lane run holds about
-2.2 GB.
+`make coverage` stays out of CI. A whole run of it on the release revision
+took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
+which is over two hours on two cores and beyond the 120 minutes that a CI run
+may take (verification plan, section 8.3). The layout, equivalence and
+gate-level targets stay out of CI for the same reason.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
 `dv/unit/*/seeds_long`. They are random_traffic seeds 2 (three-device ring, 80
-commands), 4 (random start state), 8 and 9 (x2 ring), raw_count seed 8 (x4
+commands), 4 (random start state), 8 (one device, without a time limit) and 9
+(x2 ring), raw_count seed 8 (x4
 ring, COUNT 1,000), idle_rate seeds 1 and 2, xoff_level_ring seed 1 (x1 ring),
 target_two_packets_one_word seed 2 (x4 ring), scan_no_stall on the lean build,
 idle_gap_ring, layout_sweep on both builds, capture_trains with every train,
@@ -318,13 +280,13 @@ builds, seeds 2 and 3 of the scan unit testbench,
 the lean runs of reg_same_cycle, four bond tests, scan_duty_csu and
 random_traffic seeds 6 to 8, and the long seeds of the lean unit testbenches.
 idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
-there, and every other test keeps a seed in `make test`. The tx unit testbench in `make test` checks the
-IDLE spacing of the device's own responses, which idle_rate relies on. The
-last `make regress`, on the final RTL and testbench from a fresh clone with
-`JOBS=5` on six cores shared with an equivalence run, passed all 61 long runs
-in 354 s (32.6 processor minutes) and all 24 random_traffic runs of
-`dv/top/regress_seeds` in 519 s (47.3 processor minutes), and the `make
-regress` figures of the table were read again from its logs.
+there, and every other test keeps a seed in `make test`. The tx unit
+testbench in `make test` checks the IDLE spacing of the device's own
+responses, which idle_rate relies on. `make regress` on the release revision,
+with `JOBS=2` on two cores beside the layout and the two-core CI run, passed
+all 61 long runs in 522 s (17.3 processor minutes) and all 24 random_traffic
+runs of `dv/top/regress_seeds` in 680 s (22.6 processor minutes), 20 minutes
+in all. The `make regress` figures of the table come from its logs.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
