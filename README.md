@@ -264,7 +264,8 @@ Each ring and four-lane run holds about 2.2 GB.
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
-gate-level targets stay out of CI for the same reason.
+gate-level targets stay out of CI too, because together they took about
+40 minutes on four cores, twice the two-core CI run.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
