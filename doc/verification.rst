@@ -793,9 +793,11 @@ most of it. The others run in ``make formal-long``, which took 32 min 53 s.
 
 deskew_fifo_order is proved by ``abc pdr`` in 700 to 900 s on one core of a
 busy machine. The other two order jobs and the two jobs on failed records
-are bounded because ``abc pdr`` gave no answer on them. forward_order ran
-900 s, shift_sequencer_order 480 s, and fail_reclaim and fail_hold about 600 s
-each before they were stopped. Each bounded depth is the largest that finished
+are bounded because ``abc pdr`` gave no answer on them. forward_order and the
+first task of shift_sequencer_order ran 900 s each, and fail_reclaim and
+fail_hold about 600 s each, before they were stopped. k-induction (smtbmc with
+yices) gave no answer within 900 s on forward_order or deskew_fifo_order
+either. Each bounded depth is the largest that finished
 within about five minutes on one core, and each counts clock cycles from the
 first cycle of reset. A depth of 12 lets at most eleven items into the
 forwarder. A depth of 27 covers about twelve scan cycles at the smallest
