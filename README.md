@@ -251,7 +251,10 @@ elab and formal took about 1.7 minutes. `make test` and `make mutants` side by
 side then ended after 1,135 s. `make test` took 1,027 s on the two slots and
 30.7 minutes of processor time, and all 210 jobs passed, the longest
 (xoff_level_ring seed 2) at 66 s of processor time. The mutants gave 64
-killed, 9 proved equivalent from kept proofs and 2 waived.
+killed, 9 proved equivalent from kept proofs and 2 waived. On all eight cores
+of the same machine (`JOBS=8`, with one formal job beside it), a later run
+from a fresh clone passed in 8 min 55 s, and its `make test` took 432 s and
+44.5 minutes of processor time with the same results.
 
 The proofs of surviving mutants are kept while their inputs are unchanged
 (see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
