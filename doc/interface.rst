@@ -60,7 +60,7 @@ Tile g is the tile of group g.
 -----------------
 
 The block has the clock domains below. Every crossing sits behind a synchronizer
-wrapper (asynchronous FIFO, reset, pulse or level synchronizer).
+wrapper (asynchronous FIFO, reset or level synchronizer).
 
 =============== ============================== =====================================================
 Domain          Frequency                      Contents
@@ -198,7 +198,7 @@ place of an IDLE set and counts as one for the rates above. Every later device
 passes it on in the same slot, so the IDLE sets and re-sent flow words on the
 output of the third device still come at 1,353 ppm or more, the ATE rate less
 three hops of 200 ppm, and at most 2,048 blocks apart. Only the first device of a
-chain re-sends, at most 244 ppm in x4 and 61 ppm in x1, so the elastic buffer of
+chain re-sends, at most 244 ppm, so the elastic buffer of
 every device still receives at least 1,309 ppm of IDLE blocks, more than the 200
 ppm that it may delete.
 
@@ -228,7 +228,8 @@ the device runs on lane 0 alone. A word is four blocks, and block k of a word
 k / n of the word, where n is the number of active lanes. In x1 a word is
 therefore four consecutive column blocks of lane 0, in x2 two blocks of each
 lane and in x4 one block of each lane. x2 uses lanes 0 and 1 in both
-directions, and the transmitter sends IDLE on the lanes it does not use.
+directions, and the transmitter sends IDLE on the lanes it does not use. On TX,
+logical lane l is lane l, and its BOND packet carries LANE l.
 
 Bonding uses BOND packets. The ATE sends a BOND set on every enabled lane at
 once, each a complete three-column packet (S, CRC, T, sent as two blocks, the
@@ -255,7 +256,8 @@ reported (sticky status bit, counter, one ERROR word on TX), the packet in
 progress is dropped, and the condition is held until the next good BOND set. Each
 loss of alignment sends its own ERROR word, also when an entry into error hold
 asks for one in the same cycle. A change of LINK empties the deskew FIFOs, and x2
-or x4 then waits for a BOND set. A link-word set or BOND set that arrives after
+or x4 then waits for a BOND set. A LINK write that leaves LANES unchanged changes
+nothing. A link-word set or BOND set that arrives after
 only half of an x2 word drops that half word and breaks the stream, as a link word
 inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
 block lock, so the first packet after a reset needs no BOND set, and a BOND packet
@@ -609,7 +611,8 @@ BOND set, which end any error hold and realign every device of the chain.
 Groups 1 to 32 are the tiles, and group 0 is the bridge. A CH-SELECT with
 Scan_Group g writes the 16-bit entries of groups g to g + N - 1, Scan_Group 0x00FE
 writes the broadcast entry, and Scan_Group 0 writes the bridge entry. All entries
-reset to 0. The SCAN ID byte selects the target of a SCAN.
+reset to 0 at core reset, and a TAP reset keeps them. The SCAN ID byte selects
+the target of a SCAN.
 
 ============= ===================================================================================
 SCAN ID       Selected channels, in ascending order
@@ -765,7 +768,7 @@ The results are kept as described below.
 Result                      Rule
 =========================== ===================================================================
 FAIL bit of a channel       set by a mismatch on that channel and kept until the fields are
-                            cleared (section 11.3) or the core is reset
+                            cleared (section 11.3), a TAP reset or a core reset
 FIRST_FAIL of a tile        shift of the tile's first mismatch since the last clear, counted
                             from 0 at the first shift of the SCAN in which it occurred, and
                             kept unchanged by later SCANs, all ones while the tile has none
@@ -803,7 +806,10 @@ CAPTURE timeout                                     sticky status naming the til
 
 Framing errors are found by the framer, and each counts once. An E or a P
 column inside a packet counts in CRC_ERRORS, because it stands in place of
-payload, and every other framing error counts in FORMAT_ERRORS.
+payload, and every other framing error counts in FORMAT_ERRORS. Each S rejected
+inside a packet or ending one counts once in FORMAT_ERRORS, and a packet with
+such an S is not counted in CRC_ERRORS. A packet that a CLEAR ends is dropped
+and not counted.
 
 * An S column at least eight columns after the previous accepted S is accepted.
   If a packet is still open, that packet ends there as failed, without a T.
@@ -895,13 +901,15 @@ XOFF and XON sets can be inserted between any two words, inside a packet too. A
 device keeps the flow state it last received, and sends XOFF while its own RX
 buffer state, the received state or a pending response of a deselected device
 (section 5.3) says off, so the ATE sees one state for the whole chain. The merged
-state is sent when it changes. It is re-sent in a gap once 4,096 words have
-passed since the last flow word that the device sent, or 8,192 words when that
-word went out in the slot of a received one. The devices behind the first of a
+state is sent when it changes. It is re-sent in a gap once 4,096 words and link words have been sent since
+the last flow word that the device sent, or 8,192 when that word went out in the
+slot of a received one. The devices behind the first of a
 chain therefore pass its re-sends on and add none of their own while those
 arrive.
 
-A received XOFF stops the device from starting another response of its own. A
+A received XOFF stops the device from starting another response of its own. The
+merged word in the slot of a received XOFF or XON waits, with the forwarded
+stream, behind an own response in progress. A
 response already started runs to its end, because forwarded words may only wait
 for it at a packet boundary. Forwarded words have priority at packet boundaries,
 and an own response starts only when it is complete in the response buffer and
@@ -939,7 +947,8 @@ Shift-IR and Shift-DR only. ``trst_n`` resets the controller asynchronously and
 directly, with no release synchronizer, so the controller follows TMS from the
 first rising edge of ``tck`` after release. The instruction register is 4 bits,
 captures 0001 in Capture-IR and resets to IDCODE. IDCODE, BYPASS and the TAP work
-without ``core_clk``.
+without ``core_clk``. While ``core_clk`` is stopped, ``rx_rst_n`` holds every lane in
+reset.
 
 11.2 Instructions
 -----------------
@@ -1021,7 +1030,7 @@ synchronizer delay (three TCK cycles) old. The core skips the refresh while the
 pin TAP is in Select-DR-Scan or Capture-DR, so that Capture-DR sees a stable
 snapshot, and makes a skipped refresh up when the hold ends. Every write of
 COMPARE clears the FAIL and FIRST_FAIL fields, even one that leaves MODE
-unchanged. LANES reads back as written, 3 included.
+unchanged. Every writable field reads back as written.
 
 11.4 Register access and the bridge
 -----------------------------------
@@ -1038,9 +1047,9 @@ A pin write enters its queue on the Update-DR edge itself, so it reaches the
 core even when the host stops TCK in Run-Test/Idle right after it. The queue
 holds four writes. A pin write that finds it full is held in the ``tck`` domain
 and enters on the third rising edge of TCK after the core has applied one of the
-queued writes, so it reaches the core only once TCK runs again. A later pin
-write of the same register replaces the held one, and held writes of several
-registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE.
+queued writes, so it reaches the core only once TCK runs again. A later pin write of the same register replaces the held one, and held writes of
+several registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE. A TAP
+reset drops a pin write held for a full queue.
 
 The copy queue holds two copies of all registers, and the mirror takes one copy
 per rising edge of TCK. A write reaches the mirror on the third rising edge of
@@ -1052,8 +1061,10 @@ The bridge is a second TAP controller in the core domain with its own instructio
 register of the same encoding. It runs for SCAN packets to ID 0: C, S and U map
 to Capture, Shift and Update of the IR (I = 1) or the DR (I = 0), a shift that
 continues in the next packet is parked in Pause, and TDO returns as SCANR
-payload. A RESET of type TMS returns the bridge controller to Test-Logic-Reset,
-and a RESET of type TRST resets the pin TAP as ``trst_n`` does. A TAP reset returns
+payload. A RESET of type TMS puts the bridge controller in
+Test-Logic-Reset at once, without passing Update, so a parked scan writes
+nothing. A RESET of type TRST resets the pin TAP as ``trst_n`` does and leaves the
+bridge controller as it is. A TAP reset returns
 the test registers other than LINK to their reset values at a record boundary,
 never during a SCAN.
 
@@ -1121,14 +1132,15 @@ func_rst_n[g]   The capture controller of tile g+1. A train in progress stops at
                 waiting on a controller held in reset times out (section 8).
 trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at the next record
                 boundary, the test registers other than LINK. The link stays up, and RAW mode
-                ends (section 6.3).
+                ends (section 6.3). trst_n stays low for at least 20 ns.
 =============== ==================================================================================
 
 12.2 Access after reset
 -----------------------
 
-The first packet may start in the first word that the lane delivers after block
-lock. A receiver locks after 64 good sync headers, and the elastic buffer then
+In x1 the word framing starts at the first column block after
+block lock and follows the sender's from the next XOFF, XON, CLEAR or BOND set,
+so after a relock the ATE sends a CLEAR set before its next packet. A receiver locks after 64 good sync headers, and the elastic buffer then
 needs a few core cycles to prime. The pin TAP follows TMS from the first rising
 edge of TCK after ``trst_n`` rises.
 
