@@ -87,7 +87,7 @@ module async_fifo_formal #(
 
   assign occupancy   = u_fifo.wr_ptr_q - u_fifo.rd_ptr_q;
   // With the hold, the read side counts as active only once it is proven
-  assign both_active = (HOLD ? u_fifo.wr_open_q : u_fifo.wr_side_rst_n) && u_fifo.rd_side_rst_n;
+  assign both_active = (HOLD ? u_fifo.wr_open : u_fifo.wr_side_rst_n) && u_fifo.rd_side_rst_n;
 
   always_comb begin
     if (init_q) begin

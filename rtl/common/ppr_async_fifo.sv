@@ -44,7 +44,9 @@ module ppr_async_fifo #(
   // ---------------------------------------------------------------------------
   // Either reset clears both sides. Each side sees the other's reset at once
   // and releases through its own synchronizer, so both pointers restart from
-  // zero and each side stays closed until both resets are gone.
+  // zero and each side stays closed until both resets are gone. The write side
+  // opens on the edge that releases its synchronizer, and writes made before
+  // the read side opens wait for it.
   //
   // A reset that is low from power-up acts on a flop only at its own clock
   // edge, and a read clock such as TCK may not run until long after the
@@ -117,7 +119,7 @@ module ppr_async_fifo #(
   // Write side
   // ---------------------------------------------------------------------------
   ptr_t wr_ptr_next;
-  logic wr_open_q;
+  logic wr_open;
 
   if (HOLD_READ_SIDE) begin : g_hold
     ppr_reset_hold u_read_side_hold (
@@ -125,18 +127,11 @@ module ppr_async_fifo #(
         .rst_n    (wr_side_rst_n),
         .far_rst_n(rd_side_rst_n),
         .hold_n   (wr_hold_n_q),
-        .far_ready(wr_open_q)
+        .far_ready(wr_open)
     );
   end else begin : g_no_hold
     assign wr_hold_n_q = 1'b1;
-
-    always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
-      if (!wr_side_rst_n) begin
-        wr_open_q <= 1'b0;
-      end else begin
-        wr_open_q <= 1'b1;
-      end
-    end
+    assign wr_open     = wr_side_rst_n;
   end
 
   assign wr_ptr_next = wr_ptr_q + ptr_t'(push);
@@ -152,7 +147,7 @@ module ppr_async_fifo #(
   end
 
   assign wr_level = wr_ptr_q - gray_to_bin(rd_ptr_gray_sync);
-  assign wr_ready = wr_open_q & ~wr_level[AW];
+  assign wr_ready = wr_open & ~wr_level[AW];
   assign push     = wr_valid & wr_ready;
 
   // ---------------------------------------------------------------------------
@@ -189,7 +184,7 @@ module ppr_async_fifo #(
 
   assign occupancy   = wr_ptr_q - rd_ptr_q;
   // With the hold, the read side counts as active only once it is proven
-  assign both_active = (HOLD_READ_SIDE ? wr_open_q : wr_side_rst_n) & rd_side_rst_n;
+  assign both_active = (HOLD_READ_SIDE ? wr_open : wr_side_rst_n) & rd_side_rst_n;
 
   initial begin
     assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
@@ -227,7 +222,12 @@ module ppr_async_fifo #(
   assert property (@(posedge rd_clk) !rd_side_rst_n |=> !rd_valid);
 
   a_wr_closed_in_reset :
-  assert property (@(posedge wr_clk) !wr_side_rst_n |=> !wr_ready);
+  assert property (@(posedge wr_clk) ##1 !wr_side_rst_n |-> !wr_ready);
+
+  if (!HOLD_READ_SIDE) begin : g_open_check
+    a_wr_open_at_release :
+    assert property (@(posedge wr_clk) wr_side_rst_n && !wr_level[AW] |-> wr_ready);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

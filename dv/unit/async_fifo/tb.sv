@@ -52,6 +52,7 @@ module tb;
     longint                      written          = 0;
     longint                      read             = 0;
     int unsigned                 full_seen        = 0;
+    int unsigned                 opens       [5];
     int unsigned                 max_rd_level     = 0;
 
     function new(int unsigned index, int unsigned depth, virtual async_fifo_if vif);
@@ -170,6 +171,36 @@ module tb;
       quiet_until = $realtime + 4.0 * (wr_period + rd_period);
     endtask
 
+    // A reset of either side released between edges while writes wait. A
+    // two-flop synchronizer sees the release at the first write edge after it
+    // and opens the write side for the third, and every item written from
+    // there must come out in order.
+    task release_while_streaming(bit write_side, int unsigned cycles);
+      int unsigned opened_at = 0;
+      wr_percent = 100;
+      rd_percent = 100;
+      #($urandom_range(50, 1900) / 1000.0);
+      if (write_side) vif.wr_rst_n = 1'b0;
+      else vif.rd_rst_n = 1'b0;
+      flush();
+      repeat (cycles) @(posedge vif.wr_clk);
+      #($urandom_range(5, 95) * wr_period / 100.0);
+      if (write_side) vif.wr_rst_n = 1'b1;
+      else vif.rd_rst_n = 1'b1;
+      quiet_until = $realtime + 4.0 * (wr_period + rd_period);
+      for (int unsigned edge_count = 1; edge_count <= 4; edge_count++) begin
+        @(posedge vif.wr_clk);
+        if (vif.wr_ready && opened_at == 0) opened_at = edge_count;
+      end
+      check(opened_at == 3, $sformatf(
+            "fifo%0d: write side opened at edge %0d after the %s reset",
+            index,
+            opened_at,
+            write_side ? "write" : "read"
+            ));
+      opens[opened_at]++;
+    endtask
+
     task reset_sequence();
       #($urandom_range(300, 1500) * 1.0);
       reset_side($urandom_range(0, 1), $urandom_range(1, 12));
@@ -283,6 +314,23 @@ module tb;
     end
 
     for (int unsigned phase = 0; phase < PHASES; phase++) run_phase(phase);
+
+    foreach (agents[f]) agents[f].opens = '{default: 0};
+    fork
+      repeat (20) begin
+        agents[0].release_while_streaming($urandom_range(0, 1), $urandom_range(2, 12));
+        #(200.0);
+      end
+      repeat (20) begin
+        agents[1].release_while_streaming($urandom_range(0, 1), $urandom_range(2, 12));
+        #(200.0);
+      end
+    join
+    foreach (agents[f]) begin
+      $display(
+          "release while streaming, fifo%0d: write side opened at edges 1 to 4: %0d %0d %0d %0d",
+          f, agents[f].opens[1], agents[f].opens[2], agents[f].opens[3], agents[f].opens[4]);
+    end
 
     foreach (agents[f]) begin
       check(agents[f].full_seen > 0, $sformatf("fifo%0d: never filled", f));
