@@ -14,6 +14,7 @@ module ppr_lane_rx
 
     // Core side
     input  logic                  core_clk,
+    input  logic                  core_arst_n,
     input  logic                  core_rst_n,
     output logic                  blk_valid,
     output blk_t                  blk,
@@ -151,6 +152,12 @@ module ppr_lane_rx
   // ---------------------------------------------------------------------------
   // Elastic buffer
   // ---------------------------------------------------------------------------
+  // The core reset reaches the buffer from the pin, not from the core's
+  // synchronizer. The write side then opens two lane edges after the pin rises,
+  // in time for the first block sampled after the rise, and the blocks that
+  // arrive while the core is still leaving reset wait in the buffer. The read
+  // side leaves reset on the same core edge as the core side, and a write only
+  // shows there two edges after that.
   logic      rd_valid;
   logic      rd_ready;
   eb_entry_t rd_entry;
@@ -167,7 +174,7 @@ module ppr_lane_rx
       .wr_data (wr_entry),
       .wr_level(wr_level),
       .rd_clk  (core_clk),
-      .rd_rst_n(core_rst_n),
+      .rd_rst_n(core_arst_n),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_data (rd_entry),
@@ -316,6 +323,24 @@ module ppr_lane_rx
 
   a_one_delete_per_block :
   assert property (@(posedge rx_clk) disable iff (!rx_rst_n) delete |-> !deleted_q);
+
+  // Core reset on the lane side
+  a_closed_in_core_reset :
+  assert property (@(posedge rx_clk) ##1 !core_arst_n |-> !wr_ready);
+
+  sequence core_release;
+    $rose(
+        core_arst_n
+    ) && $past(
+        rx_rst_n
+    ) ##1 core_arst_n [* 2];
+  endsequence
+
+  a_open_for_first_block :
+  assert property (@(posedge rx_clk) disable iff (!rx_rst_n) core_release |-> wr_ready);
+
+  a_no_entry_in_core_reset :
+  assert property (@(posedge core_clk) ##1 !core_rst_n |-> !rd_valid);
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -99,17 +99,18 @@ module ppr_hstap
         .CFG  (CFG),
         .blk_t(block_t)
     ) u_lane_rx (
-        .rx_clk    (rx_clk[lane]),
-        .rx_rst_n  (rx_rst_sync_n[lane]),
-        .rx_data   (rx_data[lane]),
-        .core_clk  (core_clk),
-        .core_rst_n(core_rst_sync_n),
-        .blk_valid (lane_blk_valid[lane]),
-        .blk       (lane_blk[lane]),
-        .blk_plain (lane_blk_plain[lane]),
-        .locked    (lane_locked[lane]),
-        .code_err  (lane_code_err[lane]),
-        .lock_lost (lane_lock_lost[lane])
+        .rx_clk     (rx_clk[lane]),
+        .rx_rst_n   (rx_rst_sync_n[lane]),
+        .rx_data    (rx_data[lane]),
+        .core_clk   (core_clk),
+        .core_arst_n(core_rst_n),
+        .core_rst_n (core_rst_sync_n),
+        .blk_valid  (lane_blk_valid[lane]),
+        .blk        (lane_blk[lane]),
+        .blk_plain  (lane_blk_plain[lane]),
+        .locked     (lane_locked[lane]),
+        .code_err   (lane_code_err[lane]),
+        .lock_lost  (lane_lock_lost[lane])
     );
 
     assign lane_link[lane] = lane_blk[lane].link;

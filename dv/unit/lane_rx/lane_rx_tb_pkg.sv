@@ -302,6 +302,10 @@ package lane_rx_tb_pkg;
     realtime     disrupt_at               = -1;
     int unsigned search_misses            = 0;
 
+    // Last restart: the block it resumed at and the newest block skipped
+    tx_block     resync_block;
+    realtime     search_skipped_sent      = -1;
+
     // Stream counters, cleared by clear_counts
     longint      matched                  = 0;
     longint      deleted_min              = 0;
@@ -350,9 +354,11 @@ package lane_rx_tb_pkg;
     endfunction
 
     function void enter_search(realtime t);
-      mode         = SB_SEARCH;
-      resync_after = t;
-      disrupt_at   = -1;
+      mode                = SB_SEARCH;
+      resync_after        = t;
+      disrupt_at          = -1;
+      resync_block        = null;
+      search_skipped_sent = -1;
     endfunction
 
     // Called at each matched block, with the IDLE seen since the last one
@@ -442,12 +448,14 @@ package lane_rx_tb_pkg;
                 )) begin
               break;
             end
+            if (!t.barrier && !t.is_idle) search_skipped_sent = t.sent_at;
             t = null;
           end
           tb_stats::check(t != null, $sformatf(
                           "%s: block %p after a restart was never sent", name, blk));
           if (t == null) return;
           mode              = SB_TRACK;
+          resync_block      = t;
           search_misses     = 0;
           gap_idle_out      = 0;
           gap_idle_expected = 0;

@@ -25,7 +25,8 @@ module tb;
   real    core_period = NOMINAL_PERIOD;
   real    rx_period   [LANES];
   logic   core_clk = 1'b0;
-  logic   core_rst_n = 1'b1;
+  logic   core_arst_n = 1'b1;
+  logic   core_rst_n;
   longint core_cycles = 0;
 
   initial begin
@@ -33,7 +34,7 @@ module tb;
     automatic longint placed_ps = 0;
     automatic longint next_ps;
     // Resets fall after time zero so that every reset flop sees an edge
-    #0.05 core_rst_n = 1'b0;
+    #0.05 core_arst_n = 1'b0;
     #0.95;
     forever begin
       ideal_ps += core_period * 500.0;
@@ -43,6 +44,13 @@ module tb;
       core_clk  = ~core_clk;
     end
   end
+
+  // Core reset as the core side sees it
+  ppr_reset_sync u_core_reset_sync (
+      .clk   (core_clk),
+      .arst_n(core_arst_n),
+      .rst_n (core_rst_n)
+  );
 
   always @(posedge core_clk) begin
     core_cycles++;
@@ -158,16 +166,17 @@ module tb;
     assign lif.core_rst_n = core_rst_n;
 
     ppr_lane_rx dut (
-        .rx_clk    (lif.rx_clk),
-        .rx_rst_n  (lif.rx_rst_n),
-        .rx_data   (lif.rx_data),
-        .core_clk  (core_clk),
-        .core_rst_n(core_rst_n),
-        .blk_valid (lif.blk_valid),
-        .blk       (lif.blk),
-        .locked    (lif.locked),
-        .code_err  (lif.code_err),
-        .lock_lost (lif.lock_lost)
+        .rx_clk     (lif.rx_clk),
+        .rx_rst_n   (lif.rx_rst_n),
+        .rx_data    (lif.rx_data),
+        .core_clk   (core_clk),
+        .core_arst_n(core_arst_n),
+        .core_rst_n (core_rst_n),
+        .blk_valid  (lif.blk_valid),
+        .blk        (lif.blk),
+        .locked     (lif.locked),
+        .code_err   (lif.code_err),
+        .lock_lost  (lif.lock_lost)
     );
 
     assign lif.fill       = dut.rd_level;
@@ -375,10 +384,11 @@ module tb;
     end
     core_wait(200);
     #($urandom_range(100, 2400) / 1000.0);
-    core_rst_n = 1'b0;
+    core_arst_n = 1'b0;
     foreach (lanes[l]) lanes[l].scoreboard.disrupt($realtime);
     core_wait($urandom_range(6, 30));
-    core_rst_n <= 1'b1;
+    core_arst_n <= 1'b1;
+    @(posedge core_clk iff core_rst_n);
     while (!(lanes[0].vif.locked && lanes[1].vif.locked) && relock_cycles < 100) begin
       core_wait(1);
       relock_cycles++;
@@ -390,6 +400,66 @@ module tb;
       wait_restart(l, resyncs_before[l], 200, "core reset");
       tb_stats::check(lanes[l].lock_lost_count == lost_before[l], $sformatf(
                       "lane%0d: lock_lost after core reset", l));
+    end
+  endtask
+
+  // Core reset released at a random instant while data blocks stream in on
+  // both lanes. Every block sampled after the release must come out, the
+  // first of them where the stream resumes. A block sampled in the last lane
+  // cycle before the release may come out too, and no block older than that.
+  task automatic test_core_release(int unsigned rounds);
+    realtime     released_at;
+    realtime     sampled_at;
+    realtime     skipped_at;
+    int unsigned resyncs_before[LANES];
+    int unsigned early         [LANES];
+    int unsigned lost_before   [LANES];
+    foreach (lanes[l]) begin
+      lanes[l].tx.source.control_permille = 0;
+      lanes[l].tx.source.idle_permille    = 0;
+      lanes[l].tx.source.bad_permille     = 0;
+      early[l]                            = 0;
+    end
+    core_wait(100);
+    repeat (rounds) begin
+      foreach (lanes[l]) begin
+        resyncs_before[l] = lanes[l].scoreboard.resyncs;
+        lost_before[l]    = lanes[l].lock_lost_count;
+      end
+      #($urandom_range(100, 2400) / 1000.0);
+      core_arst_n = 1'b0;
+      foreach (lanes[l]) lanes[l].scoreboard.disrupt($realtime);
+      core_wait($urandom_range(5, 40));
+      #($urandom_range(50, 2500) / 1000.0);
+      core_arst_n = 1'b1;
+      released_at = $realtime;
+      foreach (lanes[l]) begin
+        lane_scoreboard sb = lanes[l].scoreboard;
+        wait_restart(l, resyncs_before[l], 200, "core reset release");
+        if (sb.resync_block == null) continue;
+        // A word driven at one lane edge is sampled at the next
+        sampled_at = sb.resync_block.sent_at + lanes[l].rx_period;
+        skipped_at = sb.search_skipped_sent + lanes[l].rx_period;
+        tb_stats::check(skipped_at < released_at, $sformatf(
+                        "lane%0d: block sampled %.3f ns after the core reset release was lost",
+                        l,
+                        skipped_at - released_at
+                        ));
+        tb_stats::check(sampled_at > released_at - lanes[l].rx_period, $sformatf(
+                        "lane%0d: block sampled %.3f ns before the core reset release came out",
+                        l,
+                        released_at - sampled_at
+                        ));
+        tb_stats::check(lanes[l].lock_lost_count == lost_before[l], $sformatf(
+                        "lane%0d: lock_lost after core reset", l));
+        early[l] += (sampled_at < released_at);
+      end
+    end
+    foreach (lanes[l]) begin
+      $display("core release: lane%0d resumed %0d times, %0d at the block of the last cycle before",
+               l, rounds, early[l]);
+      lanes[l].tx.source.control_permille = 300;
+      lanes[l].tx.source.idle_permille    = 20;
     end
   endtask
 
@@ -464,7 +534,7 @@ module tb;
     end
 
     core_wait(4);
-    core_rst_n <= 1'b1;
+    core_arst_n <= 1'b1;
     core_wait(2);
     lanes[1].vif.rx_rst_n <= 1'b1;
 
@@ -473,9 +543,11 @@ module tb;
     test_short_runs();
     test_decode_mix();
     test_bad_headers();
+    test_core_release(16);
     test_slips();
     test_lane_reset();
     test_core_reset();
+    test_core_release(16);
     // 1,000 ppm per side exercises insertion and deletion quickly. The real
     // 100 ppm per side follows, with IDLE only once in 1,024 blocks.
     test_ppm(-1000.0, 1000.0, 200, 20000, "2000 ppm, lane fast");

@@ -95,17 +95,18 @@ module tb;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     ppr_lane_rx u_lane_rx (
-        .rx_clk    (rx_clk[l]),
-        .rx_rst_n  (rx_rst_n[l]),
-        .rx_data   (rx_data[l]),
-        .core_clk  (core_clk),
-        .core_rst_n(core_rst_n),
-        .blk_valid (blk_valid[l]),
-        .blk       (blk[l]),
-        .blk_plain (blk_plain[l]),
-        .locked    (locked[l]),
-        .code_err  (),
-        .lock_lost ()
+        .rx_clk     (rx_clk[l]),
+        .rx_rst_n   (rx_rst_n[l]),
+        .rx_data    (rx_data[l]),
+        .core_clk   (core_clk),
+        .core_arst_n(core_rst_n),
+        .core_rst_n (core_rst_n),
+        .blk_valid  (blk_valid[l]),
+        .blk        (blk[l]),
+        .blk_plain  (blk_plain[l]),
+        .locked     (locked[l]),
+        .code_err   (),
+        .lock_lost  ()
     );
 
     assign blk_link[l] = blk[l].link;
