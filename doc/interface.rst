@@ -259,7 +259,9 @@ or x4 then waits for a BOND set. A link-word set or BOND set that arrives after
 only half of an x2 word drops that half word and breaks the stream, as a link word
 inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
 block lock, so the first packet after a reset needs no BOND set, and a BOND packet
-on lane 0 realigns the lane at once.
+on lane 0 realigns the lane at once. In x1 the word framing starts at the first
+column block after block lock or after a core reset, and follows the sender's
+from the next XOFF, XON, CLEAR or BOND set.
 
 A good BOND set, whether it aligns the link or realigns an aligned one, is passed
 downstream as a BOND token in the word stream, and the transmitter sends a BOND
@@ -1104,8 +1106,10 @@ Reset           Effect
 =============== ==================================================================================
 core_rst_n      Every core-domain state: selection (TARGET_ID 0, deselected match flag), link state
                 (LINK x1, not aligned), buffers empty, scan engine idle, registers to reset values,
-                counters cleared. tx_data is all zero while it is low. After release the TX sends
-                IDLE blocks until there is something to send. The channel clocks stay on the
+                counters cleared. The lanes keep block lock, and their elastic buffers discard the
+                blocks that arrive while it is low (section 12.2). tx_data is all zero while it is
+                low. After release the TX sends IDLE blocks until there is something to send. The
+                channel clocks stay on the
                 scan clock through the reset and take no partial pulse, except that a capture
                 train in progress is cut and its tile returns to the scan clock at once. The
                 controller drops the cut train as after a timeout (section 7.3). In the
@@ -1131,6 +1135,20 @@ The first packet may start in the first word that the lane delivers after block
 lock. A receiver locks after 64 good sync headers, and the elastic buffer then
 needs a few core cycles to prime. The pin TAP follows TMS from the first rising
 edge of TCK after ``trst_n`` rises.
+
+A core reset leaves block lock in place and needs no wait after it. A block
+arrives when its last bit is sampled by ``rx_clk``. Every block that arrives
+after ``core_rst_n`` rises is delivered to the core in order. Blocks that arrive
+while ``core_rst_n`` is low are discarded, except that a block arriving in the
+last ``rx_clk`` cycle before the rise (one core cycle within the clock
+tolerance) can be delivered too. The lane side sees the rise through a two-flop
+synchronizer, so a rise within the recovery time of an ``rx_clk`` edge can count
+at the next edge, and the block that arrives at that edge can then be discarded.
+In x1 the word framing starts at the first column block delivered (section 3.4).
+A word that the sender starts after the rise, behind IDLE blocks only, is
+therefore framed at the sender's boundary, and a packet may start in it. When
+the rise falls inside a word of column blocks, the framing follows the sender's
+from the next XOFF, XON, CLEAR or BOND set.
 
 Unlike the controller, the register mirror of section 11.4 leaves a TAP reset
 through a synchronizer, on the second rising edge of TCK after the reset ends.
