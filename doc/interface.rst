@@ -261,9 +261,7 @@ nothing. A link-word set or BOND set that arrives after
 only half of an x2 word drops that half word and breaks the stream, as a link word
 inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
 block lock, so the first packet after a reset needs no BOND set, and a BOND packet
-on lane 0 realigns the lane at once. In x1 the word framing starts at the first
-column block after block lock or after a core reset, and follows the sender's
-from the next XOFF, XON, CLEAR or BOND set.
+on lane 0 realigns the lane at once. Section 12.2 gives the x1 word framing.
 
 A good BOND set, whether it aligns the link or realigns an aligned one, is passed
 downstream as a BOND token in the word stream, and the transmitter sends a BOND
@@ -1142,10 +1140,11 @@ trst_n          The pin TAP controller (Test-Logic-Reset, IR = IDCODE) and, at t
 12.2 Access after reset
 -----------------------
 
-In x1 the word framing starts at the first column block after
-block lock and follows the sender's from the next XOFF, XON, CLEAR or BOND set,
-so after a relock the ATE sends a CLEAR set before its next packet. A receiver locks after 64 good sync headers, and the elastic buffer then
-needs a few core cycles to prime. The pin TAP follows TMS from the first rising
+In x1 the word framing starts at the first column block after block lock or
+after a core reset, and follows the sender's from the next XOFF, XON, CLEAR or
+BOND set, so after a relock the ATE sends a CLEAR set before its next packet. A
+receiver locks after 64 good sync headers, and the elastic buffer then needs a
+few core cycles to prime. The pin TAP follows TMS from the first rising
 edge of TCK after ``trst_n`` rises.
 
 A core reset leaves block lock in place and needs no wait after it. A block
@@ -1156,7 +1155,6 @@ last ``rx_clk`` cycle before the rise (one core cycle within the clock
 tolerance) can be delivered too. The lane side sees the rise through a two-flop
 synchronizer, so a rise within the recovery time of an ``rx_clk`` edge can count
 at the next edge, and the block that arrives at that edge can then be discarded.
-In x1 the word framing starts at the first column block delivered (section 3.4).
 A word that the sender starts after the rise, behind IDLE blocks only, is
 therefore framed at the sender's boundary, and a packet may start in it. When
 the rise falls inside a word of column blocks, the framing follows the sender's
