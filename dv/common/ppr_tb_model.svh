@@ -87,6 +87,11 @@ class ppr_ref_device;
   bit                                closed_early         [ ppr_rx_item];
   bit                                resp_optional        [     ppr_pkt];
 
+  // A packet cut by a loss of alignment fails like any other, and a closed
+  // packet keeps the arrival stamps of its columns for the latency meter
+  bit                                fail_on_align_cut;
+  bit                                stamp_closes;
+
   // Reset windows
   bit                                in_reset;
   realtime                           ignore_in_before;
@@ -474,19 +479,16 @@ class ppr_ref_device;
     endcase
 
     if (item.cut) begin
-      // A forwarded packet cut by CLEAR is closed with E and T
-      if (fwd && cfg.has_forward && item.reason == "cut by CLEAR") begin
+      // A forwarded packet cut by CLEAR or by an accepted S is closed with E
+      // and T, and the close can take the place of any column after its S
+      if (fwd && cfg.has_forward && item.reason inside {"cut by CLEAR", "S inside packet"}) begin
         exp = new(RX_PKT);
         exp.cols = item.cols;
-        exp.cols.push_back(make_col(COL_E, COL_DATA_E));
-        fwd_q.push_back(exp);
-      end
-
-      // A forwarded packet cut by an accepted S is closed with E and T, and
-      // the close can come at any column after its S
-      if (fwd && cfg.has_forward && item.reason == "S inside packet") begin
-        exp = new(RX_PKT);
-        exp.cols = item.cols;
+        if (item.reason == "cut by CLEAR") exp.cols.push_back(make_col(COL_E, COL_DATA_E));
+        if (stamp_closes) begin
+          exp.arrive = item.arrive;
+          exp.serial = item.serial;
+        end
         closed_early[exp] = 1'b1;
         fwd_q.push_back(exp);
       end
@@ -494,6 +496,8 @@ class ppr_ref_device;
       // A packet ended by framing (an S in it, or past the limit before the
       // cut) failed, so acting on it holds the device
       if (act && item.framing_fail) act_on(item, was_selected);
+      else if (act && fail_on_align_cut && item.reason.substr(0, 13) == "alignment lost")
+        act_on(item, was_selected);
       return;
     end
 
@@ -852,6 +856,9 @@ class ppr_ref_device;
     ppr_log::checks++;
     if (fwd_q.size() > 0 && fwd_match(fwd_q[0], item)) begin
       ppr_rx_item exp = fwd_q.pop_front();
+      // A close in place of columns leaves fewer of them, each in its slot
+      if (closed_early.exists(exp) && exp.arrive.size() > item.depart.size())
+        exp.arrive = exp.arrive[0:item.depart.size()-1];
       if (meter != null && item.kind == RX_PKT)
         meter.pair(exp, item, resp_q.size() > 0 || busy_at_input.exists(exp));
       if (busy_at_input.exists(exp)) busy_at_input.delete(exp);
