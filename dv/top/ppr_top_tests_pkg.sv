@@ -21,6 +21,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_random.svh"
   `include "ppr_test_sample.svh"
   `include "ppr_test_scan_kinds.svh"
+  `include "ppr_test_defects.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -324,7 +325,7 @@ package ppr_top_tests_pkg;
           scan_kinds = new(name);
           return scan_kinds;
         end
-        default: return null;
+        default: return ppr_defect_test(name);
       endcase
     endfunction
   endclass
