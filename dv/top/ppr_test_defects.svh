@@ -524,10 +524,14 @@ endclass
 class ppr_flow_tee extends ppr_item_sink;
   ppr_item_sink next;
   int           link;
-  realtime      times[$];
+  realtime      times [$];
+  link_e        states[$];
 
   virtual function void put(int link, ppr_rx_item item);
-    if (link == this.link && item.kind == RX_FLOW) times.push_back($realtime);
+    if (link == this.link && item.kind == RX_FLOW) begin
+      times.push_back($realtime);
+      states.push_back(item.flow);
+    end
     next.put(link, item);
   endfunction
 endclass
@@ -582,6 +586,8 @@ class ppr_test_raw_flow_resend extends ppr_test_raw_loop;
     end
     ppr_log::check(tee.times.size() > 0 && t_flow - t_last <= limit * CORE_PERIOD, $sformatf(
                    "no flow word within %0d core cycles of the last looped block", limit));
+    ppr_log::check(tee.states.size() == 0 || tee.states[0] == LINK_XON,
+                   "the first flow word after RAW is XOFF with nothing pending");
     env.mons[1].sink = env;
     env.ate.fill_words = 1'b0;
     env.ate.idle_period = ATE_IDLE_BLOCKS;
