@@ -389,6 +389,41 @@ built block.
      - default synthesis, whose estimate no longer names this path; tap unit
        test, top-level tap_trst and one_lane_e2e seed 3 from random start
        state 3.
+   * - DR-35
+     - A lost S column failed nothing, in every build. When a line error
+       destroyed the block that carried a packet's S column (a 00 or 11
+       header in 64b/66b), the block decoded as E E, the rest of the packet
+       arrived outside a packet and was dropped, and its T was counted and
+       ignored. No record, FAIL marker or error hold followed, so a later SCAN
+       with U fired its Update over chains that the lost SCAN had loaded only
+       in part. Packets that arrived in full while lane 0 had lost lock in x1,
+       or while a bonded link was not aligned, vanished the same way, because
+       a loss of alignment dropped the packet in progress and entered no
+       error hold.
+     - high
+     - A D or T column outside a packet, other than the rest of a packet that
+       a break of the word stream has ended or that a rejected S or an
+       earlier such error drops, is a framing error outside a packet, and so
+       is a rejected S outside a packet. It counts once in FORMAT_ERRORS for
+       the run up to its T and puts a selected device into error hold at that
+       point of the stream, with a FAIL marker in stream order and the ERROR
+       word. A loss of alignment (in x1 a lost block lock on lane 0) puts a
+       selected device into error hold with or without a packet in progress,
+       and sends its own ERROR word besides, and every break other than a
+       CLEAR fails the packet that it cuts. A deselected device counts these
+       errors and does not enter error hold, so a raw pattern that passes it
+       still causes none (specification sections 3.4, 8.1, 8.2 and 13).
+     - framer and framer_lean unit tests (lost S columns in and across
+       words, D runs, lone T columns and rejected S columns outside a packet
+       ahead of an S and behind a packet of the same word, the rest of a cut
+       packet dropped without an error, losses of alignment inside and
+       outside a packet), cmd and cmd_lean unit tests (lost_data phase:
+       failures outside a record on a selected and a deselected device, their
+       FAIL markers in stream order against the records of the same word,
+       breaks that cut packets in every column, losses with and without a
+       packet in progress), top-level lost_start, lost_lock_x1,
+       align_loss_idle and raw_deselected, and the random_traffic fault that
+       damages the block carrying S.
 
 3 Changes from the second reading
 =================================

@@ -250,16 +250,18 @@ simultaneous on all active lanes, a split link-word set, a lost block lock on an
 active lane, and a deskew FIFO overflow. A BOND set that arrives together on all
 lanes but fails its CRC or LANE check counts as not simultaneous, and a link-word
 set is split when the active lanes do not all carry the same link word in the same
-position. XOFF, XON and CLEAR act only as whole sets. Loss of alignment is
-reported (sticky status bit, counter, one ERROR word on TX), the packet in
-progress is dropped, and the condition is held until the next good BOND set. Each
-loss of alignment sends its own ERROR word, also when an entry into error hold
-asks for one in the same cycle. A change of LINK empties the deskew FIFOs, and x2
-or x4 then waits for a BOND set. A link-word set or BOND set that arrives after
-only half of an x2 word drops that half word and breaks the stream, as a link word
-inside a word does in x1. In x1 the link counts as aligned as soon as lane 0 has
-block lock, so the first packet after a reset needs no BOND set, and a BOND packet
-on lane 0 realigns the lane at once.
+position. XOFF, XON and CLEAR act only as whole sets. In x1 the link counts as
+aligned as soon as lane 0 has block lock, so a lost block lock on lane 0 is a loss
+of alignment, the first packet after a reset needs no BOND set, and a BOND packet
+on lane 0 realigns the lane at once. Loss of alignment is reported (sticky status
+bit, counter, one ERROR word on TX) and held until the next good BOND set, and it
+breaks the stream, which section 8.1 gives the outcome of. The ERROR word of the
+loss is its own: the entry into error hold that the loss causes sends the ERROR
+word of section 8.2 as well, so a selected device outside error hold sends two. A
+change of LINK empties the deskew FIFOs and breaks the stream, and x2 or x4 then
+waits for a BOND set. A link-word set or BOND set that arrives after only half of
+an x2 word drops that half word and breaks the stream, as a link word inside a
+word does in x1.
 
 A good BOND set, whether it aligns the link or realigns an aligned one, is passed
 downstream as a BOND token in the word stream, and the transmitter sends a BOND
@@ -279,9 +281,9 @@ slipped out of place produces such a set, and it is a loss of alignment as a BON
 set that is not simultaneous or a split link-word set. In x1 every IDLE block is
 removed on its own and the marks are not used. A damaged IDLE block then counts
 as a column block and shifts the x1 word framing by one block. The next link
-word or BOND packet drops the part of the word that arrived before it, and the
-next word starts after it. The dropped columns still count for the spacing of
-packet starts (section 8.1).
+word or BOND packet drops the part of the word that arrived before it, which
+breaks the stream, and the next word starts after it. The dropped columns still
+count for the spacing of packet starts (section 8.1).
 
 In x2 and x4 the deskew unit passes a word on two core cycles after its last
 block has arrived on the latest lane. Removing an IDLE set costs no cycle. After
@@ -792,10 +794,13 @@ Condition                                          Action
 ================================================== ==============================================================
 00 or 11 header, unknown block type or character    both columns (or the bad column) become E, code error counter
 packet with an E column, CRC mismatch, framing      record discarded, no response, a selected device enters error
-error, format error, RX buffer overflow             hold, a forwarded packet passes unchanged, counter
+error inside a packet, format error, RX buffer      hold, a forwarded packet passes unchanged, counter
+overflow
+framing error outside a packet                      the run dropped (below), error hold, counter
+break of the word stream                            the packet in progress ends (below)
+loss of alignment                                   a break of the word stream, error hold, section 3.4
 SCAN whose FRAMES does not match the layout         discarded by the executor, no response, error hold
 in force when it executes
-loss of alignment                                   section 3.4, the packet in progress is dropped
 capture handshake not answered within the           SCAN abandoned with no shift and no update, error hold,
 CAPTURE timeout                                     sticky status naming the tile, request cancelled, tile clock
                                                     returned to the scan clock, late acknowledge discarded by tag
@@ -809,38 +814,56 @@ payload, and every other framing error counts in FORMAT_ERRORS.
   If a packet is still open, that packet ends there as failed, without a T.
 * An S column less than eight columns after the previous accepted S (which
   includes a second S in one word) is rejected. Inside an open packet it fails
-  that packet, which runs on to its T. Outside a packet it is dropped with
-  everything up to its T, and that T is no further error.
-* A T column outside a packet is counted and ignored.
+  that packet, which runs on to its T. Outside a packet it is a framing error
+  outside a packet.
+* A D or T column outside a packet is a framing error outside a packet, unless
+  it lies in a run that is dropped already: the rest of a packet that a break
+  of the word stream has ended, or the columns behind an earlier framing error
+  outside a packet. E and P columns outside a packet are ignored.
+* A framing error outside a packet is dropped with the columns behind it up to
+  and including the next T, and the run counts once.
 * An E or P column inside a packet fails it.
 * A packet longer than 1,032 columns that the device acts on ends as failed at
   its 1,033rd column, and the rest up to its T is dropped. A forwarded packet
   over the limit passes whole (section 5.2).
-* A CLEAR set, a loss of alignment and a lost block lock on lane 0 in x1 end an
-  open packet as failed, without a T, ahead of the next word.
+* A break of the word stream ends an open packet ahead of the next word, without
+  a T, and drops the rest of it up to its T. The breaks are a CLEAR set, a loss
+  of alignment (in x1 a lost block lock on lane 0), a link word or BOND packet
+  that splits a word in x1 or x2 (section 3.4) and a change of LINK. A CLEAR set
+  drops the packet (section 8.2), and every other break fails it. A packet that
+  lies wholly in the dropped part of a split word is lost without a framing
+  error. That takes at least four dropped columns: in x1 two damaged IDLE blocks
+  between two link words, and in x2 an IDLE set damaged on both lanes.
 
 8.2 Error hold and CLEAR
 ------------------------
 
-A selected device enters error hold when it discards an acted-on packet. On entry
-it sends one ERROR word (E in every column of one word) at the next packet
-boundary of its TX stream. Forwarded words and link words that wait at that
-boundary go first, so a CLEAR set that closely follows the failed packet on
-the received stream can be regenerated ahead of the ERROR word. The position
-of an ERROR word among the CLEAR sets on TX therefore does not name the CLEAR
-interval that held the error. Further errors in error hold send no further
-ERROR word. Records are discarded between the FAIL marker and the next CLEAR marker.
+A selected device enters error hold at the point of its received stream where it
+discards an acted-on packet, finds a framing error outside a packet, or meets a
+loss of alignment, whether a packet is in progress or not (section 8.1). It
+leaves a FAIL marker at that point in stream order (section 6.1), so a packet
+that closed before it is acted on and every record after it is discarded up to
+the next CLEAR marker. A deselected device does not enter error hold: a failed
+packet that it acts on (a TARGET naming its own ID) is dropped, and a framing
+error outside a packet or a loss of alignment is only counted, so a raw pattern
+that passes it (section 6.3) causes none. On entry a device sends one ERROR word
+(E in every column of one word) at the next packet boundary of its TX stream.
+Forwarded words and link words that wait at that boundary go first, so a CLEAR
+set that closely follows the failed packet on the received stream can be
+regenerated ahead of the ERROR word. The position of an ERROR word among the
+CLEAR sets on TX therefore does not name the CLEAR interval that held the error.
+Further errors in error hold send no further ERROR word.
 
 Error hold is counted per CLEAR interval of the received stream, so at most one
-ERROR word is sent for the records between two CLEAR sets. A failed packet, a
-format error and an RX buffer overflow are found at ingress and send their word
-at once. A layout error and a capture timeout are found by the executor, which
-can lag ingress by several CLEAR intervals. When the executor is still in the
-interval that ingress is in, the word is sent at once. Otherwise it is sent when
-the executor reaches the CLEAR marker that ends the interval, and not at all when
-a failed packet later in the same interval has already sent one. A failed packet
-that a deselected device acts on (a TARGET naming its own ID) is dropped without
-error hold.
+ERROR word of error hold is sent for the records between two CLEAR sets (a loss
+of alignment sends one of its own besides, section 3.4). A failed packet, a
+framing error outside a packet, a loss of alignment, a format error and an RX
+buffer overflow are found at ingress and send their word at once. A layout error
+and a capture timeout are found by the executor, which can lag ingress by
+several CLEAR intervals. When the executor is still in the interval that ingress
+is in, the word is sent at once. Otherwise it is sent when the executor reaches
+the CLEAR marker that ends the interval, and not at all when an error found at
+ingress later in the same interval has already sent one.
 
 A CLEAR set drops the packet in progress at ingress, ends error hold, and is
 regenerated on TX in stream order, after any forwarded packet in progress has
@@ -1163,6 +1186,14 @@ TARGET against records already queued                   queued records execute a
 TARGET ending and a packet starting in one word         the new packet uses the state after the TARGET
 CLEAR against a forwarded packet in progress            the packet is closed with E and T, then CLEAR is sent
 CLEAR against a record in progress at ingress           the record is dropped without a marker
+other break of the word stream against a record in      the record fails, and a selected device enters error hold,
+progress at ingress                                     section 8.1
+loss of alignment and the entry into error hold that    each sends its ERROR word, section 3.4
+it causes
+framing error outside a packet and packets in one word  stream order: a packet that closed before the error is
+                                                        acted on, the records after it are discarded up to CLEAR
+framing error outside a packet or loss of alignment     counted, no error hold, section 8.2
+on a deselected device
 CLEAR against queued records after a failure            discarded up to the CLEAR marker, section 8.2
 XOFF received against an own response in progress       the response runs to its end, no new one starts
 XOFF received mid-packet                                acts at once, the packet continues

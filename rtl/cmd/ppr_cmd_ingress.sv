@@ -9,6 +9,8 @@ module ppr_cmd_ingress
     input  logic             core_clk,
     input  logic             core_rst_n,
     input  frm_t             frm,
+    input  logic      [ 1:0] frm_stray,
+    input  logic             frm_loss,
     output fwd_word_t        fwd,
     output logic             rec_wr_valid,
     output rec_wr_t          rec_wr,
@@ -131,7 +133,6 @@ module ppr_cmd_ingress
   logic                     end_new;
   logic                     good_new;
   logic                     drop_old;
-  logic                     drop_fail;
   len_t                     old_len;
   len_t                     new_len;
   logic  [    COL_BITS-1:0] old_col1;
@@ -164,10 +165,10 @@ module ppr_cmd_ingress
   assign end_new      = start && (end_old ? frm.eop[1] : frm.eop[0]);
   assign good_new     = end_old ? frm.eop_good[1] : frm.eop_good[0];
 
-  // An abort without a CLEAR is a dropped packet after a loss of alignment,
-  // unless an S inside the packet cut it, which fails it.
+  // The framer aborts the open packet at a break of the stream (a CLEAR, a
+  // loss of alignment, a split link word or a restart of the link) and at an S
+  // inside it. A CLEAR drops the record and every other abort fails it.
   assign drop_old     = open_q && frm.abort;
-  assign drop_fail    = !restart && start;
 
   // A CRC column in column 7 is marked as body until its T is seen, so an end
   // in column 0 takes one column off the length. Every length the word can give
@@ -247,7 +248,8 @@ module ppr_cmd_ingress
   logic                     s1_good_old;
   logic                     s1_good_new;
   logic                     s1_drop_old;
-  logic                     s1_drop_fail;
+  logic  [             1:0] s1_stray;
+  logic                     s1_loss;
   logic  [    COL_BITS-1:8] s1_new_s_col;
   logic  [    COL_BITS-1:8] s1_old_s_col;
   logic  [    COL_BITS-1:0] s1_old_col1;
@@ -274,7 +276,8 @@ module ppr_cmd_ingress
       s1_good_old      <= 1'b0;
       s1_good_new      <= 1'b0;
       s1_drop_old      <= 1'b0;
-      s1_drop_fail     <= 1'b0;
+      s1_stray         <= '0;
+      s1_loss          <= 1'b0;
       s1_new_s_col     <= '0;
       s1_old_s_col     <= '0;
       s1_old_col1      <= '0;
@@ -299,7 +302,8 @@ module ppr_cmd_ingress
       s1_good_old <= frm.eop_good[0];
       s1_good_new <= good_new;
       s1_drop_old <= drop_old;
-      s1_drop_fail <= drop_fail;
+      s1_stray <= frm_stray;
+      s1_loss <= frm_loss;
       s1_new_s_col <= new_s_col;
 
       // Field check inputs
@@ -333,7 +337,8 @@ module ppr_cmd_ingress
   logic                     s2_good_old;
   logic                     s2_good_new;
   logic                     s2_drop_old;
-  logic                     s2_drop_fail;
+  logic  [             1:0] s2_stray;
+  logic                     s2_loss;
   logic                     s2_over;
   mask_t                    s2_before_over;
   logic  [    COL_BITS-1:8] s2_new_s_col;
@@ -355,7 +360,8 @@ module ppr_cmd_ingress
       s2_good_old      <= 1'b0;
       s2_good_new      <= 1'b0;
       s2_drop_old      <= 1'b0;
-      s2_drop_fail     <= 1'b0;
+      s2_stray         <= '0;
+      s2_loss          <= 1'b0;
       s2_over          <= 1'b0;
       s2_before_over   <= '0;
       s2_new_s_col     <= '0;
@@ -375,7 +381,8 @@ module ppr_cmd_ingress
       s2_good_old      <= s1_good_old;
       s2_good_new      <= s1_good_new;
       s2_drop_old      <= s1_drop_old;
-      s2_drop_fail     <= s1_drop_fail;
+      s2_stray         <= s1_stray;
+      s2_loss          <= s1_loss;
       s2_over          <= s1_over;
       s2_before_over   <= s1_before_over;
       s2_new_s_col     <= s1_new_s_col;
@@ -390,6 +397,7 @@ module ppr_cmd_ingress
   logic [        15:0] target_id_q;
   logic                match_q;
   logic                cur_record_q;
+  logic                cur_write_q;
   logic                cur_selected_q;
   logic                cur_forward_q;
   logic [         7:0] cur_code_q;
@@ -409,6 +417,7 @@ module ppr_cmd_ingress
   logic                new_quiet;
   logic [        15:0] target_next;
   logic                match_next;
+  logic                selected_next;
 
   assign new_code = s2_new_s_col[15:8];
   assign new_id   = {s2_new_s_col[23:16], s2_new_s_col[31:24]};
@@ -458,6 +467,7 @@ module ppr_cmd_ingress
         match_next  = 1'b0;
       end
     end
+    selected_next = target_next == 16'h0000 || match_next;
   end
 
   // ---------------------------------------------------------------------------
@@ -484,50 +494,110 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   // Verdicts and errors
   // ---------------------------------------------------------------------------
+  // A selected device fails at the point of the stream where it loses packet
+  // data: a record that a break or an S inside cuts, a loss of alignment (in
+  // x1 a lost lock on lane 0) and a framing error outside a packet. The FAIL
+  // marker goes to the RX buffer in stream order in one of three ways:
+  // * as the verdict of the cut record, whose S column leaves the carry with it
+  //   when it still waits there,
+  // * as a failed record of one column alone (a lone failure) in column 7 of
+  //   the record write, which the framing rules keep free, and which stands in
+  //   for the new record of the word, so a record behind it in the word is not
+  //   written (the executor would discard it in error hold anyway),
+  // * as a column of four ERROR characters appended to a record that closes
+  //   just before the framing error, in the free column of its CRC. The reader
+  //   takes the length of a committed record from its header, so the column
+  //   reads as a FAIL marker behind it, and a failed record reclaims it.
   logic           old_verdict;
   verdict_e       old_kind;
+  logic           withhold;
+  logic           abort_fail;
+  logic           flush_first;
+  logic           loss_lone;
+  logic           pre_fail;
+  logic           pre_append;
+  logic           pre_lone;
+  logic           post_fail;
+  logic           post_append;
+  logic           lone;
+  logic           suppress_new;
+  logic           new_write;
   logic           new_verdict;
   verdict_e       new_kind;
+  logic           new_slot;
+  verdict_e       new_slot_kind;
   verdict_t       verdict_next;
   logic           any_fail;
   logic           hold_pre;
   logic           hold_mid;
+  logic           carry_out;
   logic     [1:0] format_next;
 
   always_comb begin
-    // A record cut by a CLEAR while its S column still waits in the carry never
-    // reached the RX buffer, so it gets no verdict
-    old_verdict = cur_record_q && (s2_end_old || s2_drop_old || s2_over) &&
-        !(s2_restart && carry_valid_q && carry_first_q);
+    hold_pre = hold_q || overflow_now;
+    hold_mid = s2_restart ? 1'b0 : hold_pre;
+
+    // Old record
     if (s2_over) begin
       old_kind = VERDICT_FAIL;
     end else if (s2_end_old) begin
       old_kind = (s2_good_old && s2_ok_old) ? VERDICT_GOOD : VERDICT_FAIL;
     end else begin
-      old_kind = s2_drop_fail ? VERDICT_FAIL : VERDICT_DROP;
+      old_kind = s2_restart ? VERDICT_DROP : VERDICT_FAIL;
     end
-    new_verdict = new_record && s2_end_new;
-    new_kind    = (s2_good_new && s2_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
-
     // Only a selected device enters error hold. A TARGET of the own ID that
     // reaches a deselected device and fails is dropped without a FAIL marker.
     if (old_kind == VERDICT_FAIL && !cur_selected_q) old_kind = VERDICT_DROP;
+
+    // Record columns leave one column late. The carried column of an aborted
+    // record leaves with a failing verdict and is dropped with a dropping one.
+    // A CRC column carried ahead of its T in column 0 is dropped, unless it is
+    // the S column of the record.
+    carry_out = carry_valid_q && !s2_restart &&
+        !(s2_end_old && s2_end_old_first && !carry_first_q) &&
+        (s2_drop_old ? old_kind == VERDICT_FAIL : s2_frm.valid);
+
+    // A record whose S column never left the carry gets no verdict
+    withhold = s2_drop_old && carry_valid_q && carry_first_q && !carry_out;
+    old_verdict = cur_write_q && (s2_end_old || s2_drop_old || s2_over) && !withhold;
+    abort_fail = old_verdict && s2_drop_old && old_kind == VERDICT_FAIL;
+    flush_first = carry_out && carry_first_q && s2_drop_old;
+
+    // Failures outside a record, each only when no earlier one in the word has
+    // already put the device into error hold. A lone failure takes the first
+    // column of the write, so it and the S column of an aborted record that
+    // leaves the carry keep out the new record. An S inside a record that
+    // leaves the carry is in column 7, so its record is carried and written.
+    loss_lone = s2_loss && selected_mid && !hold_mid && !abort_fail;
+    pre_fail = s2_stray[0] && selected_mid && !hold_mid && !abort_fail && !loss_lone;
+    pre_append = pre_fail && cur_write_q && s2_end_old;
+    pre_lone = pre_fail && !pre_append;
+    suppress_new = (flush_first && s2_start_col != COL_IDX_BITS'(WORD_COLS - 1)) ||
+        loss_lone || pre_lone;
+    new_write = new_record && !suppress_new;
+    new_verdict = new_write && s2_end_new;
+    new_kind = (s2_good_new && s2_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
     if (new_kind == VERDICT_FAIL && !selected_mid) new_kind = VERDICT_DROP;
+    post_fail = s2_stray[1] && selected_next && !hold_mid && !abort_fail && !loss_lone && !pre_fail;
+    post_append = post_fail && new_verdict;
+    lone = loss_lone || pre_lone || (post_fail && !post_append);
+
+    new_slot = new_verdict || lone;
+    new_slot_kind = lone ? VERDICT_FAIL : new_kind;
 
     verdict_next = '0;
     if (old_verdict) begin
       verdict_next.valid[0] = 1'b1;
       verdict_next.kind[0]  = old_kind;
-      verdict_next.valid[1] = new_verdict;
-      verdict_next.kind[1]  = new_kind;
+      verdict_next.valid[1] = new_slot;
+      verdict_next.kind[1]  = new_slot_kind;
     end else begin
-      verdict_next.valid[0] = new_verdict;
-      verdict_next.kind[0]  = new_kind;
+      verdict_next.valid[0] = new_slot;
+      verdict_next.kind[0]  = new_slot_kind;
     end
 
-    any_fail    = (old_verdict && old_kind == VERDICT_FAIL) || (new_verdict && new_kind == VERDICT_FAIL);
-    hold_pre = hold_q || overflow_now;
-    hold_mid = s2_restart ? 1'b0 : hold_pre;
+    any_fail = (old_verdict && old_kind == VERDICT_FAIL) ||
+        (new_slot && new_slot_kind == VERDICT_FAIL) || pre_append || post_append;
     format_next = 2'(cur_record_q && s2_end_old && s2_good_old && !s2_ok_old) +
         2'(new_record && s2_end_new && s2_good_new && !s2_ok_new);
   end
@@ -537,34 +607,61 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   // Record columns leave one column late, so a CRC column in column 7 can be
   // taken back when its T turns up in column 0 of the next word.
-  mask_t   record_mask;
-  mask_t   first_mask;
-  cols_t   record_cols;
-  logic    carry_out;
-  rec_wr_t rec_wr_next;
+  localparam int unsigned LONE_COL = WORD_COLS - 2;
+
+  mask_t                      base_mask;
+  mask_t                      record_mask;
+  mask_t                      first_mask;
+  cols_t                      record_cols;
+  logic    [COL_IDX_BITS-1:0] old_end_col;
+  logic    [COL_IDX_BITS-1:0] new_end_col;
+  logic    [    COL_BITS-1:0] carry_data;
+  rec_wr_t                    rec_wr_next;
+
+  assign old_end_col = s2_frm.eop_col[0];
+  assign new_end_col = s2_end_old ? s2_frm.eop_col[1] : s2_frm.eop_col[0];
 
   always_comb begin
-    record_mask = (cur_record_q ? s2_old_body & s2_before_over : '0) |
-        (new_record ? s2_new_body : '0);
-    first_mask = new_record ? mask_t'(1 << s2_start_col) : '0;
+    base_mask = (cur_write_q ? s2_old_body & s2_before_over : '0) | (new_write ? s2_new_body : '0);
+    record_mask = base_mask;
+    first_mask = new_write ? mask_t'(1 << s2_start_col) : '0;
     for (int c = 0; c < WORD_COLS; c++) begin
       record_cols[c] = s2_frm.word[c].data;
     end
     // The SOP byte of a TARGET record tells the executor whether to answer,
     // because the selection may have moved on by the time it executes.
-    if (new_record) begin
+    if (new_write) begin
       record_cols[s2_start_col][7:0] = new_quiet ? 8'h00 : CHAR_SOP;
     end
 
-    carry_out = carry_valid_q && s2_frm.valid && !s2_restart && !(s2_end_old && s2_end_old_first);
+    // A FAIL marker behind the record that closes ahead of the framing error
+    // takes the column of its CRC, which is the carried one for a T in
+    // column 0
+    carry_data = carry_data_q;
+    if (pre_append && old_end_col == '0) begin
+      carry_data = COL_DATA_E;
+    end
+    if (pre_append && old_end_col != '0) begin
+      record_mask[old_end_col-1'b1] = 1'b1;
+      record_cols[old_end_col-1'b1] = COL_DATA_E;
+    end
+    if (post_append) begin
+      record_mask[new_end_col-1'b1] = 1'b1;
+      record_cols[new_end_col-1'b1] = COL_DATA_E;
+    end
+    if (lone) begin
+      record_mask[LONE_COL] = 1'b1;
+      first_mask[LONE_COL]  = 1'b1;
+      record_cols[LONE_COL] = COL_DATA_E;
+    end
 
     rec_wr_next = '0;
     rec_wr_next.clear_mark = s2_restart;
-    if (s2_frm.valid) begin
-      rec_wr_next.col_valid = {record_mask[WORD_COLS-2:0], carry_out};
-      rec_wr_next.col_first = {first_mask[WORD_COLS-2:0], carry_out && carry_first_q};
-      rec_wr_next.data = {record_cols[WORD_COLS-2:0], carry_data_q};
-    end
+    rec_wr_next.col_valid = {
+      record_mask[WORD_COLS-2:0], carry_out || (pre_append && old_end_col == '0)
+    };
+    rec_wr_next.col_first = {first_mask[WORD_COLS-2:0], carry_out && carry_first_q};
+    rec_wr_next.data = {record_cols[WORD_COLS-2:0], carry_data};
   end
 
   // ---------------------------------------------------------------------------
@@ -575,6 +672,7 @@ module ppr_cmd_ingress
       target_id_q    <= '0;
       match_q        <= 1'b0;
       cur_record_q   <= 1'b0;
+      cur_write_q    <= 1'b0;
       cur_selected_q <= 1'b0;
       cur_forward_q  <= 1'b0;
       cur_code_q     <= '0;
@@ -599,12 +697,14 @@ module ppr_cmd_ingress
       match_q     <= match_next;
       if (s2_start) begin
         cur_record_q   <= new_record;
+        cur_write_q    <= new_write;
         cur_selected_q <= selected_mid;
         cur_forward_q  <= new_forward;
         cur_code_q     <= new_code;
         cur_id_q       <= new_id;
       end else if (s2_over) begin
         cur_record_q <= 1'b0;
+        cur_write_q  <= 1'b0;
       end
       hold_q      <= hold_mid || any_fail || hold_set;
       error_words <= 2'(overflow_word) + 2'((any_fail || hold_set) && !hold_mid);
@@ -618,7 +718,7 @@ module ppr_cmd_ingress
         carry_valid_q <= record_mask[WORD_COLS-1];
         carry_first_q <= first_mask[WORD_COLS-1];
         carry_data_q  <= record_cols[WORD_COLS-1];
-      end else if (s2_restart) begin
+      end else if (s2_restart || s2_drop_old) begin
         carry_valid_q <= 1'b0;
       end
 
@@ -663,6 +763,45 @@ module ppr_cmd_ingress
   // Back-to-back ERROR words only across a CLEAR
   assert property (error_words != '0 && !s2_restart && !restart_1_q && !restart_2_q |=> error_words == '0);
   assert property (hold_set |-> !s2_restart);
+
+  // A framing error behind the new packet comes only once that packet has
+  // closed in the word
+  assert property (s2_stray[1] |-> s2_start && s2_end_new);
+  // The columns that carry a failure are free, and a lone failure is the only
+  // first column of its write
+  assert property (lone |-> !base_mask[LONE_COL] && !new_write && !(carry_out && carry_first_q));
+  assert property (pre_append && old_end_col != '0 |-> !base_mask[old_end_col-1'b1]);
+  assert property (post_append |-> !base_mask[new_end_col-1'b1] && new_end_col >= 3'd2);
+  // A selected device fails wherever it loses packet data outside error hold:
+  // a break that cuts its record, a loss of alignment, and a framing error
+  // outside a packet
+  assert property (s2_drop_old && !s2_restart && cur_write_q && cur_selected_q |-> any_fail);
+  assert property (s2_loss && selected_mid && !hold_mid |-> any_fail);
+  assert property (s2_stray[0] && selected_mid && !hold_mid |-> any_fail);
+  assert property (s2_stray[1] && selected_next && !hold_mid |-> any_fail);
+
+  // The RX buffer's view of the record stream: every verdict meets an open
+  // record, and a record starts only once the one before it has its verdict
+  logic buf_open_q;
+  logic buf_has_first;
+  logic buf_old_close;
+  logic buf_new_close;
+
+  assign buf_has_first = rec_wr_valid && rec_wr.col_first != '0;
+  assign buf_old_close = buf_open_q && verdict.valid[0];
+  assign buf_new_close = buf_has_first && (buf_open_q ? verdict.valid[1] : verdict.valid[0]);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      buf_open_q <= 1'b0;
+    end else begin
+      buf_open_q <= (buf_open_q && !buf_old_close) || (buf_has_first && !buf_new_close);
+    end
+  end
+
+  assert property (verdict.valid[0] |-> buf_open_q || buf_has_first);
+  assert property (verdict.valid[1] |-> buf_open_q && buf_has_first);
+  assert property (buf_has_first && buf_open_q |-> verdict.valid[0]);
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -14,12 +14,20 @@ module ppr_framer
     input logic core_clk,
     input logic core_rst_n,
 
-    // Word stream
+    // Word stream. ws_loss marks a break that is a loss of alignment (in x1 a
+    // lost block lock on lane 0).
     input stream_t ws,
     input logic    ws_break,
+    input logic    ws_loss,
 
-    // Framed words
-    output framed_t frm,
+    // Framed words, with the framing errors outside a packet (a D or T column
+    // outside a packet and outside a dropped run, and a rejected S outside a
+    // packet), stray[0] for one ahead of the accepted S of the word or in a
+    // word without one and stray[1] for one behind the T of the packet that
+    // the accepted S starts, and the loss of alignment ahead of the word
+    output framed_t       frm,
+    output logic    [1:0] frm_stray,
+    output logic          frm_loss,
 
     // Error pulses
     output logic crc_error,
@@ -51,6 +59,8 @@ module ppr_framer
     logic                     valid;
     link_e                    evt;
     logic                     aborted;
+    logic                     loss;
+    logic [1:0]               stray;
     col_mask_t                pkt;
     col_mask_t                body;
     logic                     sop;
@@ -71,6 +81,7 @@ module ppr_framer
     logic      valid;
     link_e     evt;
     logic      aborted;
+    logic      loss;
     logic      frame_abort;
     logic      over_hit;
     logic      line_out;
@@ -79,6 +90,7 @@ module ppr_framer
     col_mask_t accept_mark;
     col_mask_t is_start;
     col_mask_t is_end;
+    col_mask_t is_data;
     col_mask_t pkt;
     col_mask_t live;
     col_mask_t old_end_mark;
@@ -112,24 +124,28 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   // Input register
   // ---------------------------------------------------------------------------
-  // The S and T columns are decoded ahead of the register, because the column
-  // decisions start from them.
+  // The S, T and D columns are decoded ahead of the register, because the
+  // column decisions start from them.
   logic      in_valid_q;
   link_e     in_evt_q;
   logic      in_restart_q;
+  logic      in_loss_q;
   word_t     in_word_q;
   col_mask_t is_start;
   col_mask_t is_end;
+  col_mask_t is_data_in;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       in_valid_q   <= 1'b0;
       in_evt_q     <= LINK_NONE;
       in_restart_q <= 1'b0;
+      in_loss_q    <= 1'b0;
     end else begin
       in_valid_q   <= ws.valid;
       in_evt_q     <= ws.evt;
       in_restart_q <= ws_break || ws.evt == LINK_CLEAR;
+      in_loss_q    <= ws_loss;
     end
   end
 
@@ -137,8 +153,9 @@ module ppr_framer
     if (ws.valid) begin
       in_word_q <= ws.word;
       for (int unsigned c = 0; c < WORD_COLS; c++) begin
-        is_start[c] <= ws.word[c].kind == COL_S;
-        is_end[c]   <= ws.word[c].kind == COL_T;
+        is_start[c]   <= ws.word[c].kind == COL_S;
+        is_end[c]     <= ws.word[c].kind == COL_T;
+        is_data_in[c] <= ws.word[c].kind == COL_D;
       end
     end
   end
@@ -181,9 +198,10 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   // The old packet is the one open ahead of the word, the new one starts at the
   // accepted S. Outside both, the state between columns is set by the last
-  // T (outside) or rejected S (dropping) before them. Only what the framing
-  // state and the CRC engines need is formed here, the rest of the result in
-  // stage 2.
+  // T (outside), or rejected S or D column (dropping) before them, so a run of
+  // D columns outside a packet is dropped up to its T. A restart ends an open
+  // packet and drops the rest of it up to its T. Only what the framing state
+  // and the CRC engines need is formed here, the rest of the result in stage 2.
   line_e                       line;
   line_e                       line_end;
   logic                        old_open;
@@ -214,7 +232,7 @@ module ppr_framer
   logic                        fail_data_new;
 
   always_comb begin
-    line      = in_restart_q ? LINE_OUT : line_q;
+    line      = (in_restart_q && line_q == LINE_IN) ? LINE_DROP : line_q;
     old_open  = line == LINE_IN;
     start_ok  = (in_restart_q ? '1 : start_ok_q) & is_start & {WORD_COLS{in_valid_q}};
     over_mark = over_mark_q & {WORD_COLS{old_open}};
@@ -263,9 +281,10 @@ module ppr_framer
     fail_data_new  = |(~is_data & ~is_start & ~is_end & new_live);
 
     // Line at the end of the word
-    // Unless a packet stays open, the last S or T column of the word lies
-    // outside both packets, so its kind sets the line.
-    special        = (is_end | is_start) & {WORD_COLS{in_valid_q}};
+    // Unless a packet stays open, the last S, T or D column of the word lies
+    // outside both packets or is the T that closes the last packet, so its
+    // kind sets the line.
+    special        = (is_end | is_start | is_data_in) & {WORD_COLS{in_valid_q}};
     last_end       = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       if (special[c]) begin
@@ -338,6 +357,7 @@ module ppr_framer
     raw.valid          = in_valid_q;
     raw.evt            = in_evt_q;
     raw.aborted        = aborted;
+    raw.loss           = in_loss_q;
     // A packet over the limit counts once, also when an S later ends it
     raw.frame_abort    = over_hit || (start_inside && !over_q);
     raw.over_hit       = over_hit;
@@ -347,6 +367,7 @@ module ppr_framer
     raw.accept_mark    = accept_mark;
     raw.is_start       = is_start & {WORD_COLS{in_valid_q}};
     raw.is_end         = is_end & {WORD_COLS{in_valid_q}};
+    raw.is_data        = is_data_in & {WORD_COLS{in_valid_q}};
     raw.pkt            = pkt;
     raw.live           = old_live | new_live;
     raw.old_end_mark   = old_end_mark;
@@ -398,7 +419,9 @@ module ppr_framer
   col_idx_t                    new_close_col;
   col_idx_t                    over_col;
   col_mask_t                   marker;
-  col_mask_t                   end_outside;
+  col_mask_t                   stray;
+  col_mask_t                   outside_error;
+  col_mask_t                   before_accept;
   col_mask_t                   body;
   logic                        prior_out;
   col_idx_t  [NUM_ENGINES-1:0] engine_check;
@@ -423,8 +446,10 @@ module ppr_framer
     end
 
     // Columns outside both packets
+    // A D or T column outside a packet with the line outside is a framing
+    // error, and the D columns and the T behind it are dropped with it.
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      marker[c] = !s1_q.live[c] && (s1_q.is_end[c] || s1_q.is_start[c]);
+      marker[c] = !s1_q.live[c] && (s1_q.is_end[c] || s1_q.is_start[c] || s1_q.is_data[c]);
     end
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       prior_out = s1_q.line_out;
@@ -433,8 +458,11 @@ module ppr_framer
           prior_out = s1_q.is_end[j];
         end
       end
-      end_outside[c] = marker[c] && s1_q.is_end[c] && !s1_q.pkt[c] && prior_out;
+      stray[c] = marker[c] && (s1_q.is_end[c] || s1_q.is_data[c]) && !s1_q.pkt[c] && prior_out;
     end
+    // A rejected S outside a packet is a framing error outside a packet too
+    outside_error = stray | (marker & s1_q.is_start);
+    before_accept = s1_q.accept ? col_mask_t'((1 << s1_q.accept_col) - 1) : '1;
 
     // Body and CRC coverage
     // A CRC column in column 7 is marked as body, because its T is not seen
@@ -454,6 +482,9 @@ module ppr_framer
     result.valid = s1_q.valid;
     result.evt = s1_q.evt;
     result.aborted = s1_q.aborted;
+    result.loss = s1_q.loss;
+    result.stray[0] = |(outside_error & before_accept);
+    result.stray[1] = |(outside_error & ~before_accept);
     result.pkt = s1_q.pkt;
     result.body = body;
     result.sop = s1_q.accept;
@@ -470,9 +501,9 @@ module ppr_framer
     result.fail_frame[1] = s1_q.fail_frame_new;
     result.fail_data[0] = end_old ? s1_q.fail_data_old : s1_q.fail_data_new;
     result.fail_data[1] = s1_q.fail_data_new;
-    // A rejected S and a T outside a packet never share a column
+    // A rejected S and a framing error outside a packet never share a column
     result.frame_errors = FRAME_COUNT_W'(s1_q.frame_abort) +
-        count_cols((s1_q.is_start & ~s1_q.accept_mark) | end_outside);
+        count_cols((s1_q.is_start & ~s1_q.accept_mark) | stray);
   end
 
   // ---------------------------------------------------------------------------
@@ -538,8 +569,12 @@ module ppr_framer
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      frm <= '0;
+      frm       <= '0;
+      frm_stray <= '0;
+      frm_loss  <= 1'b0;
     end else begin
+      frm_stray    <= s2_q.stray;
+      frm_loss     <= s2_q.loss;
       frm.valid    <= s2_q.valid;
       frm.evt      <= s2_q.evt;
       frm.abort    <= s2_q.aborted;
@@ -624,7 +659,8 @@ module ppr_framer
   always_comb begin
     line_ref = line;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      marker_ref[c] = in_valid_q && !old_live[c] && !new_live[c] && (is_end[c] || is_start[c]);
+      marker_ref[c] = in_valid_q && !old_live[c] && !new_live[c] &&
+          (is_end[c] || is_start[c] || is_data_in[c]);
       if (marker_ref[c]) begin
         line_ref = is_end[c] ? LINE_OUT : LINE_DROP;
       end
@@ -642,6 +678,25 @@ module ppr_framer
 
   a_over_once :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) over_hit |-> !over_q);
+
+  // A loss of alignment is a break of the stream
+  a_loss_is_break :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) ws_loss |-> ws_break);
+
+  // Framing errors outside a packet come with their word, and one behind the
+  // new packet only once that packet has closed in the word
+  a_stray_with_word :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) frm_stray != '0 |-> frm.valid);
+
+  a_stray_behind_new_end :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   frm_stray[1] |-> frm.sop &&
+                   (frm.eop[1] || (frm.eop[0] && frm.eop_col[0] > frm.sop_col)));
+
+  // A restart leaves no packet open and drops the rest of an open one
+  a_restart_drops_rest :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   in_restart_q && line_q == LINE_IN |-> !old_open && line != LINE_OUT);
 
   a_remain_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -118,14 +118,16 @@ module ppr_hstap
   // ---------------------------------------------------------------------------
   // Deskew and framing
   // ---------------------------------------------------------------------------
-  wstream_t ws;
-  logic     ws_break;
-  logic     aligned;
-  logic     align_lost;
-  logic     raw_active;
-  frm_t     frm;
-  logic     crc_error;
-  logic     frame_error;
+  wstream_t       ws;
+  logic           ws_break;
+  logic           aligned;
+  logic           align_lost;
+  logic           raw_active;
+  frm_t           frm;
+  logic     [1:0] frm_stray;
+  logic           frm_loss;
+  logic           crc_error;
+  logic           frame_error;
 
   ppr_deskew #(
       .CFG  (CFG),
@@ -154,7 +156,10 @@ module ppr_hstap
       .core_rst_n (core_rst_sync_n),
       .ws         (ws),
       .ws_break   (ws_break),
+      .ws_loss    (align_lost),
       .frm        (frm),
+      .frm_stray  (frm_stray),
+      .frm_loss   (frm_loss),
       .crc_error  (crc_error),
       .frame_error(frame_error)
   );
@@ -219,6 +224,8 @@ module ppr_hstap
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_sync_n),
       .frm             (frm),
+      .frm_stray       (frm_stray),
+      .frm_loss        (frm_loss),
       .fwd             (fwd_word),
       .rec_wr_valid    (rec_wr_valid),
       .rec_wr          (rec_wr),

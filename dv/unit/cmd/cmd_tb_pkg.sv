@@ -117,6 +117,8 @@ package cmd_tb_pkg;
   // One stimulus cycle at the framer output, with the expected forward marks
   typedef struct {
     frm_t                 frm;
+    logic [1:0]           stray;
+    logic                 loss;
     logic [WORD_COLS-1:0] fwd;
     bit                   clear;
     int                   mark;
@@ -129,12 +131,21 @@ package cmd_tb_pkg;
     ppr_cfg_t           cfg;
 
     // Link and framer
-    frm_stim_t          words         [ $];
+    frm_stim_t          words          [ $];
     frm_stim_t          cur;
     int unsigned        cur_cols;
     longint             pos;
     longint             last_start;
     bit                 pending_clear;
+    // The packet that closed last, whether its record was written and
+    // committed, and whether it started and closed in the current word. A
+    // failure of one column alone in the current word keeps the record of a
+    // packet that starts behind it in the word out of the RX buffer.
+    bit                 last_written;
+    bit                 last_good;
+    bit                 last_start_cur;
+    bit                 last_end_cur;
+    bit                 lone_cur;
 
     // Selection and ingress
     logic        [15:0] target_id;
@@ -143,7 +154,7 @@ package cmd_tb_pkg;
 
     // Executor
     bit                 hold;
-    logic        [15:0] table_entry   [33];
+    logic        [15:0] table_entry    [33];
     logic        [15:0] bcast_entry;
     bit                 bridge_entry;
     regs_t              regs;
@@ -152,20 +163,30 @@ package cmd_tb_pkg;
     int unsigned        captures;
 
     // Expected outputs
-    exp_record          recs          [ $];
+    exp_record          recs           [ $];
     bit                 fail_marked;
-    exp_resp            resps         [ $];
-    exp_scan            scans         [ $];
-    exp_scan            bridge_scans  [ $];
+    exp_resp            resps          [ $];
+    exp_scan            scans          [ $];
+    exp_scan            bridge_scans   [ $];
     int unsigned        abandons;
-    chsel_wr_t          chsels        [ $];
-    exp_tap_t           taps          [ $];
+    chsel_wr_t          chsels         [ $];
+    exp_tap_t           taps           [ $];
     int unsigned        format_errors;
     int unsigned        layout_errors;
     int unsigned        error_words;
     int unsigned        records;
     int unsigned        forwarded;
     int unsigned        quiet_records;
+    // Failures outside a record and at breaks
+    int unsigned        strays;
+    int unsigned        desel_strays;
+    int unsigned        stray_fails;
+    int unsigned        appended_fails;
+    int unsigned        lone_fails;
+    int unsigned        suppressed;
+    int unsigned        cut_fails;
+    int unsigned        cut_drops;
+    int unsigned        loss_fails;
 
     function new(ppr_cfg_t cfg_value);
       cfg           = cfg_value;
@@ -177,19 +198,30 @@ package cmd_tb_pkg;
       ingress_hold  = 0;
       hold          = 0;
       foreach (table_entry[i]) table_entry[i] = '0;
-      bcast_entry   = '0;
-      bridge_entry  = 0;
-      abandon_next  = 0;
-      abandons      = 0;
-      captures      = 0;
-      regs          = REGS_RESET;
-      format_errors = 0;
-      layout_errors = 0;
-      error_words   = 0;
-      records       = 0;
-      forwarded     = 0;
-      quiet_records = 0;
-      fail_marked   = 0;
+      bcast_entry    = '0;
+      bridge_entry   = 0;
+      abandon_next   = 0;
+      abandons       = 0;
+      captures       = 0;
+      regs           = REGS_RESET;
+      format_errors  = 0;
+      layout_errors  = 0;
+      error_words    = 0;
+      records        = 0;
+      forwarded      = 0;
+      quiet_records  = 0;
+      fail_marked    = 0;
+      strays         = 0;
+      desel_strays   = 0;
+      stray_fails    = 0;
+      appended_fails = 0;
+      lone_fails     = 0;
+      suppressed     = 0;
+      cut_fails      = 0;
+      cut_drops      = 0;
+      loss_fails     = 0;
+      last_written   = 0;
+      last_good      = 0;
       clear_word();
     endfunction
 
@@ -201,10 +233,13 @@ package cmd_tb_pkg;
     // Column placement
     // -------------------------------------------------------------------------
     function void clear_word();
-      cur      = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
-      cur.frm  = '0;
-      cur.mark = -1;
-      cur_cols = 0;
+      cur            = '{frm: '0, stray: '0, loss: 1'b0, fwd: '0, clear: 1'b0, mark: 0};
+      cur.frm        = '0;
+      cur.mark       = -1;
+      cur_cols       = 0;
+      last_start_cur = 0;
+      last_end_cur   = 0;
+      lone_cur       = 0;
     endfunction
 
     function void flush_word();
@@ -446,6 +481,34 @@ package cmd_tb_pkg;
       ingress_hold = 1;
     endfunction
 
+    // A FAIL marker that the ingress appends to a committed record. The RX
+    // buffer writes it as a column of that record, so it neither leaves out
+    // a FAIL marker nor is left out behind one.
+    function void append_fail();
+      exp_record r = new();
+      r.kind = REC_FAIL;
+      recs.push_back(r);
+      hold = 1;
+      if (!ingress_hold) error_words++;
+      ingress_hold = 1;
+      appended_fails++;
+    endfunction
+
+    // A failure of the selected device outside a record, at the current
+    // column: behind a record committed in this word it is appended to that
+    // record, otherwise it is a failed record of one column, and a record
+    // that starts behind it in the word is not written.
+    function void fail_outside();
+      if (!selected() || ingress_hold) return;
+      if (last_end_cur && last_written && last_good) begin
+        append_fail();
+      end else begin
+        record_fail();
+        lone_fails++;
+        lone_cur = 1;
+      end
+    endfunction
+
     // -------------------------------------------------------------------------
     // Packets
     // -------------------------------------------------------------------------
@@ -476,19 +539,27 @@ package cmd_tb_pkg;
       bit fwd;
       bit respond;
       bit good;
+      bit write_off;
+      bit start_in_cur;
       int unsigned crc_word;
       space_start(gap);
       last_start = pos;
       decide(p, act, fwd, respond);
       if (fwd) forwarded++;
+      write_off       = lone_cur;
+      start_in_cur    = 1;
 
       // S column and the word flags
       cur.frm.sop     = 1'b1;
       cur.frm.sop_col = COL_IDX_BITS'(cur_cols);
-      foreach (p.cols[i]) put_col(i == 0 ? COL_S : COL_D, p.cols[i], 1, 1, fwd);
+      begin
+        int unsigned words_before = words.size();
+        foreach (p.cols[i]) put_col(i == 0 ? COL_S : COL_D, p.cols[i], 1, 1, fwd);
+        put_col(COL_D, p.crc(), 1, cur_cols == WORD_COLS - 1, fwd);
+        start_in_cur = words.size() == words_before;
+      end
 
       // CRC column, marked as body when its T falls in the next word
-      put_col(COL_D, p.crc(), 1, cur_cols == WORD_COLS - 1, fwd);
       if (cur.frm.eop[0]) begin
         cur.frm.eop[1]      = 1'b1;
         cur.frm.eop_col[1]  = COL_IDX_BITS'(cur_cols);
@@ -500,18 +571,25 @@ package cmd_tb_pkg;
       end
       put_col(COL_T, COL_DATA_T, 1, 0, fwd);
 
-      // End of packet at ingress; a deselected device never enters error hold
+      // End of packet at ingress; a deselected device never enters error hold.
+      // A record behind a failure of one column alone in its word is not
+      // written, which the executor in error hold could not tell.
       good = !p.bad_crc && fields_ok(p.cols);
+      last_written = act && !write_off;
+      last_good = good;
+      last_start_cur = cur_cols != 0 && start_in_cur;
+      last_end_cur = cur_cols != 0;
+      if (act && write_off) suppressed++;
       if (act) begin
         records++;
         if (p.code() == CMD_TARGET && !respond) quiet_records++;
         if (!p.bad_crc && !good) format_errors++;
-        if (good) begin
+        if (good && !write_off) begin
           logic [31:0] stored[$] = p.cols;
           if (!respond && p.code() == CMD_TARGET) stored[0][7:0] = 8'h00;
           push_record(REC_PACKET, stored);
           execute(p.cols, respond);
-        end else if (selected()) begin
+        end else if (!good && selected()) begin
           record_fail();
         end
       end
@@ -565,6 +643,7 @@ package cmd_tb_pkg;
         end
       end
 
+      last_written = 0;
       if (act) begin
         records++;
         if (selected()) record_fail();
@@ -591,7 +670,7 @@ package cmd_tb_pkg;
         pending_clear = 1;
         cur.frm.abort = cut != null;
       end else begin
-        frm_stim_t w = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
+        frm_stim_t w = '{frm: '0, stray: '0, loss: 1'b0, fwd: '0, clear: 1'b0, mark: 0};
         w.frm       = '0;
         w.frm.evt   = LINK_CLEAR;
         w.frm.abort = cut != null;
@@ -604,6 +683,75 @@ package cmd_tb_pkg;
       begin
         logic [31:0] none[$];
         push_record(REC_CLEAR, none);
+      end
+    endfunction
+
+    // A D or T column outside a packet, which the framer reports as a framing
+    // error behind the packet that started in the word or else ahead of the
+    // next one. A run of D columns up to its T is one error.
+    function void add_stray(int unsigned run = 0);
+      if (cur.frm.sop) cur.stray[1] = 1'b1;
+      else cur.stray[0] = 1'b1;
+      strays++;
+      if (!selected()) desel_strays++;
+      if (selected() && !ingress_hold) stray_fails++;
+      fail_outside();
+      for (int unsigned i = 0; i < run; i++) put_col(COL_D, $urandom, 0, 0, 0);
+      put_col(run == 0 ? COL_T : COL_D, run == 0 ? COL_DATA_T : $urandom, 0, 0, 0);
+      if (run != 0) put_col(COL_T, COL_DATA_T, 0, 0, 0);
+    endfunction
+
+    // A break of the stream between words, a loss of alignment when loss is
+    // set. With cut, the packet's S lands in column cut_col and the break
+    // cuts it at the end of that word. Its columns up to its T follow when
+    // rest is set, dropped by the framer. A CLEAR never comes this way.
+    function void add_break(bit loss, cmd_pkt cut = null, int unsigned cut_col = 0, bit rest = 0);
+      frm_stim_t w = '{frm: '0, stray: '0, loss: loss, fwd: '0, clear: 1'b0, mark: -1};
+      bit act;
+      bit fwd;
+      bit respond;
+      int unsigned next_col = 1;
+      logic [31:0] all_cols[$];
+      w.frm = '0;
+      if (cut != null) begin
+        align_start(cut_col);
+        last_start = pos;
+        decide(cut, act, fwd, respond);
+        if (fwd) forwarded++;
+        foreach (cut.cols[i]) all_cols.push_back(cut.cols[i]);
+        all_cols.push_back(cut.crc());
+        cur.frm.sop     = 1'b1;
+        cur.frm.sop_col = COL_IDX_BITS'(cur_cols);
+        put_col(COL_S, all_cols[0], 1, 1, fwd);
+        while (cur_cols != 0) begin
+          put_col(COL_D, next_col < all_cols.size() ? all_cols[next_col] : $urandom, 1, 1, fwd);
+          next_col++;
+        end
+        w.frm.abort = 1'b1;
+        if (act) begin
+          records++;
+          if (!selected()) begin
+            cut_drops++;
+          end else begin
+            if (!ingress_hold) cut_fails++;
+            record_fail();
+          end
+        end
+      end else begin
+        finish();
+      end
+      words.push_back(w);
+      last_written = 0;
+      if (loss && selected() && !ingress_hold) begin
+        loss_fails++;
+        record_fail();
+      end
+      if (cut != null && rest) begin
+        while (next_col < all_cols.size()) begin
+          put_col(COL_D, all_cols[next_col], 0, 0, 0);
+          next_col++;
+        end
+        put_col(COL_T, COL_DATA_T, 0, 0, 0);
       end
     endfunction
 

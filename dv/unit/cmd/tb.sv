@@ -41,6 +41,8 @@ module tb;
   logic              core_clk;
   logic              core_rst_n;
   frm_t              frm;
+  logic       [ 1:0] frm_stray;
+  logic              frm_loss;
   fwd_word_t         fwd;
   logic              rec_wr_valid;
   rec_wr_t           rec_wr;
@@ -98,6 +100,8 @@ module tb;
       .core_clk        (core_clk),
       .core_rst_n      (core_rst_n),
       .frm             (frm),
+      .frm_stray       (frm_stray),
+      .frm_loss        (frm_loss),
       .fwd             (fwd),
       .rec_wr_valid    (rec_wr_valid),
       .rec_wr          (rec_wr),
@@ -569,6 +573,8 @@ module tb;
   always @(posedge core_clk) begin
     if (!core_rst_n) begin
       frm              <= '0;
+      frm_stray        <= '0;
+      frm_loss         <= 1'b0;
       scan_desc_ready  <= 1'b0;
       payload_ready    <= 1'b0;
       resp_ready       <= 1'b0;
@@ -604,13 +610,17 @@ module tb;
       if (model.words.size() != 0 && $urandom_range(0, 99) >= gap_percent) begin
         automatic frm_stim_t w = model.words.pop_front();
         driven[slot] = w;
-        frm <= w.frm;
+        frm       <= w.frm;
+        frm_stray <= w.stray;
+        frm_loss  <= w.loss;
         if (w.mark >= 0) mark_cycle[w.mark] = cycle;
         if (w.clear && inflight != 0) clear_while_busy = 1;
       end else begin
-        driven[slot] = '{frm: '0, fwd: '0, clear: 1'b0, mark: 0};
+        driven[slot] = '{frm: '0, stray: '0, loss: 1'b0, fwd: '0, clear: 1'b0, mark: 0};
         driven[slot].frm = '0;
-        frm <= '0;
+        frm       <= '0;
+        frm_stray <= '0;
+        frm_loss  <= 1'b0;
       end
 
       // Engine tables and counts, one and two cycles behind the writes
@@ -791,6 +801,8 @@ module tb;
     int unsigned words_before;
     int unsigned model_words_before;
     int unsigned layout_before_apply;
+    int cut_only;
+    int unsigned cut_fails_before;
     errors             = 0;
     checks             = 0;
     cycle              = 0;
@@ -852,6 +864,36 @@ module tb;
     @(negedge core_clk);
     core_rst_n = 1'b1;
     repeat (3) @(posedge core_clk);
+
+    // A break of the word stream right after the S of an acted-on packet, on
+    // the unconfigured and therefore selected device: the S is in column 7, so
+    // it waits in the ingress carry when the break comes. The cut packet fails
+    // with error hold, no Update fires before the next CLEAR, and every packet
+    // after the CLEAR is answered. First a split link word (x1) with the rest
+    // of the SCAN behind it, then a RESET whose CRC and T the split drops,
+    // then a loss of alignment (x2 and x4).
+    // +CUT_ONLY=v runs variant v alone.
+    gap_percent = 0;
+    if (!$value$plusargs("CUT_ONLY=%d", cut_only)) cut_only = -1;
+    model.add_packet(pkt_chselect(16'd11, '{16'h0003}));
+    for (int v = 0; v < 3; v++) begin
+      if (cut_only >= 0 && v != cut_only) continue;
+      words_before       = error_words_seen;
+      model_words_before = model.error_words;
+      cut_fails_before   = model.cut_fails;
+      if (v == 1) p = pkt_short(CMD_RESET, 16'h0000);
+      else p = fitting_scan(8'd11, 20);
+      model.add_break(v == 2, p, WORD_COLS - 1, v != 1);
+      check(model.cut_fails == cut_fails_before + 1, "the cut packet does not fail in the model");
+      model.add_packet(fitting_scan(8'd11, 12, 4'b0011));
+      model.add_clear(null, 1'b0);
+      model.add_packet(fitting_scan(8'd11, 12, 4'b0011));
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+      run_phase($sformatf("cut_at_seven%0d", v));
+      check(error_words_seen - words_before == 1 && model.error_words - model_words_before == 1,
+            $sformatf("%0d ERROR words for a cut packet", error_words_seen - words_before));
+    end
+    gap_percent = 20;
 
     // Enumeration and TARGET match
     model.add_packet(pkt_short(CMD_CONFIG, OWN_ID));
@@ -917,6 +959,86 @@ module tb;
           error_words_seen - words_before,
           model.error_words - model_words_before
           ));
+
+    // Lost packet data: framing errors outside a packet ahead of an S and
+    // behind a packet in one word, breaks that cut packets in every column,
+    // losses of alignment inside and outside packets, on a selected and a
+    // deselected device, with CLEARs between them
+    begin
+      automatic int unsigned lone_before = model.lone_fails;
+      automatic int unsigned appended_before = model.appended_fails;
+      automatic int unsigned suppressed_before = model.suppressed;
+      gap_percent = 10;
+      // A deselected device: a TARGET of its own ID cut by a break and by a
+      // loss of alignment, a loss and framing errors outside a packet, none of
+      // which holds it
+      model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+      model.add_break(0, pkt_short(CMD_TARGET, OWN_ID), WORD_COLS - 1, 1);
+      model.add_break(1, pkt_short(CMD_TARGET, OWN_ID), 3, 0);
+      model.add_break(1);
+      model.add_stray(2);
+      model.align_start(1);
+      model.add_packet(pkt_short(CMD_RESET, 16'h0000));
+      model.add_stray(0);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      for (int i = 0; i < 600; i++) begin
+        automatic int unsigned pick = $urandom_range(0, 99);
+        if (pick < 28) begin
+          model.add_packet(random_packet(), $urandom_range(0, 3));
+        end else if (pick < 38) begin
+          model.add_stray($urandom_range(0, 3));
+        end else if (pick < 50) begin
+          // A short packet and a framing error behind it in its word
+          model.align_start($urandom_range(0, 3));
+          if ($urandom_range(0, 1) == 0) p = pkt_short(CMD_RESET, 16'h0000);
+          else if ($urandom_range(0, 3) == 0) p = pkt_short(CMD_TARGET, 16'h0BBB);
+          else p = pkt_short(CMD_TARGET, OWN_ID);
+          if ($urandom_range(0, 5) == 0) p.bad_crc = 1;
+          model.add_packet(p);
+          model.add_stray($urandom_range(0, 1));
+        end else if (pick < 60) begin
+          // A framing error and a packet that starts behind it in its word
+          model.space_start(0);
+          if (model.cur_cols > 2) model.finish();
+          model.add_stray(0);
+          if ($urandom_range(0, 1) == 0) p = pkt_short(CMD_RESET, 16'h0000);
+          else p = fitting_scan(8'd3, $urandom_range(1, 20), 4'b0011);
+          model.add_packet(p);
+        end else if (pick < 76) begin
+          model.add_break($urandom_range(0, 1), random_packet(), $urandom_range(0, WORD_COLS - 1),
+                          $urandom_range(0, 1));
+        end else if (pick < 84) begin
+          model.add_break($urandom_range(0, 1));
+        end else if (pick < 92) begin
+          model.add_clear(null, $urandom_range(0, 1));
+        end else if ($urandom_range(0, 1) == 0) begin
+          model.add_packet(pkt_short(CMD_TARGET, 16'h0BBB));
+        end else begin
+          model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+        end
+        // Most holds end soon, so that the next loss meets a device outside
+        // error hold
+        if (model.ingress_hold && $urandom_range(0, 99) < 70) begin
+          model.add_clear(null, $urandom_range(0, 1));
+        end
+      end
+      model.add_clear(null, 1'b0);
+      model.add_packet(pkt_short(CMD_TARGET, OWN_ID));
+      run_phase("lost_data");
+      $display("lost data: %0d framing errors outside (%0d deselected, %0d failing)", model.strays,
+               model.desel_strays, model.stray_fails);
+      $display("lost data: %0d lone and %0d appended failures, %0d records kept out",
+               model.lone_fails - lone_before, model.appended_fails - appended_before,
+               model.suppressed - suppressed_before);
+      $display("lost data: %0d cut packets failed, %0d dropped, %0d losses failed",
+               model.cut_fails, model.cut_drops, model.loss_fails);
+      check(
+          model.lone_fails - lone_before >= 10 && model.appended_fails - appended_before >= 5 &&
+                model.suppressed - suppressed_before >= 3 && model.desel_strays >= 5 &&
+                model.cut_fails >= 10 && model.cut_drops >= 1 && model.loss_fails >= 5,
+          "lost data cases not all reached");
+      gap_percent = 20;
+    end
 
     // CH-SELECT and SCAN pairs that change the channel count
     gap_percent = 0;

@@ -21,6 +21,7 @@ package framer_tb_pkg;
     word_t word;
     link_e evt;
     logic  brk;
+    logic  loss;
   } in_beat_t;
 
   // One cycle at the framer output that carries anything
@@ -38,6 +39,8 @@ package framer_tb_pkg;
     logic [1:0]                   eop;
     logic [1:0][COL_IDX_BITS-1:0] eop_col;
     logic [1:0]                   eop_good;
+    logic [1:0]                   stray;
+    logic                         loss;
   } out_beat_t;
 
   // One accepted packet, positions in stream columns
@@ -80,6 +83,7 @@ package framer_tb_pkg;
     longint      last_start                = -1000;
     int unsigned injected_last_payload     = 0;
     int unsigned event_with_word           = 0;
+    int unsigned lost_starts               = 0;
 
     // Fill until a start at the next column keeps the spacing
     function void space_for_start(int unsigned extra);
@@ -154,9 +158,26 @@ package framer_tb_pkg;
       end else if (pick < 32) begin
         add_packet(len);
         cols.push_back(make_col(COL_T, COL_DATA_T));
+      end else if (pick < 38) begin
+        add_lost_start(len);
+      end else if (pick < 40) begin
+        // A run of D columns outside a packet up to a T, right behind a packet
+        add_packet(len);
+        repeat ($urandom_range(3, 1)) cols.push_back(make_col(COL_D, $urandom()));
+        cols.push_back(make_col(COL_T, COL_DATA_T));
       end else begin
         add_packet(len);
       end
+    endfunction
+
+    // A packet whose S column a line error has destroyed, with the other column
+    // of its block when that is the D behind it
+    function void add_lost_start(int unsigned len);
+      int unsigned first = cols.size();
+      add_packet(len);
+      cols[first] = make_col(COL_E, COL_DATA_E);
+      if (first % 2 == 0 && len > 3) cols[first+1] = make_col(COL_E, COL_DATA_E);
+      lost_starts++;
     endfunction
 
     // Directed cases, each on a fresh word
@@ -227,17 +248,82 @@ package framer_tb_pkg;
       add_packet(3);
       space_for_start(0);
       pad_to_word();
+      // Lost starts: in column 0 with its D, in column 1 of a word and across
+      // words, a lone T, and a run that an accepted S follows in its word
+      add_lost_start(12);
+      space_for_start(0);
+      pad_to_word();
+      cols.push_back(fill_col());
+      add_lost_start(30);
+      space_for_start(0);
+      pad_to_word();
+      repeat (6) cols.push_back(fill_col());
+      add_lost_start(5);
+      space_for_start(0);
+      pad_to_word();
+      cols.push_back(make_col(COL_T, COL_DATA_T));
+      cols.push_back(make_col(COL_D, $urandom()));
+      cols.push_back(make_col(COL_T, COL_DATA_T));
+      space_for_start(0);
+      add_packet(6);
+      // Behind a packet in its word, a lost start and a T, and a run of D
+      space_for_start(0);
+      pad_to_word();
+      add_packet(3);
+      add_lost_start(4);
+      space_for_start(0);
+      pad_to_word();
+      add_packet(4);
+      cols.push_back(make_col(COL_D, $urandom()));
+      cols.push_back(make_col(COL_D, $urandom()));
+      cols.push_back(make_col(COL_T, COL_DATA_T));
+      for (int unsigned first = 0; first < 5; first++) begin
+        space_for_start(0);
+        pad_to_word();
+        repeat (first) cols.push_back(fill_col());
+        add_packet(3);
+        cols.push_back(make_col(first % 2 ? COL_T : COL_D, first % 2 ? COL_DATA_T : $urandom()));
+        if (first % 2 == 0) cols.push_back(make_col(COL_T, COL_DATA_T));
+      end
+      space_for_start(0);
+      pad_to_word();
     endfunction
 
-    // Directed link event or break between two words of a long packet
-    function void add_cut(link_e evt, bit brk);
+    // Directed link event or break between two words of a long packet, whose
+    // rest arrives behind it
+    function void add_cut(link_e evt, bit brk, bit loss = 0);
       in_beat_t beat = '0;
       space_for_start(0);
       pad_to_word();
       add_packet(40);
       make_beats(0, 0, 0, 0);
-      beat.evt = evt;
-      beat.brk = brk;
+      beat.evt  = evt;
+      beat.brk  = brk;
+      beat.loss = loss;
+      beats.push_back(beat);
+    endfunction
+
+    // Break or loss of alignment between packets
+    function void add_gap_break(bit loss);
+      in_beat_t beat = '0;
+      space_for_start(0);
+      pad_to_word();
+      make_beats(0, 0, 0, 0);
+      beat.brk  = 1'b1;
+      beat.loss = loss;
+      beats.push_back(beat);
+    endfunction
+
+    // An S in column 7 whose word a break follows, then the rest of its packet
+    function void add_cut_at_seven(bit loss);
+      in_beat_t beat = '0;
+      space_for_start(0);
+      pad_to_word();
+      repeat (7) cols.push_back(fill_col());
+      add_packet(20);
+      make_beats(0, 0, 0, 0);
+      beat.brk  = 1'b1;
+      beat.loss = loss;
       beats.push_back(beat);
     endfunction
 
@@ -267,7 +353,8 @@ package framer_tb_pkg;
       for (int unsigned w = 0; w < words; w++) begin
         in_beat_t beat = '0;
         if ($urandom_range(999) < break_permille) begin
-          beat.brk = 1'b1;
+          beat.brk  = 1'b1;
+          beat.loss = $urandom_range(1);
           if ($urandom_range(1)) begin
             beats.push_back(beat);
             beat = '0;
@@ -321,6 +408,12 @@ package framer_tb_pkg;
     int unsigned rejected_same_word        = 0;
     int unsigned rejected_at_seven         = 0;
     int unsigned end_outside               = 0;
+    int unsigned data_outside              = 0;
+    int unsigned stray_before              = 0;
+    int unsigned stray_behind              = 0;
+    int unsigned rest_dropped              = 0;
+    int unsigned losses                    = 0;
+    int unsigned losses_outside            = 0;
     int unsigned oversize                  = 0;
     int unsigned oversize_good_crc         = 0;
     int unsigned oversize_start_inside     = 0;
@@ -352,15 +445,31 @@ package framer_tb_pkg;
       packet_cols.delete();
     endfunction
 
+    // A break or CLEAR ends an open packet and drops the rest of it up to its
+    // T. A run that is dropped already stays dropped.
     function void restart(ref out_beat_t beat, input bit by_break);
       if (in_packet) begin
         beat.abort = 1'b1;
         if (by_break) break_aborts++;
         else clear_aborts++;
         close(words * WORD_COLS, 0, 0);
+        dropping = 1;
       end
-      dropping    = 0;
       last_accept = -1000;
+    endfunction
+
+    // A D or T column outside a packet and outside a dropped run is a framing
+    // error, which drops the run up to its T. It lies behind the packet that
+    // started in the word when there is one.
+    function void stray(int unsigned c, ref out_beat_t beat);
+      frame_errors++;
+      if (beat.sop && c > beat.sop_col) begin
+        beat.stray[1] = 1'b1;
+        stray_behind++;
+      end else begin
+        beat.stray[0] = 1'b1;
+        stray_before++;
+      end
     endfunction
 
     function void open(longint pos);
@@ -418,8 +527,11 @@ package framer_tb_pkg;
               beat.pkt[c]  = 1'b1;
               beat.body[c] = 1'b1;
             end else begin
+              // A framing error outside a packet, counted above
               rejected_outside++;
               dropping = 1;
+              if (beat.sop && c > beat.sop_col) beat.stray[1] = 1'b1;
+              else beat.stray[0] = 1'b1;
             end
           end
         end
@@ -456,8 +568,8 @@ package framer_tb_pkg;
           end else if (dropping) begin
             dropping = 0;
           end else begin
-            frame_errors++;
             end_outside++;
+            stray(c, beat);
           end
         end
         default: begin
@@ -466,6 +578,12 @@ package framer_tb_pkg;
             beat.pkt[c]  = 1'b1;
             beat.body[c] = 1'b1;
             if (col.kind != COL_D) fail_data = 1;
+          end else if (col.kind == COL_D && dropping) begin
+            rest_dropped++;
+          end else if (col.kind == COL_D) begin
+            data_outside++;
+            dropping = 1;
+            stray(c, beat);
           end
         end
       endcase
@@ -485,6 +603,11 @@ package framer_tb_pkg;
       end
       beat.valid = in.valid;
       beat.evt   = in.evt;
+      beat.loss  = in.loss;
+      if (in.loss) begin
+        losses++;
+        if (!in_packet) losses_outside++;
+      end
       if (in.brk) restart(beat, 1);
       if (in.evt == LINK_CLEAR) restart(beat, 0);
       if (in.valid) begin
@@ -493,7 +616,7 @@ package framer_tb_pkg;
         words++;
       end
       if (ends == 2) two_ends++;
-      if (beat.valid || beat.evt != LINK_NONE || beat.abort) begin
+      if (beat.valid || beat.evt != LINK_NONE || beat.abort || beat.loss) begin
         beats.push_back(beat);
         beat_of.push_back(index);
       end

@@ -14,13 +14,16 @@ module tb;
   // ---------------------------------------------------------------------------
   // Clock, reset and framer
   // ---------------------------------------------------------------------------
-  logic     clk = 1'b0;
-  logic     rst_n = 1'b0;
-  wstream_t ws;
-  logic     ws_break;
-  frm_t     frm;
-  logic     crc_error;
-  logic     frame_error;
+  logic           clk = 1'b0;
+  logic           rst_n = 1'b0;
+  wstream_t       ws;
+  logic           ws_break;
+  logic           ws_loss;
+  frm_t           frm;
+  logic     [1:0] frm_stray;
+  logic           frm_loss;
+  logic           crc_error;
+  logic           frame_error;
 
   always #1.28 clk = ~clk;
 
@@ -29,7 +32,10 @@ module tb;
       .core_rst_n (rst_n),
       .ws         (ws),
       .ws_break   (ws_break),
+      .ws_loss    (ws_loss),
       .frm        (frm),
+      .frm_stray  (frm_stray),
+      .frm_loss   (frm_loss),
       .crc_error  (crc_error),
       .frame_error(frame_error)
   );
@@ -83,6 +89,14 @@ module tb;
           exp.valid,
           exp.evt.name(),
           exp.abort
+          ));
+    check(got.stray == exp.stray && got.loss == exp.loss, $sformatf(
+          "%s: framing errors outside %b loss %b, expected %b %b",
+          where,
+          got.stray,
+          got.loss,
+          exp.stray,
+          exp.loss
           ));
     if (exp.valid) begin
       check(got.word == exp.word, $sformatf("%s: word differs", where));
@@ -161,6 +175,11 @@ module tb;
     stim.add_cut(LINK_NONE, 1'b1);
     stim.add_cut(LINK_CLEAR, 1'b1);
     stim.add_cut(LINK_XOFF, 1'b0);
+    stim.add_cut(LINK_NONE, 1'b1, 1'b1);
+    stim.add_gap_break(1'b1);
+    stim.add_gap_break(1'b0);
+    stim.add_cut_at_seven(1'b0);
+    stim.add_cut_at_seven(1'b1);
     stim.add_reset();
     for (int unsigned p = 0; p < RANDOM_PACKETS; p++) begin
       stim.add_random_packet();
@@ -174,6 +193,7 @@ module tb;
 
     ws       = '0;
     ws_break = 1'b0;
+    ws_loss  = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -185,11 +205,13 @@ module tb;
       ws.word  = stim.beats[i].word;
       ws.evt   = stim.beats[i].evt;
       ws_break = stim.beats[i].brk;
+      ws_loss  = stim.beats[i].loss;
       drive_cycle.push_back(cycle);
     end
     @(negedge clk);
     ws       = '0;
     ws_break = 1'b0;
+    ws_loss  = 1'b0;
     repeat (DRAIN_CYCLES) @(negedge clk);
 
     check(out_count == model.beats.size(), $sformatf(
@@ -213,6 +235,13 @@ module tb;
     check_cover(model.rejected_same_word, 10, "second start in a word");
     check_cover(model.rejected_at_seven, 2, "starts seven columns apart");
     check_cover(model.end_outside, 10, "ends outside a packet");
+    check_cover(model.data_outside, 10, "D columns outside a packet");
+    check_cover(model.stray_before, 20, "framing errors outside ahead of an S or alone");
+    check_cover(model.stray_behind, 5, "framing errors outside behind a packet of the word");
+    check_cover(model.rest_dropped, 100, "dropped columns of a cut or lost packet");
+    check_cover(stim.lost_starts, 20, "packets with a lost S");
+    check_cover(model.losses, 5, "losses of alignment");
+    check_cover(model.losses_outside, 2, "losses of alignment outside a packet");
     check_cover(model.oversize, 5, "oversize packets");
     check_cover(model.oversize_good_crc, 2, "oversize packets with a good CRC");
     check_cover(model.oversize_start_inside, 1, "oversize packets ended by an S");
@@ -240,7 +269,9 @@ module tb;
       out_beat_t got;
       crc_pulses += 32'(crc_error);
       frame_pulses += 32'(frame_error);
-      if (frm.valid || frm.evt != LINK_NONE || frm.abort) begin
+      if (frm.valid || frm.evt != LINK_NONE || frm.abort || frm_loss) begin
+        got.stray    = frm_stray;
+        got.loss     = frm_loss;
         got.valid    = frm.valid;
         got.word     = frm.word;
         got.evt      = frm.evt;

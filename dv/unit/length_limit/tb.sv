@@ -45,6 +45,8 @@ module tb;
 
   for (genvar b = 0; b < NUM_BUILDS; b++) begin : g_build
     frm_t        frm;
+    logic [ 1:0] frm_stray;
+    logic        frm_loss;
     logic [ 1:0] format_errors;
     logic        good_record;
     logic        clear_seen;
@@ -58,7 +60,10 @@ module tb;
         .core_rst_n (rst_n),
         .ws         (ws),
         .ws_break   (1'b0),
+        .ws_loss    (1'b0),
         .frm        (frm),
+        .frm_stray  (frm_stray),
+        .frm_loss   (frm_loss),
         .crc_error  (crc_error[b]),
         .frame_error(frame_error[b])
     );
@@ -69,6 +74,8 @@ module tb;
         .core_clk       (clk),
         .core_rst_n     (rst_n),
         .frm            (frm),
+        .frm_stray      (frm_stray),
+        .frm_loss       (frm_loss),
         .fwd            (fwd[b]),
         .rec_wr_valid   (rec_wr_valid[b]),
         .rec_wr         (rec_wr[b]),
