@@ -27,6 +27,9 @@ class ppr_tx_item;
   int unsigned        bond_numbers[$];
   int unsigned        raw_words;
 
+  // Sync header of the block that carries S, 00 or 11 to damage it
+  bit          [ 1:0] sop_sync         = SYNC_CTRL;
+
   function new(tx_kind_e kind = TX_PACKET);
     this.kind = kind;
   endfunction
@@ -43,6 +46,13 @@ class ppr_ate_tx;
 
   // The next IDLE set damages the block of one logical lane
   int                     damage_idle_lane                     = -1;
+
+  // Damaged sync headers: the S block of a packet, or every block of a
+  // physical lane while its bit is set
+  int                     sop_column                           = -1;
+  bit              [ 1:0] sop_sync;
+  bit                     bad_sync_lanes      [NUM_LANES];
+  int unsigned            damaged_blocks;
 
   // RAW pattern, and every block other than IDLE sent while recording
   bit                     raw_record;
@@ -203,6 +213,12 @@ class ppr_ate_tx;
       if (lane_q[l].size() < shortest) shortest = lane_q[l].size();
     end
     if (longest - shortest > drift_max) drift_max = longest - shortest;
+    if (bad_sync_lanes[lane]) begin
+      bit [65:0] raw = lane_q[lane].pop_front();
+      raw[1:0] = damaged_blocks % 2 ? 2'b11 : 2'b00;
+      damaged_blocks++;
+      return scrambler[lane].scramble(raw);
+    end
     return scrambler[lane].scramble(lane_q[lane].pop_front());
   endfunction
 
@@ -363,6 +379,10 @@ class ppr_ate_tx;
       any_sop   = 1'b1;
       last_sop  = col_index;
       packets_sent++;
+      if (item.sop_sync != SYNC_CTRL) begin
+        sop_column = position;
+        sop_sync   = item.sop_sync;
+      end
     end
 
     col_index++;
@@ -390,8 +410,15 @@ class ppr_ate_tx;
         word[2*b+1] = make_col(COL_E, COL_DATA_E);
     end
 
-    for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++)
-    push_block(b % lanes, column_block(word[2*b], word[2*b+1]));
+    for (int b = 0; b < WORD_COLS / BLOCK_COLS; b++) begin
+      bit [65:0] raw = block_encode(column_block(word[2*b], word[2*b+1]));
+      if (sop_column >= 0 && b == sop_column / BLOCK_COLS) begin
+        raw[1:0] = sop_sync;
+        damaged_blocks++;
+        sop_column = -1;
+      end
+      put_block(physical(b % lanes), raw);
+    end
     blocks_since_idle += per_lane;
     words_sent++;
   endfunction
