@@ -6,7 +6,9 @@ typedef enum {
   RX_PKT,
   RX_CLEAR,
   RX_FLOW,
-  RX_BOND
+  RX_BOND,
+  RX_STRAY,
+  RX_BREAK
 } rx_kind_e;
 
 // -----------------------------------------------------------------------------
@@ -21,6 +23,7 @@ class ppr_rx_item;
   bit              framing_fail;
   bit              over_length;
   bit              cut;
+  bit              broken;
   string           reason;
   link_e           flow;
   realtime         t_start;
@@ -58,6 +61,8 @@ class ppr_rx_item;
       RX_CLEAR: return "CLEAR";
       RX_FLOW:  return flow == LINK_XOFF ? "XOFF" : "XON";
       RX_BOND:  text = "BOND";
+      RX_STRAY: return {"stray columns: ", reason};
+      RX_BREAK: return {"break of the word stream: ", reason};
       default:  text = "packet";
     endcase
     text = {text, $sformatf(" code %02h, %0d columns", code(), cols.size())};
@@ -144,6 +149,8 @@ class ppr_link_rx;
   int unsigned             clears;
   int unsigned             error_words;
   int unsigned             stray_cols;
+  int unsigned             framing_runs;
+  int unsigned             breaks;
   int unsigned             packets;
   int unsigned             failed_packets;
   longint unsigned         blocks_since_idle;
@@ -166,6 +173,11 @@ class ppr_link_rx;
   bit                      raw_done          [NUM_LANES];
   bit               [65:0] raw_blocks        [NUM_LANES] [$];
   bit               [65:0] raw_extra         [NUM_LANES] [$];
+
+  // The link into an x1 device that loops: its framer starts afresh after
+  // the block that ends the loop
+  bit                      frame_after_loop;
+  bit                      loop_over;
 
   function new(string name, int link);
     this.name = name;
@@ -257,6 +269,10 @@ class ppr_link_rx;
           if ((raw_limit > 0 && raw_blocks[lane].size() >= raw_limit)
               || (raw_until_clear && line[1:0] == SYNC_CTRL && line[9:2] == BT_CLEAR))
             raw_done[lane] = 1'b1;
+          if (frame_after_loop && !loop_over && raw_all_done()) begin
+            finish_loop();
+            return;
+          end
         end
       end
       if (raw_no_decode) begin
@@ -357,6 +373,7 @@ class ppr_link_rx;
   function void x1_flush(bit drop);
     foreach (x1_pending[i]) begin
       if (drop && x1_pending[i].blk.link == LINK_NONE) begin
+        if (in_pkt) cur.broken = 1'b1;
         if (x1_pending[i].blk.code_err) code_errors++;
         col_index += BLOCK_COLS;
         x1_dropped++;
@@ -391,8 +408,8 @@ class ppr_link_rx;
     align_losses++;
     ppr_log::debug(1, $sformatf("%s: alignment lost (%s)", name, reason));
     close_error_run();
-    if (in_pkt) cut_packet({"alignment lost: ", reason});
-    dropping = 1'b0;
+    end_packet({"alignment lost: ", reason});
+    stream_break({"alignment lost: ", reason});
   endfunction
 
   // A BOND set at the heads of every lane, or 0 while blocks are missing
@@ -559,6 +576,7 @@ class ppr_link_rx;
     raw_limit       = limit;
     raw_until_clear = until_clear;
     raw_capture     = 1'b1;
+    loop_over       = 1'b0;
     raw_no_decode   = !decode;
     gap_armed       = 1'b0;
     if (decode) return;
@@ -575,11 +593,20 @@ class ppr_link_rx;
   function void raw_end_all();
     foreach (raw_done[l]) raw_done[l] = 1'b1;
     if (raw_no_decode) raw_decode();
+    if (frame_after_loop && !loop_over) finish_loop();
+  endfunction
+
+  function void finish_loop();
+    loop_over = 1'b1;
+    ppr_log::debug(1, $sformatf("%s: loop over, framing afresh", name));
+    drop_alignment();
   endfunction
 
   function void raw_stop();
-    raw_capture = 1'b0;
-    gap_armed   = 1'b0;
+    raw_capture      = 1'b0;
+    frame_after_loop = 1'b0;
+    loop_over        = 1'b0;
+    gap_armed        = 1'b0;
     if (raw_no_decode) raw_decode();
   endfunction
 
@@ -606,8 +633,8 @@ class ppr_link_rx;
     end
     if (lane != 0) return;
     x1_flush(1'b1);
-    if (in_pkt) cut_packet("lock lost");
-    dropping  = 1'b0;
+    end_packet("lock lost");
+    stream_break("lock lost");
     bond_cols = 0;
     e_run     = 0;
     gap_armed = 1'b0;
@@ -620,6 +647,41 @@ class ppr_link_rx;
     cur.t_end  = $realtime;
     in_pkt     = 1'b0;
     emit(cur);
+  endfunction
+
+  // The framer drops the rest of a packet that it ended, up to its T
+  function void end_packet(string reason);
+    if (!in_pkt) return;
+    cut_packet(reason);
+    dropping = 1'b1;
+  endfunction
+
+  // A new object would draw a seed from the calling process and change the
+  // random sequence of earlier seeds, so the state is kept
+  function void emit_event(rx_kind_e kind, string reason);
+    string      state = process::self().get_randstate();
+    ppr_rx_item item;
+    item = new(kind);
+    process::self().set_randstate(state);
+    item.reason  = reason;
+    item.t_start = $realtime;
+    item.t_end   = $realtime;
+    emit(item);
+  endfunction
+
+  // A lost lock or alignment holds a selected device, packet or not
+  function void stream_break(string reason);
+    breaks++;
+    emit_event(RX_BREAK, reason);
+  endfunction
+
+  // A D or T column outside a packet opens a run that ends at its T and
+  // counts once
+  function void stray_run(string reason);
+    stray_cols++;
+    framing_runs++;
+    ppr_log::debug(1, $sformatf("%s: framing error, %s", name, reason));
+    emit_event(RX_STRAY, reason);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -659,8 +721,7 @@ class ppr_link_rx;
         blocks_since_idle++;
         clears++;
         close_error_run();
-        if (in_pkt) cut_packet("cut by CLEAR");
-        dropping     = 1'b0;
+        end_packet("cut by CLEAR");
         item         = new(RX_CLEAR);
         item.t_start = $realtime;
         item.t_end   = $realtime;
@@ -702,7 +763,8 @@ class ppr_link_rx;
       for (int i = 0; i + 1 < n; i++) value = ppr_crc32_col(value, cur.cols[i].data, 4);
       cur.crc_ok = value == cur.cols[n-1].data;
     end
-    cur.good = cur.crc_ok && !cur.has_e && !cur.framing_fail;
+    cur.good = cur.crc_ok && !cur.has_e && !cur.framing_fail && !cur.broken;
+    if (!cur.good && cur.reason == "" && cur.broken) cur.reason = "word stream broken";
     if (!cur.good && cur.reason == "") cur.reason = cur.has_e ? "E column" : "CRC";
     if (record_cols > 0 && n <= MAX_PACKET_COLS) record_cols--;
     in_pkt = 1'b0;
@@ -775,7 +837,7 @@ class ppr_link_rx;
           add_stamp(entry);
           finish_packet();
         end else if (dropping) dropping = 1'b0;
-        else stray_cols++;
+        else stray_run("T outside a packet");
       end
       default: begin
         if (in_pkt) begin
@@ -790,7 +852,8 @@ class ppr_link_rx;
             record_cols++;
           end
         end else if (!dropping && col.kind == COL_D) begin
-          stray_cols++;
+          stray_run("D outside a packet");
+          dropping = 1'b1;
         end
       end
     endcase

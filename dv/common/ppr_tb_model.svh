@@ -9,6 +9,9 @@ typedef enum {
 } raw_state_e;
 
 class ppr_ref_device;
+  // ERROR words of a loss of alignment that also enters error hold
+  localparam int unsigned ALIGN_LOSS_WORDS_MAX = 2;
+
   int                                device;
   ppr_cfg_t                          cfg;
   ppr_scan_sb                        sb;
@@ -99,6 +102,9 @@ class ppr_ref_device;
   int unsigned                       error_word_allowance;
   int unsigned                       discards;
   int unsigned                       long_forwards;
+  int unsigned                       stray_runs;
+  int unsigned                       stream_breaks;
+  int unsigned                       break_holds;
   int unsigned                       dropped_inputs;
   int unsigned                       responses_seen;
   int unsigned                       forwards_seen;
@@ -354,7 +360,10 @@ class ppr_ref_device;
     raw_state = RAW_OFF;
     raw_parked.delete();
     raw_parked_selected.delete();
-    foreach (parked[i]) act_on(parked[i], selected[i]);
+    foreach (parked[i]) begin
+      if (parked[i].kind == RX_PKT) act_on(parked[i], selected[i]);
+      else stream_error(parked[i], selected[i]);
+    end
   endfunction
 
   // trst_n ends the loop at once and resets the test registers
@@ -428,7 +437,8 @@ class ppr_ref_device;
     ppr_rx_item       exp;
 
     if (in_reset || item.t_start < ignore_in_before
-        || (item.t_end >= lost_from && item.t_start <= lost_to) || raw_state == RAW_LOOP) begin
+        || (item.t_end >= lost_from && item.t_start <= lost_to)
+        || (raw_state == RAW_LOOP && !in_mon.loop_over)) begin
       if (item.kind != RX_FLOW) dropped_inputs++;
       return;
     end
@@ -446,6 +456,10 @@ class ppr_ref_device;
       end
       RX_BOND: begin
         if (item.good) fwd_q.push_back(item);
+        return;
+      end
+      RX_STRAY, RX_BREAK: begin
+        stream_error(item, selected());
         return;
       end
       default: ;
@@ -512,6 +526,20 @@ class ppr_ref_device;
     end else if (act) begin
       act_on(item, was_selected);
     end
+  endfunction
+
+  // A framing error outside a packet or a break of the word stream leaves a
+  // FAIL marker in stream order, so behind a RAW it waits with the records
+  function void stream_error(ppr_rx_item item, bit was_selected);
+    if (raw_state != RAW_OFF) begin
+      raw_parked.push_back(item);
+      raw_parked_selected.push_back(was_selected);
+      return;
+    end
+    if (item.kind == RX_STRAY) stray_runs++;
+    else stream_breaks++;
+    if (was_selected && !hold && item.kind == RX_BREAK) break_holds++;
+    if (was_selected) enter_hold(item.sprint());
   endfunction
 
   function void act_on(ppr_rx_item item, bit was_selected);
@@ -843,6 +871,7 @@ class ppr_ref_device;
 
   function void on_output(ppr_rx_item item);
     if (in_reset || item.t_start < ignore_out_before || raw_state == RAW_LOOP) return;
+    if (item.kind == RX_BREAK) return;
     if (item.kind == RX_FLOW) begin
       flow_times.push_back(item.t_end);
       flow_states.push_back(item.flow);
