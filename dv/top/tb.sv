@@ -205,6 +205,7 @@ module tb;
     foreach (ate_block[k]) ate_block[k] = '0;
     if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
     if ($value$plusargs("VERBOSE=%d", verbose)) ppr_log::verbose = verbose;
+    void'($value$plusargs("MAX_MESSAGES=%d", ppr_log::max_messages));
     if (!$value$plusargs("TEST=%s", name)) name = "one_lane_e2e";
 
     test = ppr_test_list::create(name);
