@@ -222,6 +222,7 @@ class ppr_test_bond_lane_repeat extends ppr_test_bond_base;
     env.wait_cycles(2000);
     ppr_log::check(env.mons[1].bond_sets == bonds, "a BOND set with a repeated LANE was passed on");
     realign();
+    env.ate.send_link(LINK_CLEAR);
     traffic(0, "after the good BOND set");
   endtask
 endclass
@@ -260,6 +261,7 @@ class ppr_test_bond_skew_past extends ppr_test_bond_base;
     bonds = env.mons[1].bond_sets;
     env.models[0].error_word_allowance += 2;
     env.ate.send_bond();
+    env.ate.send_link(LINK_CLEAR);
     env.wait_cycles(3000);
     ppr_log::measure("bond_skew_past_aligned", real'(env.mons[1].bond_sets - bonds), "BOND sets");
     if (env.mons[1].bond_sets == bonds) begin
@@ -272,6 +274,7 @@ class ppr_test_bond_skew_past extends ppr_test_bond_base;
     set_skew(64);
     env.wait_cycles(400);
     realign();
+    env.ate.send_link(LINK_CLEAR);
     traffic(0, "after the skew returned to 64 blocks");
   endtask
 endclass
@@ -419,6 +422,7 @@ class ppr_test_bond_idle_deletion extends ppr_test_bond_base;
       if (i % 2 == 0) env.ate.send_link(LINK_IDLE);
       env.ate.send_bond();
       if (i % 2 == 1) env.ate.send_link(LINK_IDLE);
+      if (i % 10 == 5) env.ate.send_link(LINK_CLEAR);
       send(reset_pkt(RESET_TYPE_TMS));
       env.wait_cycles(150);
       send(passing_packet());
@@ -453,6 +457,8 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
   virtual task corner();
     int unsigned words = env.mons[1].error_words;
     int unsigned holds = env.models[0].holds;
+    int unsigned break_holds = env.models[0].break_holds;
+    int unsigned merged;
     bit [63:0] earlier;
     long_scans(0, 3);
 
@@ -465,18 +471,25 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
     env.wait_cycles(400);
     ppr_log::check(env.mons[0].lane_locked[3], "the monitor never relocked lane 3");
 
-    // Noise before the lock loss fails the packet, which holds the device, and
-    // the loss of alignment sends one ERROR word of its own
+    // The loss of alignment sends one ERROR word of its own. Error hold comes
+    // from noise that fails the packet, or from the loss itself, and in the
+    // second case the two words can be one.
     env.models[0].error_word_allowance += 1;
     env.ate.paused = 1'b0;
     realign();
     env.ate.send_link(LINK_CLEAR);
     traffic(0, "after lane 3 relocked");
-    ppr_log::check(env.mons[1].error_words == words + 1 + env.models[0].holds - holds, $sformatf(
-                   "%0d ERROR words for one loss of alignment and %0d entries into error hold",
-                   env.mons[1].error_words - words,
-                   env.models[0].holds - holds
-                   ));
+    merged = env.models[0].break_holds - break_holds;
+    ppr_log::check(
+        env.mons[1].error_words >= words + 1 + env.models[0].holds - holds - merged
+                   && env.mons[1].error_words <= words + 1 + env.models[0].holds - holds
+                   - merged + merged * (ppr_ref_device::ALIGN_LOSS_WORDS_MAX - 1),
+        $sformatf(
+        "%0d ERROR words for one loss of alignment and %0d entries into error hold, %0d by the loss",
+        env.mons[1].error_words - words,
+        env.models[0].holds - holds,
+        merged
+        ));
     check_aligned(earlier, "lane 3 relocked");
   endtask
 endclass
@@ -510,13 +523,19 @@ class ppr_test_bond_lane_reset extends ppr_test_bond_base;
     env.ate.paused = 1'b0;
     base_count = responses(0);
     env.ate.send_bond();
+    env.ate.send_link(LINK_CLEAR);
     send(chsel(0, 2, '{16'h00F0}));
     quiet();
     ppr_log::check(responses(0) >= base_count + 1,
                    "no response to the first packet after the lane realigned");
     traffic(0, "after the lane reset");
-    ppr_log::check(env.mons[1].error_words == words + 1, $sformatf(
-                   "%0d ERROR words for one loss of alignment", env.mons[1].error_words - words));
+    ppr_log::check(
+        env.mons[1].error_words >= words + 1
+                   && env.mons[1].error_words <= words + ppr_ref_device::ALIGN_LOSS_WORDS_MAX,
+        $sformatf(
+        "%0d ERROR words for one loss of alignment that enters error hold",
+        env.mons[1].error_words - words
+        ));
     check_aligned(earlier, "lane 2 reset");
   endtask
 endclass

@@ -85,6 +85,11 @@ class ppr_test_raw_loop extends ppr_test;
     env.wait_cycles(8);
     env.mons[dev+1].raw_begin(env.ndev > 1, count, ending == RAW_END_CLEAR);
     if (env.ndev > 1) env.mons[dev].raw_begin(1'b1);
+    // An x1 device frames the pattern that follows its loop
+    if (env.ndev == 1 && lanes() == 1) begin
+      env.mons[dev].raw_begin(1'b1, count, ending == RAW_END_CLEAR);
+      env.mons[dev].frame_after_loop = 1'b1;
+    end
     ppr_log::note($sformatf("D%0d in RAW mode, count %0d", dev, count));
   endtask
 
@@ -137,6 +142,7 @@ class ppr_test_raw_loop extends ppr_test;
   // capture ends first
   task trst();
     env.mons[dev+1].raw_end_all();
+    if (env.mons[dev].frame_after_loop) env.mons[dev].raw_end_all();
     env.models[dev].raw_tap_reset();
     env.jtag[dev].trst(2 * TCK_PERIOD_PS);
   endtask
@@ -272,7 +278,7 @@ class ppr_test_raw_loop extends ppr_test;
   task leave_loop();
     env.ate.raw_record = 1'b0;
     if (env.mons[dev+1].raw_capture) env.mons[dev+1].raw_stop();
-    if (env.ndev > 1) env.mons[dev].raw_stop();
+    if (env.ndev > 1 || env.mons[dev].frame_after_loop) env.mons[dev].raw_stop();
     if (env.ndev > 1 && lanes() > 1) env.mons[dev].drop_alignment();
     if (ending != RAW_END_TRST) env.models[dev].raw_end();
   endtask
@@ -316,6 +322,9 @@ class ppr_test_raw_loop extends ppr_test;
                        status[39:32] - status_before[39:32]
                        ));
     end
-    ppr_log::check(env.models[dev].holds == 0, "error hold in the RAW test");
+    // The pattern after the loop of an x1 device is link input, which holds it
+    // until the CLEAR
+    ppr_log::check(env.models[dev].holds == (env.ndev == 1 && lanes() == 1), $sformatf(
+                   "%0d entries into error hold in the RAW test", env.models[dev].holds));
   endtask
 endclass

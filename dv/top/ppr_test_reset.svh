@@ -116,19 +116,27 @@ class ppr_test_reset_lane extends ppr_test_reset_base;
     #0.7ns;
     vif.lane_rst_n[0] = 1'b1;
 
-    // Relock on IDLE, realign with BOND, then the first packet at once
+    // Relock on IDLE, realign with BOND, end the hold of the lost lock with
+    // CLEAR, then the first packet at once
     env.wait_cycles(256);
     env.models[0].lane_lost(t_assert, $realtime);
     env.models[0].error_word_allowance += 1;
+    ppr_log::check(env.models[0].hold, "the model did not enter error hold on the lost lock");
     env.ate.paused = 1'b0;
     base_count = responses(0);
     env.ate.send_bond();
+    env.ate.send_link(LINK_CLEAR);
     env.ate.send_item(tx_packet(chsel(0, 2, '{16'h00F0})));
     quiet();
     ppr_log::check(responses(0) >= base_count + 1,
                    "no response to the first packet after the lane reset");
     traffic_after();
   endtask
+
+  virtual function void final_check();
+    ppr_log::check(env.models[0].holds == 1, $sformatf(
+                   "%0d entries into error hold for one lost lock", env.models[0].holds));
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------

@@ -938,6 +938,7 @@ class ppr_test_tap_after_reset extends ppr_test_tap_base;
     env.models[0].error_word_allowance += 1;
     env.ate.paused = 1'b0;
     env.ate.send_bond();
+    env.ate.send_link(LINK_CLEAR);
     quiet();
     check_registers("after the lane reset");
 
@@ -1055,6 +1056,7 @@ class ppr_test_status_counters extends ppr_test_tap_base;
     env.ate.paused = 1'b1;
     env.wait_cycles(40);
     align_losses++;
+    hold = 1'b1;
     if (read_during) check_status("lane in reset", 1'b0);
     @(posedge vif.ate_clk);
     #0.7ns;
@@ -1064,7 +1066,7 @@ class ppr_test_status_counters extends ppr_test_tap_base;
     env.models[0].error_word_allowance += 1;
     env.ate.paused = 1'b0;
     env.ate.send_bond();
-    quiet();
+    clear();
   endtask
 
   virtual task body();
