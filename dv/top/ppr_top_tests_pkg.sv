@@ -21,6 +21,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_random.svh"
   `include "ppr_test_sample.svh"
   `include "ppr_test_scan_kinds.svh"
+  `include "ppr_test_lost_start.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -38,6 +39,10 @@ package ppr_top_tests_pkg;
       ppr_test_reset_lane            reset_lane;
       ppr_test_reset_tck             reset_tck;
       ppr_test_random_traffic        random_traffic;
+      ppr_test_lost_start            lost_start;
+      ppr_test_lost_lock_x1          lost_lock_x1;
+      ppr_test_align_loss_idle       align_loss_idle;
+      ppr_test_raw_deselected        raw_deselected;
       ppr_test_back_to_back          back_to_back;
       ppr_test_target_rule_broken    target_rule_broken;
       ppr_test_capture_timeout       capture_timeout;
@@ -323,6 +328,22 @@ package ppr_top_tests_pkg;
         "scan_kinds": begin
           scan_kinds = new(name);
           return scan_kinds;
+        end
+        "lost_start": begin
+          lost_start = new(name);
+          return lost_start;
+        end
+        "lost_lock_x1": begin
+          lost_lock_x1 = new(name);
+          return lost_lock_x1;
+        end
+        "align_loss_idle": begin
+          align_loss_idle = new(name);
+          return align_loss_idle;
+        end
+        "raw_deselected": begin
+          raw_deselected = new(name);
+          return raw_deselected;
         end
         default: return null;
       endcase
