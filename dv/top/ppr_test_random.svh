@@ -189,6 +189,10 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
   int unsigned        faults_armed;
   int unsigned        long_packets;
 
+  // +LOST_START=n: n % of the good group SCANs lose the header of their S block
+  int unsigned        lost_start_rate;
+  int unsigned        lost_starts;
+
   function new(string name);
     super.new(name);
     min_checks = 300;
@@ -203,6 +207,7 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     void'($value$plusargs("TIME_LIMIT_US=%d", time_limit_us));
     void'($value$plusargs("STANDIN=%d", standin));
     void'($value$plusargs("FREE_CLOCKS=%d", free_clocks));
+    void'($value$plusargs("LOST_START=%d", lost_start_rate));
     env.ate.reaction_cycles = $urandom_range(ATE_REACTION_CYCLES);
     env.noisy_links[0]      = 1'b1;
   endfunction
@@ -387,8 +392,27 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     if (applies(cmd.fault) && (!layout_fits(dev, id) || pkt.frames > MAX_PAYLOAD_FRAMES))
       expect_hold = 1'b1;
     if (cmd.fault != FAULT_NONE && expect_selected) expect_hold = 1'b1;
+    if (lost_start_rate > 0 && cmd.fault == FAULT_NONE && $urandom_range(
+            99
+        ) < lost_start_rate) begin
+      send_lost_start(pkt);
+      return;
+    end
     send_faulty(pkt, cmd.fault);
   endtask
+
+  // The rest of the packet is a run of stray columns, which holds a selected
+  // device until the next CLEAR
+  function void send_lost_start(ppr_pkt pkt);
+    ppr_tx_item item = new(TX_PACKET);
+    item.pkt       = pkt;
+    item.start_col = $urandom_range(WORD_COLS - 1);
+    item.sop_sync  = $urandom_range(1) ? 2'b00 : 2'b11;
+    env.ate.send_item(item);
+    if (expect_selected) expect_hold = 1'b1;
+    lost_starts++;
+    ppr_log::debug(1, $sformatf("S block of a SCAN to D%0d damaged", dev));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // CH-SELECT of tile groups, the bridge entry and the broadcast entry
@@ -965,6 +989,18 @@ class ppr_test_random_traffic extends ppr_test_capture_base;
     int unsigned bcast_scans;
     int unsigned bridge_scans;
     int unsigned mismatches;
+    if (lost_start_rate > 0) begin
+      ppr_log::check(lost_starts > 0, "no SCAN lost its S block");
+      ppr_log::check(env.mons[0].framing_runs >= lost_starts, $sformatf(
+                     "%0d runs of stray columns for %0d lost packet starts",
+                     env.mons[0].framing_runs,
+                     lost_starts
+                     ));
+      ppr_log::note(
+          $sformatf(
+          "%0d packet starts lost, %0d stray runs on link 0", lost_starts, env.mons[0].framing_runs
+          ));
+    end
     for (int d = 0; d < env.ndev; d++) begin
       bcast_scans += env.models[d].bcast_scans;
       bridge_scans += env.models[d].bridge_scans;
