@@ -815,7 +815,10 @@ column inside a packet counts in CRC_ERRORS, because it stands in place of
 payload, and every other framing error counts in FORMAT_ERRORS. Each S rejected
 inside a packet or ending one counts once in FORMAT_ERRORS, and a packet with
 such an S is not counted in CRC_ERRORS. A packet that a CLEAR ends is dropped
-and not counted.
+and not counted. A packet that another break of the word stream fails counts in
+neither CRC_ERRORS nor FORMAT_ERRORS, because the cause of the break is counted
+(CODE_ERRORS for the damaged block of a split x1 or x2 word, ALIGN_LOSSES for a
+loss of alignment).
 
 * An S column at least eight columns after the previous accepted S is accepted.
   If a packet is still open, that packet ends there as failed, without a T.

@@ -193,9 +193,11 @@ class ppr_test_stream_break extends ppr_test_script;
                    "the model entered error hold %0d times, expected once", model.holds));
     read_status(0, status);
     ppr_log::check(!status[48], "D0 still in error hold after the CLEAR");
-    ppr_log::check(status_byte(status, 1) + status_byte(status, 2) > status_byte(earlier, 1
-                   ) + status_byte(earlier, 2) || env.ate.lanes > 1,
-                   "D0 counted no CRC or format error for the cut packet");
+    ppr_log::check(status_byte(status, 0) > status_byte(earlier, 0) || env.ate.lanes > 1,
+                   "D0 counted no code error for the damaged block that cut the packet");
+    ppr_log::check(status_byte(status, 1) + status_byte(status, 2) == status_byte(earlier, 1
+                   ) + status_byte(earlier, 2),
+                   "D0 counted the cut packet in CRC_ERRORS or FORMAT_ERRORS");
   endtask
 endclass
 
