@@ -632,6 +632,8 @@ class ppr_link_rx;
       return;
     end
     if (lane != 0) return;
+    // In x1 the lost lock is the loss of alignment, with its own ERROR word
+    align_losses++;
     x1_flush(1'b1);
     end_packet("lock lost");
     stream_break("lock lost");
@@ -813,6 +815,9 @@ class ppr_link_rx;
             cur.framing_fail = 1'b1;
             cur.reason       = "S too close";
           end else begin
+            // Outside a packet it is a framing error that holds the device
+            framing_runs++;
+            emit_event(RX_STRAY, "S rejected outside a packet");
             dropping = 1'b1;
           end
         end else begin

@@ -9,8 +9,9 @@ typedef enum {
 } raw_state_e;
 
 class ppr_ref_device;
-  // ERROR words of a loss of alignment that also enters error hold
-  localparam int unsigned ALIGN_LOSS_WORDS_MAX = 2;
+  // ERROR words of a loss of alignment that also enters error hold, its own
+  // and that of the entry (section 3.4)
+  localparam int unsigned ALIGN_LOSS_WORDS = 2;
 
   int                                device;
   ppr_cfg_t                          cfg;

@@ -481,9 +481,8 @@ class ppr_test_bond_lock_loss extends ppr_test_bond_base;
     traffic(0, "after lane 3 relocked");
     merged = env.models[0].break_holds - break_holds;
     ppr_log::check(
-        env.mons[1].error_words >= words + 1 + env.models[0].holds - holds - merged
-                   && env.mons[1].error_words <= words + 1 + env.models[0].holds - holds
-                   - merged + merged * (ppr_ref_device::ALIGN_LOSS_WORDS_MAX - 1),
+        env.mons[1].error_words == words + 1 + env.models[0].holds - holds
+                   - merged + merged * (ppr_ref_device::ALIGN_LOSS_WORDS - 1),
         $sformatf(
         "%0d ERROR words for one loss of alignment and %0d entries into error hold, %0d by the loss",
         env.mons[1].error_words - words,
@@ -529,13 +528,10 @@ class ppr_test_bond_lane_reset extends ppr_test_bond_base;
     ppr_log::check(responses(0) >= base_count + 1,
                    "no response to the first packet after the lane realigned");
     traffic(0, "after the lane reset");
-    ppr_log::check(
-        env.mons[1].error_words >= words + 1
-                   && env.mons[1].error_words <= words + ppr_ref_device::ALIGN_LOSS_WORDS_MAX,
-        $sformatf(
-        "%0d ERROR words for one loss of alignment that enters error hold",
-        env.mons[1].error_words - words
-        ));
+    ppr_log::check(env.mons[1].error_words == words + ppr_ref_device::ALIGN_LOSS_WORDS, $sformatf(
+                   "%0d ERROR words for one loss of alignment that enters error hold",
+                   env.mons[1].error_words - words
+                   ));
     check_aligned(earlier, "lane 2 reset");
   endtask
 endclass

@@ -180,7 +180,8 @@ class ppr_test_lost_lock_x1 extends ppr_test_stream_error_base;
     // Relocked and held: this SCAN must not update
     send(scan(0, 1, 4'b0111, 16));
     quiet();
-    check_held(what, 0, 1, 1, ppr_ref_device::ALIGN_LOSS_WORDS_MAX, 1'b0);
+    check_held(what, 0, 1, ppr_ref_device::ALIGN_LOSS_WORDS, ppr_ref_device::ALIGN_LOSS_WORDS,
+               1'b0);
     clear_and_scan(what);
   endtask
 endclass
@@ -219,7 +220,7 @@ class ppr_test_align_loss_idle extends ppr_test_stream_error_base;
     // Aligned again and held: this SCAN must not update
     send(scan(0, 1, 4'b0111, 16));
     quiet();
-    check_held(what, 0, 1, 1, ppr_ref_device::ALIGN_LOSS_WORDS_MAX);
+    check_held(what, 0, 1, ppr_ref_device::ALIGN_LOSS_WORDS, ppr_ref_device::ALIGN_LOSS_WORDS);
     clear_and_scan(what);
   endtask
 endclass
