@@ -44,8 +44,8 @@ module ppr_forward
     LINE_NEED_T
   } line_e;
 
-  // What goes out ahead of an item: a close of a forwarded packet, or a fill
-  // word that spaces a start
+  // What goes out ahead of an item: a close word of a forwarded packet whose
+  // columns have already left, or a fill word that spaces a start
   typedef enum logic [1:0] {
     CLOSE_NONE,
     CLOSE_E_T,
@@ -53,8 +53,16 @@ module ppr_forward
     CLOSE_FILL
   } close_e;
 
+  // Close placed in the last columns of the item ahead
+  typedef enum logic [1:0] {
+    TAIL_KEEP,
+    TAIL_E_T,
+    TAIL_E
+  } tail_e;
+
   typedef struct packed {
     close_e close;
+    tail_e  tail;
     logic   valid;
     word_t  word;
     link_e  evt;
@@ -63,83 +71,172 @@ module ppr_forward
 
   localparam int unsigned ITEM_BITS = $bits(item_t);
 
+  // Output buffer and FIFO state
+  item_t  [           1:0] buf_q;
+  logic   [           1:0] buf_count_q;
+  logic                    read_pending_q;
+  logic   [          AW:0] ram_count_q;
+  logic   [          AW:0] ram_count_next;
+  logic   [        AW-1:0] wr_ptr_q;
+  logic   [        AW-1:0] rd_ptr_q;
+  item_t                   ram_rd_data;
+
   // ---------------------------------------------------------------------------
   // Column walk
   // ---------------------------------------------------------------------------
-  // Only columns from a forwarded S through its T pass, everything else turns
-  // into fill. A forwarded packet that ends without its T is closed with E and
-  // T. The close goes ahead of the word when the framer ends the packet (CLEAR,
-  // a restart, an S taken inside it, an oversize cut), and in place when its
-  // columns stop being forwarded.
-  line_e                  line_q;
-  line_e                  line;
-  close_e                 close;
-  logic   [WORD_COLS-1:0] fwd_cols;
-  logic                   evt_pass;
-  logic                   restart;
-  word_t                  out_word;
-  logic                   walk_any;
-  logic                   any_col;
-  logic                   after_start;
-  logic                   push;
-  logic                   keep_fill;
-  logic                   sop_late;
-  logic                   sop_early;
-  logic   [WORD_COLS-1:0] sop_cols;
-  logic   [WORD_COLS-1:0] sop_tail_q;
-  logic                   spacer;
-  item_t                  in_item;
+  // Only columns from a forwarded S through its T pass, and a word of E
+  // columns outside every packet (an ERROR word) passes whole. Everything else
+  // turns into fill. A forwarded packet that a CLEAR, a restart or an accepted
+  // S ends without its T is closed with E and T in the place of its last two
+  // columns ahead of the cut, which keeps the stream length. The close word of
+  // its own is left for a cut whose columns have already gone to the
+  // transmitter. A packet whose forwarded columns stop is closed in place.
+  line_e                   line_q;
+  line_e                   line;
+  close_e                  close;
+  tail_e                   tail;
+  logic   [ WORD_COLS-1:0] fwd_cols;
+  logic                    evt_pass;
+  logic                    restart;
+  logic                    closing;
+  word_t                   out_word;
+  logic                    walk_any;
+  logic                    any_col;
+  logic                    after_start;
+  logic                    push;
+  logic                    keep_fill;
+  logic                    sop_late;
+  logic                    sop_early;
+  logic   [ WORD_COLS-1:0] sop_cols;
+  logic   [ WORD_COLS-1:0] sop_tail_q;
+  logic                    spacer;
+  logic                    error_in;
+  item_t                   in_item;
+
+  // Cut of an open packet
+  logic   [COL_IDX_BITS:0] cut_cols;
+  logic   [ WORD_COLS-1:0] start_kinds;
+  logic                    cut_free;
+  logic                    place_here;
+  logic                    place_ahead;
+  logic                    carrier;
+  logic   [COL_IDX_BITS:0] keep_cols;
+  logic                    last_word_q;
+  logic                    ahead_held;
+  logic                    ahead_is_head;
+  logic                    head_waited_q;
 
   assign fwd_cols = CFG.has_forward ? fwd_in.fwd : '0;
   assign evt_pass = fwd_in.frm.evt inside {LINK_XOFF, LINK_XON, LINK_CLEAR, LINK_BOND};
-
   assign restart  = fwd_in.frm.evt == LINK_CLEAR || fwd_in.frm.abort;
+  assign closing  = restart && line_q != LINE_CLOSED;
+
+  // Forwarded starts and ERROR words
+  // Only the S that the framer accepts starts a packet. An S it rejects inside
+  // a forwarded packet is one of that packet's columns.
+  always_comb begin
+    error_in = CFG.has_forward && fwd_in.frm.valid && fwd_in.frm.pkt == '0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      sop_cols[c] = fwd_in.frm.valid && fwd_in.frm.sop && fwd_in.frm.sop_col == COL_IDX_BITS'(c)
+          && fwd_cols[c];
+      start_kinds[c] = fwd_in.frm.word[c].kind == COL_S;
+      error_in = error_in && fwd_in.frm.word[c].kind == COL_E;
+    end
+  end
+
+  // Place of the close
+  // An S that the framer takes inside the open packet leaves the packet's
+  // columns ahead of it in the word, and the close takes the last two of them.
+  // A CLEAR or a restart cuts ahead of the word, and so does an S in column 0
+  // or 1 for one column or both. Those go into the tail of the word ahead,
+  // which the successor item carries while that word is still held here. A
+  // word already shown to the transmitter keeps its columns, so a close for
+  // it goes out as a word of its own.
+  always_comb begin
+    cut_cols = '0;
+    if (fwd_in.frm.evt != LINK_CLEAR && fwd_in.frm.valid && fwd_in.frm.sop && fwd_cols[0]) begin
+      cut_cols = (COL_IDX_BITS + 1)'(fwd_in.frm.sop_col);
+    end
+    cut_free = 1'b1;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (c + 3 >= 32'(cut_cols) && c < 32'(cut_cols) && start_kinds[c]) begin
+        cut_free = 1'b0;
+      end
+    end
+  end
+
+  assign ahead_held = buf_count_q != '0 || read_pending_q || ram_count_q != '0;
+  assign ahead_is_head = buf_count_q == 2'd1 && !read_pending_q && ram_count_q == '0;
+  assign carrier       = evt_pass || (fwd_in.frm.valid && (cut_cols == (COL_IDX_BITS + 1)'(1)
+      || sop_cols != '0 || error_in || sop_tail_q != '0));
+  assign place_here    = closing && line_q == LINE_OPEN && cut_cols >= (COL_IDX_BITS + 1)'(2)
+      && cut_free;
+  assign place_ahead   = closing && line_q == LINE_OPEN && cut_cols < (COL_IDX_BITS + 1)'(2)
+      && cut_free && carrier && last_word_q && ahead_held && !(ahead_is_head && head_waited_q);
+  assign keep_cols = (place_here || place_ahead) ? cut_cols : '0;
 
   always_comb begin
-    line  = line_q;
     close = CLOSE_NONE;
-    if (restart && line_q != LINE_CLOSED) begin
+    tail  = TAIL_KEEP;
+    if (place_ahead) begin
+      tail = (cut_cols == '0) ? TAIL_E_T : TAIL_E;
+    end else if (closing && !place_here) begin
       close = (line_q == LINE_OPEN) ? CLOSE_E_T : CLOSE_T;
-      line  = LINE_CLOSED;
     end
+  end
+
+  always_comb begin
+    line = closing ? LINE_CLOSED : line_q;
 
     walk_any    = 1'b0;
     after_start = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       out_word[c] = FILL_COL;
       if (fwd_in.frm.valid) begin
-        unique case (line)
-          LINE_OPEN: begin
-            if (fwd_cols[c]) begin
-              out_word[c] = fwd_in.frm.word[c];
-              if (fwd_in.frm.word[c].kind == COL_T) begin
-                line = LINE_CLOSED;
+        if (c < 32'(keep_cols)) begin
+          out_word[c] = fwd_in.frm.word[c];
+          if (c + 2 == 32'(keep_cols)) begin
+            out_word[c] = ERROR_COL;
+          end
+          if (c + 1 == 32'(keep_cols)) begin
+            out_word[c] = END_COL;
+          end
+        end else if (error_in) begin
+          out_word[c] = fwd_in.frm.word[c];
+        end else begin
+          unique case (line)
+            LINE_OPEN: begin
+              if (fwd_cols[c]) begin
+                out_word[c] = fwd_in.frm.word[c];
+                if (fwd_in.frm.word[c].kind == COL_T) begin
+                  line = LINE_CLOSED;
+                end
+              end else if (c % 2 == 1 && after_start) begin
+                // No block carries an S followed by a character, so a cut right
+                // after the S puts one filler data column ahead of the E
+                out_word[c] = CUT_COL;
+              end else begin
+                out_word[c] = ERROR_COL;
+                line        = LINE_NEED_T;
               end
-            end else if (c % 2 == 1 && after_start) begin
-              // No block carries an S followed by a character, so a cut right
-              // after the S puts one filler data column ahead of the E
-              out_word[c] = CUT_COL;
-            end else begin
-              out_word[c] = ERROR_COL;
-              line        = LINE_NEED_T;
             end
-          end
-          LINE_NEED_T: begin
-            if (fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S) begin
-              out_word[c] = fwd_in.frm.word[c];
-              line        = LINE_OPEN;
-            end else begin
-              out_word[c] = END_COL;
-              line        = LINE_CLOSED;
+            LINE_NEED_T: begin
+              if (sop_cols[c]) begin
+                out_word[c] = fwd_in.frm.word[c];
+                line        = LINE_OPEN;
+              end else begin
+                out_word[c] = END_COL;
+                line        = LINE_CLOSED;
+              end
             end
-          end
-          default: begin
-            if (fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S) begin
-              out_word[c] = fwd_in.frm.word[c];
-              line        = LINE_OPEN;
+            default: begin
+              if (sop_cols[c]) begin
+                out_word[c] = fwd_in.frm.word[c];
+                line        = LINE_OPEN;
+              end
             end
-          end
-        endcase
+          endcase
+        end
       end
       walk_any    = walk_any || out_word[c].kind != COL_P;
       after_start = out_word[c].kind == COL_S;
@@ -156,14 +253,13 @@ module ppr_forward
 
   always_comb begin
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      sop_cols[c]  = fwd_in.frm.valid && fwd_cols[c] && fwd_in.frm.word[c].kind == COL_S;
       fill_cols[c] = fwd_cols[c] && fwd_in.frm.word[c].kind == COL_P;
     end
   end
 
   assign line_first_open = !restart && line_q != LINE_CLOSED;
   assign any_col = fwd_in.frm.valid && ((line_first_open && !(line_q == LINE_OPEN && &fill_cols)) ||
-      sop_cols != '0);
+      sop_cols != '0 || error_in || keep_cols != '0);
 
   // Packet spacing
   // A word without forwarded columns is kept as fill while the last word sent
@@ -187,6 +283,7 @@ module ppr_forward
   assign spacer        = fwd_in.frm.valid && sop_early && close == CLOSE_NONE;
   assign push          = any_col || keep_fill || evt_pass || close != CLOSE_NONE;
   assign in_item.close = spacer ? CLOSE_FILL : close;
+  assign in_item.tail  = tail;
   assign in_item.valid = any_col || keep_fill;
   assign in_item.word  = out_word;
   assign in_item.evt   = evt_pass ? fwd_in.frm.evt : LINK_NONE;
@@ -194,14 +291,20 @@ module ppr_forward
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      line_q     <= LINE_CLOSED;
-      sop_tail_q <= '0;
+      line_q      <= LINE_CLOSED;
+      sop_tail_q  <= '0;
+      last_word_q <= 1'b0;
     end else begin
       line_q <= line;
       if (push && in_item.valid) begin
         sop_tail_q <= sop_late ? sop_cols : '0;
       end else if (push && close != CLOSE_NONE) begin
         sop_tail_q <= '0;
+      end
+      // The last item pushed can take a close in its tail
+      if (push) begin
+        last_word_q <= in_item.valid && in_item.open && line == LINE_OPEN
+            && out_word[WORD_COLS-1].kind != COL_S && out_word[WORD_COLS-2].kind != COL_S;
       end
     end
   end
@@ -225,26 +328,17 @@ module ppr_forward
   // ---------------------------------------------------------------------------
   // Two output entries sit behind the RAM. While the RAM is empty an item goes
   // straight into them, which is the fixed one-cycle pass-through.
-  item_t [   1:0] buf_q;
-  logic  [   1:0] buf_count_q;
-  logic           read_pending_q;
-  logic  [  AW:0] ram_count_q;
-  logic  [  AW:0] ram_count_next;
-  logic  [AW-1:0] wr_ptr_q;
-  logic  [AW-1:0] rd_ptr_q;
-  item_t          ram_rd_data;
-
-  item_t          head;
-  logic           head_rest;
-  logic           take;
-  logic           pop;
-  logic           close_done;
-  logic  [   1:0] held;
-  logic           bypass;
-  logic           ram_full;
-  logic           write;
-  logic           read;
-  logic           drop;
+  item_t       head;
+  logic        head_rest;
+  logic        take;
+  logic        pop;
+  logic        close_done;
+  logic  [1:0] held;
+  logic        bypass;
+  logic        ram_full;
+  logic        write;
+  logic        read;
+  logic        drop;
 
   assign head       = buf_q[0];
   assign head_rest  = head.valid || head.evt != LINK_NONE;
@@ -255,11 +349,31 @@ module ppr_forward
   assign close_done = take && head.close != CLOSE_NONE && head_rest;
   assign pop        = take && !close_done;
 
+  // The item behind the head, which carries the close of the head's packet
+  tail_e next_tail;
+
+  always_comb begin
+    next_tail = TAIL_KEEP;
+    if (buf_count_q == 2'd2) begin
+      next_tail = buf_q[1].tail;
+    end else if (read_pending_q) begin
+      next_tail = ram_rd_data.tail;
+    end else if (push) begin
+      next_tail = in_item.tail;
+    end
+  end
+
   always_comb begin
     out.valid = head.valid;
     out.word  = head.word;
     out.evt   = head.evt;
     out.open  = head.open;
+    if (next_tail == TAIL_E_T) begin
+      out.word[WORD_COLS-2] = ERROR_COL;
+      out.word[WORD_COLS-1] = END_COL;
+    end else if (next_tail == TAIL_E) begin
+      out.word[WORD_COLS-1] = ERROR_COL;
+    end
     if (head.close != CLOSE_NONE) begin
       out.valid = 1'b1;
       out.evt   = LINK_NONE;
@@ -291,6 +405,7 @@ module ppr_forward
     if (!core_rst_n) begin
       buf_q          <= '0;
       buf_count_q    <= '0;
+      head_waited_q  <= 1'b0;
       read_pending_q <= 1'b0;
       ram_count_q    <= '0;
       wr_ptr_q       <= '0;
@@ -314,6 +429,7 @@ module ppr_forward
         next_buf[count[0]] = in_item;
         count              = count + 1'b1;
       end
+      head_waited_q  <= out_valid && !out_ready && head.close == CLOSE_NONE;
       buf_q          <= next_buf;
       buf_count_q    <= count;
       read_pending_q <= read;
@@ -384,19 +500,88 @@ module ppr_forward
   ));
 
   // The shortcuts agree with the column walk
-  logic [WORD_COLS-1:0] walk_sop;
+  logic [WORD_COLS-1:0] walk_starts;
 
   always_comb begin
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      walk_sop[c] = out_word[c].kind == COL_S;
+      walk_starts[c] = out_word[c].kind == COL_S;
     end
   end
 
   a_any_col_by_walk :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) any_col == walk_any);
 
+  // Every forwarded S column passes, the rejected ones inside a packet too,
+  // unless a close word replaces the columns ahead of the cut
   a_starts_by_walk :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) sop_cols == walk_sop);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fwd_in.frm.valid && close == CLOSE_NONE
+                   |-> $countones(
+      start_kinds & fwd_cols
+  ) == $countones(
+      walk_starts
+  ));
+
+  a_start_opens :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) (walk_starts & sop_cols) == sop_cols);
+
+  a_error_word_whole :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   error_in |-> push && in_item.valid && in_item.word == fwd_in.frm.word);
+
+  // A close in the tail replaces two columns of a forwarded packet, never a start
+  a_tail_on_packet :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   out_valid && next_tail != TAIL_KEEP |-> head.valid && head.open
+                   && head.word[WORD_COLS-1].kind != COL_S && head.word[WORD_COLS-2].kind != COL_S);
+
+  // The RAM holds items only behind a full output buffer, so the item behind
+  // the head is always in view
+  a_successor_in_view :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   ram_count_q != '0 |-> 32'(buf_count_q) + 32'(read_pending_q) == 2);
+
+  // Word balance
+  // Every word out is a word in, except a close word for columns that have
+  // already left and a spacing fill word, so a close in place never adds one.
+  // The S columns pushed all come out.
+  logic signed [31:0] word_balance_q;
+  logic        [31:0] starts_held_q;
+  logic        [31:0] starts_out;
+
+  always_comb begin
+    starts_out = '0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      starts_out = starts_out + 32'(take && out.valid && out.word[c].kind == COL_S);
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      word_balance_q <= '0;
+      starts_held_q  <= '0;
+    end else begin
+      word_balance_q <= word_balance_q + 32'(fwd_in.frm.valid)
+          + 32'(push && !drop && in_item.close != CLOSE_NONE) - 32'(take && out.valid);
+      starts_held_q <= starts_held_q + 32'(push && !drop) * 32'($countones(
+          walk_starts
+      )) - starts_out;
+    end
+  end
+
+  a_no_word_gained :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) word_balance_q >= 0);
+
+  a_starts_out :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   !out_valid |-> starts_held_q == '0);
+
+  // A close word goes out only for a packet whose last columns have left or
+  // hold a start
+  a_close_word_needed :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   close == CLOSE_E_T && cut_free && cut_cols < (COL_IDX_BITS + 1)'(2) && carrier
+                   |-> !ahead_held || !last_word_q || (ahead_is_head && head_waited_q));
 
   a_bypass_in_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -433,7 +618,7 @@ module ppr_forward
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    track_at_head && out_valid |-> head.valid == track_item_q.valid
                    && head.word == track_item_q.word && head.evt == track_item_q.evt
-                   && head.open == track_item_q.open);
+                   && head.open == track_item_q.open && head.tail == track_item_q.tail);
 
   a_free_count_of_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

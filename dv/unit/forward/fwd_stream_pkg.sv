@@ -15,6 +15,7 @@ package fwd_stream_pkg;
     link_e  evt;
     bit     open;
     bit     close;     // the E and T word inserted ahead of a CLEAR or restart
+    bit     waited;    // shown at the output and not taken
     longint in_cycle;  // cycle of the input that produced it
   } exp_item_t;
 
@@ -88,6 +89,7 @@ package fwd_stream_pkg;
     int unsigned breaks_open          = 0;
     int unsigned cuts                 = 0;
     int unsigned cut_t_only           = 0;
+    int unsigned tail_closes          = 0;
     int unsigned events               = 0;
     int unsigned attached             = 0;
     int unsigned words                = 0;
@@ -204,6 +206,30 @@ package fwd_stream_pkg;
       return 1;
     endfunction
 
+    // A close goes into the last two columns of the word ahead while that word
+    // is still held in the forwarder, is the last item and has not waited at
+    // the output, and when an item follows to carry it
+    function bit place_in_tail(bit t_only, bit carrier);
+      int last = expected.size() - 1;
+      if (t_only || !carrier || last < 0) return 0;
+      if (!expected[last].valid || !expected[last].open || expected[last].waited) return 0;
+      if (expected[last].word[WORD_COLS-1].kind == COL_S) return 0;
+      if (expected[last].word[WORD_COLS-2].kind == COL_S) return 0;
+      expected[last].word[WORD_COLS-2] = make_col(COL_E, COL_DATA_E);
+      expected[last].word[WORD_COLS-1] = make_col(COL_T, COL_DATA_T);
+      exp_open = 0;
+      tail_closes++;
+      return 1;
+    endfunction
+
+    // Whether the next word gives an item of its own
+    function bit next_word_shows();
+      while (cols.size() < WORD_COLS) add_packet();
+      if (exp_sop_tail) return 1;
+      for (int c = 0; c < WORD_COLS; c++) if (cols[c].exp.kind != COL_P) return 1;
+      return 0;
+    endfunction
+
     function void push_close(bit t_only, longint at);
       exp_item_t it;
       it.valid = 1;
@@ -218,6 +244,7 @@ package fwd_stream_pkg;
       it.evt      = LINK_NONE;
       it.open     = 0;
       it.close    = 1;
+      it.waited   = 0;
       it.in_cycle = at;
       expected.push_back(it);
       exp_open     = 0;
@@ -272,6 +299,7 @@ package fwd_stream_pkg;
           f.evt      = LINK_NONE;
           f.open     = 0;
           f.close    = 1;
+          f.waited   = 0;
           f.in_cycle = cycle + cycles_per_word - 1;
           expected.push_back(f);
           spacing_fill++;
@@ -345,10 +373,14 @@ package fwd_stream_pkg;
           in.frm.abort = exp_open || (cols.size() != 0 && cols[0].pkt >= 0 && cols[0].pos != 0);
           if (close_needed(t_only)) begin
             breaks_open++;
-            push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+            drop_open_packet();
+            squeeze_fill();
+            if (!place_in_tail(t_only, attach && next_word_shows()))
+              push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+          end else begin
+            drop_open_packet();
+            squeeze_fill();
           end
-          drop_open_packet();
-          squeeze_fill();
           if (attach && in.frm.abort) begin
             attached++;
             take_word(in, it, any);
@@ -356,6 +388,9 @@ package fwd_stream_pkg;
               it.evt      = LINK_NONE;
               it.open     = exp_open;
               it.close    = 0;
+          it.waited   = 0;
+            it.waited   = 0;
+              it.waited   = 0;
               it.in_cycle = cycle + cycles_per_word - 1;
               expected.push_back(it);
             end
@@ -371,7 +406,8 @@ package fwd_stream_pkg;
           if (evt == LINK_CLEAR) begin
             if (close_needed(t_only)) begin
               clears_open++;
-              push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+              if (!place_in_tail(t_only, 1))
+                push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
             end
             drop_open_packet();
             squeeze_fill();
@@ -383,6 +419,8 @@ package fwd_stream_pkg;
             it.evt      = evt;
             it.open     = exp_open;
             it.close    = 0;
+          it.waited   = 0;
+            it.waited   = 0;
             it.in_cycle = cycle + cycles_per_word - 1;
             expected.push_back(it);
             return delay(in, cycles_per_word);
@@ -392,6 +430,7 @@ package fwd_stream_pkg;
           it.evt      = evt;
           it.open     = exp_open;
           it.close    = 0;
+          it.waited   = 0;
           it.in_cycle = cycle;
           expected.push_back(it);
           if (evt == LINK_BOND) busy = 1;
@@ -403,6 +442,7 @@ package fwd_stream_pkg;
           it.evt      = LINK_NONE;
           it.open     = exp_open;
           it.close    = 0;
+          it.waited   = 0;
           it.in_cycle = cycle + cycles_per_word - 1;
           expected.push_back(it);
         end

@@ -82,6 +82,9 @@ module tb;
   int unsigned fwd_starts = 0;
   longint      out_col = 0;
   longint      last_start = -8;
+  bit          out_open = 0;
+  bit          directed_mode = 0;
+  exp_item_t   dir_got             [$];
   int unsigned start_checks = 0;
 
   function automatic void check(bit ok, string what);
@@ -134,18 +137,25 @@ module tb;
     out_words++;
 
     // Packet starts at least eight columns apart in the words sent
-    if (out.valid) begin
-      for (int unsigned c = 0; c < WORD_COLS; c++) begin
-        if (out.word[c].kind == COL_S) begin
-          start_checks++;
-          check(
-              out_col - last_start >= 8, $sformatf(
-              "item %0d: S %0d columns after the previous one", out_words - 1, out_col - last_start
-              ));
-          last_start = out_col;
-        end
-        out_col++;
+    check_spacing(out.valid, out.word);
+  endfunction
+
+  // An S outside a packet must come eight columns after the last start. One
+  // inside a packet is taken as a start when it comes that far, and rejected
+  // as one of the packet's columns otherwise.
+  function automatic void check_spacing(bit valid, word_t word);
+    if (!valid) return;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (word[c].kind == COL_S && (!out_open || out_col - last_start >= 8)) begin
+        start_checks++;
+        check(out_col - last_start >= 8, $sformatf(
+              "item %0d: S %0d columns after the previous one", out_words - 1, out_col - last_start));
+        last_start = out_col;
+        out_open   = 1;
+      end else if (word[c].kind == COL_T) begin
+        out_open = 0;
       end
+      out_col++;
     end
   endfunction
 
@@ -167,7 +177,10 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (out_valid && out_ready) compare_out();
+      if (out_valid && out_ready && directed_mode) dir_record();
+      else if (out_valid && out_ready) compare_out();
+      else if (out_valid && src.expected.size() != 0 && !src.expected[0].close)
+        src.expected[0].waited = 1;
       if (lean_valid && lean_ready) begin
         lean_events++;
         check(!lean_out.valid, "lean build forwarded a word");
@@ -179,7 +192,7 @@ module tb;
       end
       if (discard) check(0, "default build discarded a packet");
       if (lean_discard) discards++;
-      check_level();
+      if (!directed_mode) check_level();
     end
   end
 
@@ -296,6 +309,228 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+  // A column-stream model of the rule: forwarded columns and ERROR words pass
+  // in their slots, and the close of a cut packet takes its last two columns
+  // ahead of the cut, in the word ahead when the cut leaves none in its own.
+  bit          dir_open = 0;
+  bit          dir_sop_tail = 0;
+  int unsigned dir_errors_at_start = 0;
+
+  function automatic col_t dir_col(col_kind_e kind, logic [31:0] data = 32'h0);
+    if (kind == COL_P) return fill_col();
+    if (kind == COL_T) return make_col(COL_T, COL_DATA_T);
+    if (kind == COL_E) return make_col(COL_E, COL_DATA_E);
+    return make_col(kind, data);
+  endfunction
+
+  function automatic void dir_close_ahead(int unsigned columns);
+    int last = src.expected.size() - 1;
+    if (last < 0 || !src.expected[last].valid) begin
+      check(0, "directed model: no word ahead of the cut");
+      return;
+    end
+    if (columns == 2) src.expected[last].word[WORD_COLS-2] = dir_col(COL_E);
+    src.expected[last].word[WORD_COLS-1] = dir_col(columns == 2 ? COL_T : COL_E);
+  endfunction
+
+  // Drives one input word after the blocks of the lane mode and models it
+  task automatic dir_word(fwd_word_t in, int unsigned blocks);
+    exp_item_t   it;
+    bit          error_word = in.frm.pkt == '0;
+    bit          any = 0;
+    int unsigned cut = 0;
+    repeat (blocks - 1) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      src.cycle++;
+      fwd_in = '0;
+    end
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    src.cycle++;
+    in.frm.valid = 1'b1;
+    fwd_in = in;
+    foreach (in.frm.word[c]) error_word &= in.frm.word[c].kind == COL_E;
+    if (dir_open && in.frm.abort && in.frm.sop) cut = in.frm.sop_col;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      it.word[c] = fill_col();
+      if (error_word || in.fwd[c]) it.word[c] = in.frm.word[c];
+      if (in.fwd[c] && in.frm.sop && in.frm.sop_col == c) dir_open = 1;
+      else if (in.fwd[c] && in.frm.word[c].kind == COL_T) dir_open = 0;
+    end
+    if (in.frm.abort && in.frm.sop) begin
+      if (cut >= 2) begin
+        it.word[cut-2] = dir_col(COL_E);
+        it.word[cut-1] = dir_col(COL_T);
+      end else if (cut == 1) begin
+        dir_close_ahead(1);
+        it.word[0] = dir_col(COL_T);
+      end else begin
+        dir_close_ahead(2);
+      end
+    end
+    foreach (it.word[c]) any |= it.word[c].kind != COL_P;
+    any |= dir_sop_tail;
+    if (any) begin
+      dir_sop_tail = 0;
+      for (int c = 1; c < WORD_COLS; c++) if (it.word[c].kind == COL_S) dir_sop_tail = 1;
+      it.valid    = 1;
+      it.evt      = LINK_NONE;
+      it.open     = dir_open;
+      it.close    = 0;
+      it.waited   = 0;
+      it.in_cycle = src.cycle;
+      src.expected.push_back(it);
+    end
+  endtask
+
+  task automatic dir_clear();
+    exp_item_t it;
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    src.cycle++;
+    fwd_in = '0;
+    fwd_in.frm.evt = LINK_CLEAR;
+    if (dir_open) dir_close_ahead(2);
+    dir_open = 0;
+    lean_expected.push_back(LINK_CLEAR);
+    it.valid = 0;
+    foreach (it.word[c]) it.word[c] = fill_col();
+    it.evt      = LINK_CLEAR;
+    it.open     = 0;
+    it.close    = 0;
+    it.waited   = 0;
+    it.in_cycle = src.cycle;
+    src.expected.push_back(it);
+  endtask
+
+  // Input word from a text of column kinds, with the packet, forward and start
+  // marks the framer and the ingress give it
+  function automatic fwd_word_t dir_make(string kinds, logic [7:0] code, int sop_col = -1,
+                                         bit abort = 0, string in_pkt = "11111111");
+    fwd_word_t in = '0;
+    for (int c = 0; c < WORD_COLS; c++) begin
+      col_kind_e kind;
+      case (kinds[c])
+        "S": kind = COL_S;
+        "D": kind = COL_D;
+        "T": kind = COL_T;
+        "E": kind = COL_E;
+        default: kind = COL_P;
+      endcase
+      in.frm.word[c] = dir_col(kind, kind == COL_S ? {16'h04A3 ^ 16'(c), code, CHAR_SOP}
+                                                   : 32'(c * 32'h01010101 + code));
+      in.frm.pkt[c]  = in_pkt[c] == "1";
+      in.fwd[c]      = in.frm.pkt[c];
+    end
+    if (sop_col >= 0) begin
+      in.frm.sop     = 1'b1;
+      in.frm.sop_col = COL_IDX_BITS'(sop_col);
+    end
+    in.frm.abort = abort;
+    return in;
+  endfunction
+
+  function automatic void dir_record();
+    exp_item_t got;
+    got.valid    = out.valid;
+    got.word     = out.word;
+    got.evt      = out.evt;
+    got.open     = out.open;
+    got.close    = 0;
+    got.waited   = 0;
+    got.in_cycle = cycle;
+    dir_got.push_back(got);
+    check_spacing(out.valid, out.word);
+    out_words++;
+  endfunction
+
+  task automatic dir_settle(string name, int unsigned blocks);
+    int unsigned guard = 0;
+    dir_word(dir_make("PPPPPPPP", 8'h00, -1, 0, "00000000"), blocks);
+    repeat (3) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      src.cycle++;
+      fwd_in = '0;
+    end
+    while (guard < 20) begin
+      @(posedge clk);
+      #0.1;
+      cycle++;
+      src.cycle++;
+      guard++;
+    end
+    check(dir_got.size() == src.expected.size(), $sformatf(
+          "%s: %0d items out, %0d expected", name, dir_got.size(), src.expected.size()));
+    foreach (src.expected[i]) begin
+      exp_item_t exp = src.expected[i];
+      if (i >= dir_got.size()) break;
+      check(dir_got[i].valid == exp.valid && dir_got[i].evt == exp.evt
+            && dir_got[i].open == exp.open && (!exp.valid || dir_got[i].word == exp.word),
+            $sformatf("%s item %0d:\n  got      %b %s %b %s\n  expected %b %s %b %s", name, i,
+                      dir_got[i].valid, dir_got[i].evt.name(), dir_got[i].open,
+                      word_text(dir_got[i].word), exp.valid, exp.evt.name(), exp.open,
+                      word_text(exp.word)));
+      check(dir_got[i].in_cycle - exp.in_cycle == PASS_LATENCY, $sformatf(
+            "%s item %0d: latency %0d", name, i, dir_got[i].in_cycle - exp.in_cycle));
+    end
+    dir_got.delete();
+    $display("directed %-28s %s", name, errors == dir_errors_at_start ? "pass" : "FAIL");
+    dir_errors_at_start = errors;
+    src.expected.delete();
+    lean_expected.delete();
+  endtask
+
+  task automatic directed_cases();
+    dir_errors_at_start = errors;
+    directed_mode = 1;
+    check_latency = 1;
+    for (int unsigned blocks = 1; blocks <= 4; blocks += 3) begin
+      string mode = blocks == 1 ? "x4" : "x1";
+
+      // An S rejected inside a forwarded packet passes as one of its columns
+      dir_word(dir_make("PPPPPSDD", 8'h81, 5, 0, "00000111"), blocks);
+      dir_word(dir_make("ESDDDDDD", 8'h4C), blocks);
+      dir_word(dir_make("DDTPPPPP", 8'h00, -1, 0, "11100000"), blocks);
+      dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
+      dir_settle({"rejected S ", mode}, blocks);
+
+      // Cuts in a row, each S accepted eight columns after the last
+      dir_word(dir_make("PPSDDDDD", 8'h83, 2, 0, "00111111"), blocks);
+      repeat (4) dir_word(dir_make("DDSDDDDD", 8'h83, 2, 1), blocks);
+      dir_word(dir_make("DDSDTPPP", 8'h83, 2, 1, "11111000"), blocks);
+      dir_settle({"cuts at column 2 ", mode}, blocks);
+
+      dir_word(dir_make("SDDDDDDD", 8'h83, 0), blocks);
+      repeat (3) dir_word(dir_make("SDDDDDDD", 8'h83, 0, 1), blocks);
+      dir_word(dir_make("TSDDDDDD", 8'h83, 1, 1), blocks);
+      dir_word(dir_make("DSDTPPPP", 8'h83, 1, 1, "11110000"), blocks);
+      dir_settle({"cuts at columns 0 and 1 ", mode}, blocks);
+
+      // CLEAR after a forwarded packet of one word
+      dir_word(dir_make("SDDDDDDD", 8'h81, 0), blocks);
+      dir_clear();
+      dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
+      dir_settle({"CLEAR close ", mode}, blocks);
+
+      // An upstream ERROR word between packets
+      dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
+      dir_word(dir_make("EEEEEEEE", 8'h00, -1, 0, "00000000"), blocks);
+      dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
+      dir_settle({"ERROR word ", mode}, blocks);
+    end
+    check_latency = 0;
+    directed_mode = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   initial begin
@@ -303,6 +538,9 @@ module tb;
     repeat (4) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
+
+    $display("phase: directed");
+    directed_cases();
 
     // Pass-through in x4, x2 and x1 timing, latency checked on every item
     $display("phase: pass-through");
@@ -349,6 +587,7 @@ module tb;
     $display(
         "forwarder: %0d items out, %0d close words (%0d T only), %0d cuts, %0d CLEARs and %0d restarts",
         out_words, close_words, src.cut_t_only, src.cuts, src.clears_open, src.breaks_open);
+    $display("forwarder: %0d closes placed in the tail of the word ahead", src.tail_closes);
     $display("forwarder: pass-through latency %0d..%0d cycles over %0d items", latency_min,
              latency_max, latency_words);
     $display("forwarder: %0d starts checked for spacing, %0d fill words kept", start_checks,
@@ -362,6 +601,7 @@ module tb;
     check(min_free < 16, $sformatf("FIFO never filled, lowest free %0d", min_free));
     check(close_words >= 20 && src.cut_t_only >= 1, "too few CLEAR or restart closes");
     check(latency_words > 20000, "too few latency samples");
+    check(src.tail_closes >= 20, "too few closes placed in the word ahead");
     check(src.kept_fill >= 20, "too few fill words kept for spacing");
     check(src.spacing_fill >= 5, "too few spacing words inserted after link words");
     if (errors == 0 && checks > MIN_CHECKS) begin
