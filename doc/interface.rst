@@ -462,10 +462,20 @@ on. A forwarded packet passes whole up to its T whatever its length, so the next
 device and the ATE receive every column that was sent, and the device counts the
 framing error once in FORMAT_ERRORS. An over-length TARGET is forwarded whole,
 and its act fails at the 1,033rd column, so it changes no selection state.
-A forwarded packet that an accepted S ends without a T is closed on TX with an E
-column and a T column before that S. The transmitter has no spare capacity for
-the two columns, so the close can replace any of the packet's columns after its
-S, and the columns before the close pass unchanged.
+An S that the framer rejects inside a forwarded packet is one of that packet's
+columns and passes unchanged in its place.
+
+A forwarded packet that an accepted S, a CLEAR set or a restart ends without a T
+is closed on TX with an E column and a T column. The transmitter has no spare
+capacity for the two columns, so they replace the last two columns of the packet
+ahead of the cut, in the word of the cut or in the word before it, and the
+forwarded stream keeps its length. The columns before the close pass unchanged.
+When those two columns have already left for the transmitter, or one of them is
+an S, the close is sent as a word of its own ahead of the cut. This happens for
+a cut in column 0 or 1 of a word in x1 and x2, and for a cut that follows the
+packet's last word only after a removed IDLE block or a link word. The words
+behind such a close word leave one word time later until removed IDLE blocks
+give the slot back.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register. It discards a forwarded packet over the length
@@ -592,7 +602,8 @@ again once lane 0 has block lock, and x2 and x4 wait for a BOND set. The merged
 flow state is sent again at the first gap.
 
 A device that is not in RAW mode treats a raw pattern as its link input under
-sections 3 and 8. Blocks outside a packet are dropped, errors are counted, and
+sections 3 and 8. Blocks outside a packet are dropped, except a word of E
+columns, which passes as an ERROR word (section 8.2). Errors are counted, and
 only packets that the device forwards by section 5.2 reach the next device. A raw
 pattern therefore reaches a device unchanged only from the ATE directly or
 through devices that loop it in RAW mode themselves, and the same holds for the
@@ -845,6 +856,14 @@ error hold.
 A CLEAR set drops the packet in progress at ingress, ends error hold, and is
 regenerated on TX in stream order, after any forwarded packet in progress has
 been closed with an E column and a T column.
+
+An ERROR word travels down a chain in the forwarded stream. A word of eight E
+columns that arrives outside a packet is forwarded in its slot like the columns
+of a forwarded packet, by a selected or deselected device, so the ATE at the end
+of the chain learns that an earlier device entered error hold. A device that
+owes an ERROR word of its own sends it as well, at its next packet boundary, so
+the ATE receives one ERROR word for each entry into error hold along the chain.
+A build without forwarding drops a received ERROR word.
 
 9 Flow control
 ==============
