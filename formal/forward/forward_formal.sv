@@ -99,6 +99,7 @@ module forward_formal
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [1:0] close;
+    logic [1:0] tail;
     logic       valid;
     word_t      word;
     link_e      evt;
@@ -122,12 +123,19 @@ module forward_formal
     return result;
   endfunction
 
-  function automatic fwd_out_t item_word(item_t item);
+  // The item behind carries a close in the tail of this one
+  function automatic fwd_out_t item_word(item_t item, logic [1:0] tail);
     fwd_out_t result;
     result.valid = item.valid;
     result.word  = item.word;
     result.evt   = item.evt;
     result.open  = item.open;
+    if (tail == 2'd1) begin
+      result.word[WORD_COLS-2] = '{kind: COL_E, data: COL_DATA_E};
+      result.word[WORD_COLS-1] = '{kind: COL_T, data: COL_DATA_T};
+    end else if (tail == 2'd2) begin
+      result.word[WORD_COLS-1] = '{kind: COL_E, data: COL_DATA_E};
+    end
     return result;
   endfunction
 
@@ -217,7 +225,7 @@ module forward_formal
             assert (u_forward.pop == !has_rest);
           end
         end else begin
-          assert (out == item_word(tracked_item_q));
+          assert (out == item_word(tracked_item_q, u_forward.next_tail));
           assert (!out_ready || u_forward.pop);
         end
       end

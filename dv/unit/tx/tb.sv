@@ -100,6 +100,7 @@ module tb;
   // Models and state
   // ---------------------------------------------------------------------------
   fwd_source     fsrc;
+  int unsigned   fwd_taken = 0;
   resp_source    rsrc;
   lane_receiver  rx;
   fwd_token_t    fwd_exp                     [$];
@@ -159,9 +160,12 @@ module tb;
   // ---------------------------------------------------------------------------
   // Expected forwarded stream
   // ---------------------------------------------------------------------------
+  // Items are taken from the model once the forwarder has handed them on,
+  // because a close can still go into the tail of a word it holds
   function automatic void absorb_items();
-    while (fsrc.expected.size() != 0) begin
-      exp_item_t  it = fsrc.expected.pop_front();
+    while (fsrc.expected.size() != 0 && fwd_taken != 0) begin
+      exp_item_t it = fsrc.expected.pop_front();
+      fwd_taken--;
       fwd_token_t t;
       t.in_cycle = it.in_cycle;
       if (it.evt inside {LINK_XOFF, LINK_XON}) begin
@@ -337,6 +341,9 @@ module tb;
   // ---------------------------------------------------------------------------
   // tx_data is quiet from the reset edge through the first edge after it
   always @(posedge clk) begin
+    if (rst_n && fwd_valid && fwd_ready) fwd_taken++;
+    else if (rst_n && fwd_valid && fsrc.expected.size() != 0 && !fsrc.expected[0].close)
+      fsrc.expected[0].waited = 1;
     rx.cycle_in(tx_data, !(rst_n && rst_sampled));
     rst_sampled = rst_n;
     while (rx.tokens.size() != 0) take_token(rx.tokens.pop_front());
@@ -402,6 +409,7 @@ module tb;
       ate_flow_val.delete();
     end
 
+    absorb_items();
     if (paused && fsrc.busy == 0) begin
       fwd_in = '0;
       fsrc.cycle++;
@@ -510,6 +518,7 @@ module tb;
     resp_valid    = 1'b0;
     pay_valid     = 1'b0;
     fsrc.reset();
+    fwd_taken = 0;
     rsrc.reset();
     fwd_exp.delete();
     fwd_words.delete();
