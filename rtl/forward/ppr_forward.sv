@@ -19,6 +19,10 @@ module ppr_forward
     output forwarded_t out,
     input  logic       out_ready,
 
+    // Close of a packet whose last word waits in the transmitter slot
+    output logic [1:0] slot_close,
+    input  logic       slot_close_ok = 1'b0,
+
     // Status
     output logic [8:0] fifo_free,
     output logic       discard
@@ -88,9 +92,9 @@ module ppr_forward
   // columns outside every packet (an ERROR word) passes whole. Everything else
   // turns into fill. A forwarded packet that a CLEAR, a restart or an accepted
   // S ends without its T is closed with E and T in the place of its last two
-  // columns ahead of the cut, which keeps the stream length. The close word of
-  // its own is left for a cut whose columns have already gone to the
-  // transmitter. A packet whose forwarded columns stop is closed in place.
+  // columns ahead of the cut, which keeps the stream length. A close word of
+  // its own is left for a cut whose columns have already gone out. A packet
+  // whose forwarded columns stop is closed in place.
   line_e                   line_q;
   line_e                   line;
   close_e                  close;
@@ -119,6 +123,7 @@ module ppr_forward
   logic                    cut_free;
   logic                    place_here;
   logic                    place_ahead;
+  logic                    place_slot;
   logic                    carrier;
   logic   [COL_IDX_BITS:0] keep_cols;
   logic                    last_word_q;
@@ -149,9 +154,10 @@ module ppr_forward
   // columns ahead of it in the word, and the close takes the last two of them.
   // A CLEAR or a restart cuts ahead of the word, and so does an S in column 0
   // or 1 for one column or both. Those go into the tail of the word ahead,
-  // which the successor item carries while that word is still held here. A
-  // word already shown to the transmitter keeps its columns, so a close for
-  // it goes out as a word of its own.
+  // which the successor item carries while that word is still held here, or
+  // which the transmitter patches while the word waits in its slot (x1 and
+  // x2). A word shown to the transmitter and not taken keeps its columns, and
+  // when neither place is left the close goes out as a word of its own.
   always_comb begin
     cut_cols = '0;
     if (fwd_in.frm.evt != LINK_CLEAR && fwd_in.frm.valid && fwd_in.frm.sop && fwd_cols[0]) begin
@@ -173,13 +179,18 @@ module ppr_forward
       && cut_free;
   assign place_ahead   = closing && line_q == LINE_OPEN && cut_cols < (COL_IDX_BITS + 1)'(2)
       && cut_free && carrier && last_word_q && ahead_held && !(ahead_is_head && head_waited_q);
-  assign keep_cols = (place_here || place_ahead) ? cut_cols : '0;
+  assign place_slot = closing && line_q == LINE_OPEN && cut_cols < (COL_IDX_BITS + 1)'(2)
+      && cut_free && last_word_q && !ahead_held && slot_close_ok;
+  assign keep_cols = (place_here || place_ahead || place_slot) ? cut_cols : '0;
 
   always_comb begin
-    close = CLOSE_NONE;
-    tail  = TAIL_KEEP;
+    close      = CLOSE_NONE;
+    tail       = TAIL_KEEP;
+    slot_close = TAIL_KEEP;
     if (place_ahead) begin
       tail = (cut_cols == '0) ? TAIL_E_T : TAIL_E;
+    end else if (place_slot) begin
+      slot_close = (cut_cols == '0) ? TAIL_E_T : TAIL_E;
     end else if (closing && !place_here) begin
       close = (line_q == LINE_OPEN) ? CLOSE_E_T : CLOSE_T;
     end
@@ -535,6 +546,12 @@ module ppr_forward
                    out_valid && next_tail != TAIL_KEEP |-> head.valid && head.open
                    && head.word[WORD_COLS-1].kind != COL_S && head.word[WORD_COLS-2].kind != COL_S);
 
+  // A close for the transmitter slot only when the slot can take it and the
+  // word is no longer here
+  a_slot_close_taken :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   slot_close != '0 |-> slot_close_ok && !ahead_held && line_q == LINE_OPEN);
+
   // The RAM holds items only behind a full output buffer, so the item behind
   // the head is always in view
   a_successor_in_view :
@@ -581,7 +598,7 @@ module ppr_forward
   a_close_word_needed :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    close == CLOSE_E_T && cut_free && cut_cols < (COL_IDX_BITS + 1)'(2) && carrier
-                   |-> !ahead_held || !last_word_q || (ahead_is_head && head_waited_q));
+                   |-> !last_word_q || (ahead_held ? ahead_is_head && head_waited_q : !slot_close_ok));
 
   a_bypass_in_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -448,6 +448,8 @@ module ppr_hstap
   fwd_out_t       fwd_out;
   logic           fwd_ready;
   logic     [8:0] fwd_fifo_free;
+  logic     [1:0] fwd_close;
+  logic           fwd_close_ok;
   logic           fwd_discard;
   logic           flow_xoff;
 
@@ -456,14 +458,16 @@ module ppr_hstap
       .marked_t   (fwd_word_t),
       .forwarded_t(fwd_out_t)
   ) u_forward (
-      .core_clk  (core_clk),
-      .core_rst_n(core_rst_sync_n),
-      .fwd_in    (fwd_word),
-      .out_valid (fwd_valid),
-      .out       (fwd_out),
-      .out_ready (fwd_ready),
-      .fifo_free (fwd_fifo_free),
-      .discard   (fwd_discard)
+      .core_clk     (core_clk),
+      .core_rst_n   (core_rst_sync_n),
+      .fwd_in       (fwd_word),
+      .out_valid    (fwd_valid),
+      .out          (fwd_out),
+      .out_ready    (fwd_ready),
+      .fifo_free    (fwd_fifo_free),
+      .slot_close   (fwd_close),
+      .slot_close_ok(fwd_close_ok),
+      .discard      (fwd_discard)
   );
 
   // A TAP reset of any length ends the RAW loop
@@ -486,6 +490,8 @@ module ppr_hstap
       .fwd          (fwd_out),
       .fwd_ready    (fwd_ready),
       .fwd_fifo_free(fwd_fifo_free),
+      .fwd_close    (fwd_close),
+      .fwd_close_ok (fwd_close_ok),
       .resp_valid   (resp_valid),
       .resp         (resp),
       .resp_ready   (resp_ready),

@@ -18,6 +18,8 @@ module ppr_tx
     input  fwd_t       fwd,
     output logic       fwd_ready,
     input  logic [8:0] fwd_fifo_free,
+    input  logic [1:0] fwd_close = '0,
+    output logic       fwd_close_ok,
 
     // Own response header columns
     input  logic  resp_valid,
@@ -102,6 +104,8 @@ module ppr_tx
       .fwd          (fwd),
       .fwd_ready    (fwd_ready),
       .fwd_fifo_free(fwd_fifo_free),
+      .fwd_close    (fwd_close),
+      .fwd_close_ok (fwd_close_ok),
       .frame_ready  (frame_ready),
       .frame_words  (frame_words),
       .frame_start  (frame_start),

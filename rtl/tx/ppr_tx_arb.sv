@@ -16,6 +16,8 @@ module ppr_tx_arb
     input  fwd_t       fwd,
     output logic       fwd_ready,
     input  logic [8:0] fwd_fifo_free,
+    input  logic [1:0] fwd_close = '0,
+    output logic       fwd_close_ok,
 
     // Own responses
     input  logic        frame_ready,
@@ -83,6 +85,7 @@ module ppr_tx_arb
 
   localparam col_t ERROR_COL = '{kind: COL_E, data: COL_DATA_E};
   localparam col_t FILL_COL = '{kind: COL_P, data: COL_DATA_P};
+  localparam col_t END_COL = '{kind: COL_T, data: COL_DATA_T};
 
   typedef struct packed {
     link_e link;
@@ -143,6 +146,12 @@ module ppr_tx_arb
   logic                     queue_pop;
   logic                     direct;
   logic   [            1:0] queue_pushes;
+
+  // A forwarded word in the slot takes the close of its packet (1 E and T in
+  // columns 6 and 7, 2 E in column 7) until its last block goes out
+  logic                     slot_fwd_q;
+
+  assign fwd_close_ok    = slot_fwd_q && !slot_done && queue_count_q == '0;
 
   assign fwd_has_evt     = fwd.evt != LINK_NONE;
   assign fwd_first.link  = fwd.evt;
@@ -390,6 +399,7 @@ module ppr_tx_arb
       slot_blk      <= '0;
       slot_last_q   <= '0;
       slot_lanes    <= LANES_X1;
+      slot_fwd_q    <= 1'b0;
       queue_q       <= '0;
       queue_rd_q    <= '0;
       queue_wr_q    <= '0;
@@ -418,6 +428,7 @@ module ppr_tx_arb
         slot_last_q <= item_blocks(load_link, lanes);
         slot_lanes  <= lanes;
         spacer_q    <= src == SRC_FILL;
+        slot_fwd_q  <= src inside {SRC_QUEUE, SRC_FWD} && load_link == LINK_NONE;
         if (load_link == LINK_NONE) begin
           sop_tail_q <= 1'b0;
           for (int unsigned c = 1; c < WORD_COLS; c++) begin
@@ -428,6 +439,12 @@ module ppr_tx_arb
         end
       end else begin
         slot_blk <= slot_blk + 1'b1;
+        if (fwd_close_ok && fwd_close != '0) begin
+          slot_word[WORD_COLS-1] <= (fwd_close == 2'd1) ? END_COL : ERROR_COL;
+          if (fwd_close == 2'd1) begin
+            slot_word[WORD_COLS-2] <= ERROR_COL;
+          end
+        end
       end
 
       // Queue

@@ -24,6 +24,8 @@ module tb;
   logic            out_ready = 1'b1;
   logic      [8:0] fifo_free;
   logic            discard;
+  logic      [1:0] slot_close;
+  logic            slot_close_ok = 1'b0;
 
   logic            lean_valid;
   fwd_out_t        lean_out;
@@ -37,14 +39,16 @@ module tb;
   ppr_forward #(
       .CFG(CFG_DEFAULT)
   ) dut (
-      .core_clk  (clk),
-      .core_rst_n(rst_n),
-      .fwd_in    (fwd_in),
-      .out_valid (out_valid),
-      .out       (out),
-      .out_ready (out_ready),
-      .fifo_free (fifo_free),
-      .discard   (discard)
+      .core_clk     (clk),
+      .core_rst_n   (rst_n),
+      .fwd_in       (fwd_in),
+      .out_valid    (out_valid),
+      .out          (out),
+      .out_ready    (out_ready),
+      .fifo_free    (fifo_free),
+      .slot_close   (slot_close),
+      .slot_close_ok(slot_close_ok),
+      .discard      (discard)
   );
 
   ppr_forward #(
@@ -84,7 +88,11 @@ module tb;
   longint      last_start = -8;
   bit          out_open = 0;
   bit          directed_mode = 0;
-  exp_item_t   dir_got             [$];
+  bit          slot_word = 0;
+  int unsigned slot_age = 0;
+  int unsigned slot_blocks = 1;
+  int unsigned slot_closes = 0;
+  exp_item_t   dir_got               [$];
   int unsigned start_checks = 0;
 
   function automatic void check(bit ok, string what);
@@ -149,7 +157,8 @@ module tb;
       if (word[c].kind == COL_S && (!out_open || out_col - last_start >= 8)) begin
         start_checks++;
         check(out_col - last_start >= 8, $sformatf(
-              "item %0d: S %0d columns after the previous one", out_words - 1, out_col - last_start));
+              "item %0d: S %0d columns after the previous one", out_words - 1, out_col - last_start
+              ));
         last_start = out_col;
         out_open   = 1;
       end else if (word[c].kind == COL_T) begin
@@ -177,6 +186,26 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Transmitter slot: a word taken stays there for the blocks of the lane
+      // mode and takes a close until its last block
+      if (slot_close != '0) begin
+        int last = dir_got.size() - 1;
+        check(directed_mode && slot_close_ok && last >= 0 && dir_got[last].valid,
+              "close for a slot that cannot take it");
+        if (last >= 0) begin
+          if (slot_close == 2'd1) dir_got[last].word[WORD_COLS-2] = make_col(COL_E, COL_DATA_E);
+          dir_got[last].word[WORD_COLS-1] = slot_close == 2'd1 ? make_col(COL_T, COL_DATA_T) :
+              make_col(COL_E, COL_DATA_E);
+          slot_closes++;
+        end
+      end
+      if (out_valid && out_ready) begin
+        slot_word = out.valid && out.evt == LINK_NONE;
+        slot_age  = 0;
+      end else begin
+        slot_age++;
+      end
+      slot_close_ok <= directed_mode && slot_word && slot_age + 1 < slot_blocks;
       if (out_valid && out_ready && directed_mode) dir_record();
       else if (out_valid && out_ready) compare_out();
       else if (out_valid && src.expected.size() != 0 && !src.expected[0].close)
@@ -423,10 +452,10 @@ module tb;
         "E": kind = COL_E;
         default: kind = COL_P;
       endcase
-      in.frm.word[c] = dir_col(kind, kind == COL_S ? {16'h04A3 ^ 16'(c), code, CHAR_SOP}
-                                                   : 32'(c * 32'h01010101 + code));
-      in.frm.pkt[c]  = in_pkt[c] == "1";
-      in.fwd[c]      = in.frm.pkt[c];
+      in.frm.word[c] = dir_col(
+          kind, kind == COL_S ? {16'h04A3 ^ 16'(c), code, CHAR_SOP} : 32'(c * 32'h01010101 + code));
+      in.frm.pkt[c] = in_pkt[c] == "1";
+      in.fwd[c] = in.frm.pkt[c];
     end
     if (sop_col >= 0) begin
       in.frm.sop     = 1'b1;
@@ -472,12 +501,26 @@ module tb;
     foreach (src.expected[i]) begin
       exp_item_t exp = src.expected[i];
       if (i >= dir_got.size()) break;
-      check(dir_got[i].valid == exp.valid && dir_got[i].evt == exp.evt
+      check(
+          dir_got[i].valid == exp.valid && dir_got[i].evt == exp.evt
             && dir_got[i].open == exp.open && (!exp.valid || dir_got[i].word == exp.word),
-            $sformatf("%s item %0d:\n  got      %b %s %b %s\n  expected %b %s %b %s", name, i,
-                      dir_got[i].valid, dir_got[i].evt.name(), dir_got[i].open,
-                      word_text(dir_got[i].word), exp.valid, exp.evt.name(), exp.open,
-                      word_text(exp.word)));
+          $sformatf(
+          "%s item %0d:\n  got      %b %s %b %s\n  expected %b %s %b %s",
+          name,
+          i,
+          dir_got[i].valid,
+          dir_got[i].evt.name(),
+          dir_got[i].open,
+          word_text(
+              dir_got[i].word
+          ),
+          exp.valid,
+          exp.evt.name(),
+          exp.open,
+          word_text(
+              exp.word
+          )
+          ));
       check(dir_got[i].in_cycle - exp.in_cycle == PASS_LATENCY, $sformatf(
             "%s item %0d: latency %0d", name, i, dir_got[i].in_cycle - exp.in_cycle));
     end
@@ -494,6 +537,7 @@ module tb;
     check_latency = 1;
     for (int unsigned blocks = 1; blocks <= 4; blocks += 3) begin
       string mode = blocks == 1 ? "x4" : "x1";
+      slot_blocks = blocks;
 
       // An S rejected inside a forwarded packet passes as one of its columns
       dir_word(dir_make("PPPPPSDD", 8'h81, 5, 0, "00000111"), blocks);
@@ -528,6 +572,7 @@ module tb;
     end
     check_latency = 0;
     directed_mode = 0;
+    check(slot_closes >= 3, $sformatf("%0d closes placed in the transmitter slot", slot_closes));
   endtask
 
   // ---------------------------------------------------------------------------
