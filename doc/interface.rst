@@ -465,17 +465,19 @@ and its act fails at the 1,033rd column, so it changes no selection state.
 An S that the framer rejects inside a forwarded packet is one of that packet's
 columns and passes unchanged in its place.
 
-A forwarded packet that an accepted S, a CLEAR set or a restart ends without a T
-is closed on TX with an E column and a T column. The transmitter has no spare
-capacity for the two columns, so they replace the last two columns of the packet
-ahead of the cut, in the word of the cut or in the word before it, and the
-forwarded stream keeps its length. The columns before the close pass unchanged.
-When those two columns have already left for the transmitter, or one of them is
-an S, the close is sent as a word of its own ahead of the cut. This happens for
-a cut in column 0 or 1 of a word in x1 and x2, and for a cut that follows the
-packet's last word only after a removed IDLE block or a link word. The words
-behind such a close word leave one word time later until removed IDLE blocks
-give the slot back.
+A forwarded packet that an accepted S, a CLEAR set or a loss of alignment or
+block lock ends without a T is closed on TX with an E column and a T column. The
+transmitter has no spare capacity for the two columns, so they replace the last
+two columns of the packet ahead of the cut, and the forwarded stream keeps its
+length. The columns before the close pass unchanged. A cut in column 0 or 1 of a
+word places one or both columns in the word before the cut, and so does a cut
+between words. That word takes them while it is in the forwarder and has not yet
+waited for the transmitter, or while it is in the transmit slot ahead of its
+last block. Otherwise, or when one of the two columns is an S, the close is sent
+as a word of its own ahead of the cut. This happens, for example, when a removed
+IDLE block or a link word lies between that word and the cut. The words behind
+such a close word leave one word time later until removed IDLE blocks give the
+slot back.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register. It discards a forwarded packet over the length
