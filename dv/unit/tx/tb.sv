@@ -161,12 +161,13 @@ module tb;
   // Expected forwarded stream
   // ---------------------------------------------------------------------------
   // Items are taken from the model once the forwarder has handed them on,
-  // because a close can still go into the tail of a word it holds
+  // because a close can still go into the tail of a word it holds. The lean
+  // forwarder hands on events only, and no close.
   function automatic void absorb_items();
-    while (fsrc.expected.size() != 0 && fwd_taken != 0) begin
-      exp_item_t it = fsrc.expected.pop_front();
-      fwd_taken--;
+    while (fsrc.expected.size() != 0 && (LEAN || fwd_taken != 0)) begin
+      exp_item_t  it = fsrc.expected.pop_front();
       fwd_token_t t;
+      if (!LEAN) fwd_taken--;
       t.in_cycle = it.in_cycle;
       if (it.evt inside {LINK_XOFF, LINK_XON}) begin
         t.kind = FWD_FLOW;
