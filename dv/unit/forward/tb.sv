@@ -535,8 +535,8 @@ module tb;
     dir_errors_at_start = errors;
     directed_mode = 1;
     check_latency = 1;
-    for (int unsigned blocks = 1; blocks <= 4; blocks += 3) begin
-      string mode = blocks == 1 ? "x4" : "x1";
+    for (int unsigned blocks = 1; blocks <= 4; blocks *= 2) begin
+      string mode = blocks == 1 ? "x4" : blocks == 2 ? "x2" : "x1";
       slot_blocks = blocks;
 
       // An S rejected inside a forwarded packet passes as one of its columns
@@ -632,7 +632,8 @@ module tb;
     $display(
         "forwarder: %0d items out, %0d close words (%0d T only), %0d cuts, %0d CLEARs and %0d restarts",
         out_words, close_words, src.cut_t_only, src.cuts, src.clears_open, src.breaks_open);
-    $display("forwarder: %0d closes placed in the tail of the word ahead", src.tail_closes);
+    $display("forwarder: %0d closes placed in the tail of the word ahead, %0d in the slot",
+             src.tail_closes, slot_closes);
     $display("forwarder: pass-through latency %0d..%0d cycles over %0d items", latency_min,
              latency_max, latency_words);
     $display("forwarder: %0d starts checked for spacing, %0d fill words kept", start_checks,
