@@ -494,6 +494,7 @@ module ppr_hstap
       .pay_ready    (pay_ready),
       .pay_complete (pay_complete),
       .own_xoff     (own_xoff),
+      .selected     (selected),
       .desel_pending(desel_pending),
       .error_word   (error_word),
       .align_lost   (align_lost),

@@ -32,6 +32,7 @@ module ppr_tx
 
     // Flow and error
     input logic own_xoff,
+    input logic selected,
     input logic desel_pending,
     input logic error_word,
     input logic align_lost,
@@ -110,6 +111,7 @@ module ppr_tx
       .frame_last   (frame_last),
       .frame_pop    (frame_pop),
       .own_xoff     (own_xoff),
+      .selected     (selected),
       .desel_pending(desel_pending),
       .error_word   (error_word),
       .align_lost   (align_lost),

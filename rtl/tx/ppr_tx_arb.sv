@@ -28,6 +28,7 @@ module ppr_tx_arb
 
     // Flow and error
     input  logic own_xoff,
+    input  logic selected,
     input  logic desel_pending,
     input  logic error_word,
     input  logic align_lost,
@@ -80,6 +81,14 @@ module ppr_tx_arb
   // drained for the release of the XOFF hold
   localparam int unsigned STALL_CYCLES = 16;
   localparam int unsigned STALL_BITS = $clog2(STALL_CYCLES + 1);
+
+  // A forwarded packet held behind own responses goes anyway once the forward
+  // FIFO is down to this many free words
+  localparam int unsigned HOLD_FREE = 2 * FIFO_MARGIN;
+
+  // Longest wait for a gap, from the IDLE spacing of a forwarded stream and
+  // one response in x1
+  localparam int unsigned RAW_FLOW_CYCLES = 4096;
 
   localparam col_t ERROR_COL = '{kind: COL_E, data: COL_DATA_E};
   localparam col_t FILL_COL = '{kind: COL_P, data: COL_DATA_P};
@@ -136,6 +145,11 @@ module ppr_tx_arb
   logic   [     QUEUE_AW:0] queue_count_q;
 
   logic                     fwd_take;
+  logic                     front_take;
+  logic                     take;
+  logic                     split_q;
+  logic   [  WORD_COLS-1:0] from_start;
+  logic                     fwd_starts;
   logic                     fwd_has_evt;
   entry_t                   fwd_first;
   entry_t                   fwd_second;
@@ -144,12 +158,31 @@ module ppr_tx_arb
   logic                     direct;
   logic   [            1:0] queue_pushes;
 
-  assign fwd_has_evt     = fwd.evt != LINK_NONE;
-  assign fwd_first.link  = fwd.evt;
-  assign fwd_first.word  = fwd.word;
-  assign fwd_second.link = LINK_NONE;
-  assign fwd_second.word = fwd.word;
-  assign fwd_two         = fwd_has_evt && fwd.valid;
+  // A word that ends one forwarded packet and starts the next can go out in
+  // two parts, the columns ahead of the S first and the rest later, so that
+  // the second packet can wait at the boundary between them
+  always_comb begin
+    fwd_starts = 1'b0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      fwd_starts    = fwd_starts || (fwd.valid && fwd.word[c].kind == COL_S);
+      from_start[c] = fwd_starts;
+    end
+  end
+
+  always_comb begin
+    fwd_second.link = LINK_NONE;
+    fwd_second.word = fwd.word;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      if (front_take ? from_start[c] : split_q && !from_start[c]) begin
+        fwd_second.word[c] = FILL_COL;
+      end
+    end
+  end
+
+  assign fwd_has_evt    = fwd.evt != LINK_NONE;
+  assign fwd_first.link = fwd.evt;
+  assign fwd_first.word = fwd.word;
+  assign fwd_two        = fwd_has_evt && fwd.valid;
 
   // ---------------------------------------------------------------------------
   // State
@@ -163,6 +196,10 @@ module ppr_tx_arb
   logic [ IDLE_BITS-1:0] idle_count_q;
   logic [           1:0] error_count_q;
   logic                  release_q;
+  logic                  own_release_q;
+  logic                  opened_in_xoff_q;
+  logic                  frozen_q;
+  logic                  flow_due_q;
   logic [STALL_BITS-1:0] stall_count_q;
   logic                  resp_first_q;
   logic                  sop_tail_q;
@@ -181,29 +218,48 @@ module ppr_tx_arb
   logic                  fill_go;
   logic                  spacing;
   logic                  path_empty;
+  logic                  own_first;
+  logic                  fwd_wait;
+  logic                  hold_ok;
+  logic                  split_go;
+  logic                  fwd_free;
 
   // From a RAWR until the end of the loop no item is taken and the slots hold
   // IDLE, which the encoder replaces with the looped blocks.
   logic                  frozen;
 
-  assign frozen   = raw_active || rawr_armed_q;
-  assign gap      = !fwd_valid && queue_count_q == '0;
-  assign boundary = !fwd_open_q && queue_count_q == '0;
+  assign frozen    = raw_active || rawr_armed_q;
+  assign gap       = !fwd_valid && queue_count_q == '0;
+  assign boundary  = !fwd_open_q && queue_count_q == '0;
+
+  // While the RX buffer asks for XOFF and own responses can be pending, a
+  // forwarded packet that would stay open after its first word waits behind
+  // them, and a word that would start it inside another one is split. Packets
+  // already open, complete one-word packets and link events pass. The wait
+  // ends when a complete response lacks room or the FIFO runs low, so the
+  // FIFO cannot overflow.
+  assign own_first = own_xoff && (selected || desel_pending) && !rx_xoff_q;
 
   if (CFG.has_forward) begin : g_room
     assign room = {1'b0, fwd_fifo_free} >= {1'b0, frame_words} + 10'(FIFO_MARGIN);
     assign path_empty = gap && {23'd0, fwd_fifo_free} == 32'(FIFO_WORDS);
+    assign hold_ok = own_first && fwd_valid && fwd.valid && fwd.open
+                   && (frame_ready ? room : fwd_fifo_free >= 9'(HOLD_FREE));
   end else begin : g_no_room
     // Without forwarding the FIFO holds link events only and is not checked
     logic unused_fifo;
     assign unused_fifo = ^{fwd_fifo_free, frame_words};
     assign room        = 1'b1;
     assign path_empty  = gap;
+    assign hold_ok     = 1'b0;
   end
+
+  assign fwd_wait = hold_ok && !fwd_open_q;
+  assign split_go = hold_ok && fwd_open_q && fwd_starts && !fwd_has_evt && !split_q;
 
   assign error_go = alive_q && !frozen && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
   assign resp_want = alive_q && !frozen && slot_done && !own_active_q && boundary && !error_go
-                   && frame_ready && !rx_xoff_q && room && (gap || resp_first_q);
+                   && frame_ready && !rx_xoff_q && room && (gap || resp_first_q || fwd_wait);
 
   // A response starts in column 0, so it waits behind one fill word when the
   // last word sent holds an S after column 0. Forwarded items stay in the
@@ -212,9 +268,12 @@ module ppr_tx_arb
   assign fill_go = resp_want && sop_tail_q;
   assign spacing = spacer_q && !slot_done;
 
-  assign fwd_ready = alive_q && !frozen && !own_active_q && !resp_go && !fill_go && !spacing
-                   && queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH - 2);
+  assign fwd_free = alive_q && !frozen && !own_active_q && !resp_go && !fill_go && !spacing
+                  && queue_count_q <= (QUEUE_AW + 1)'(QUEUE_DEPTH - 2);
+  assign fwd_ready = fwd_free && !fwd_wait && !split_go;
   assign fwd_take = fwd_valid && fwd_ready;
+  assign front_take = fwd_free && split_go;
+  assign take = fwd_take || front_take;
 
   // ---------------------------------------------------------------------------
   // Flow state
@@ -225,7 +284,13 @@ module ppr_tx_arb
   // boundary. The path counts as drained after STALL_CYCLES without a
   // forwarded item, because in pass-through the FIFO is always empty and a
   // single removed IDLE must not release the hold.
+  //
+  // The RX buffer's XOFF is released in the same way, but only for a packet
+  // that started on TX while that XOFF was off. Since that start the buffer
+  // has taken no column but the packet's own, so the XOFF that returns at its
+  // end still has the whole allowance of the XOFF level behind it.
   logic hold;
+  logic rx_hold;
   logic merged;
   logic flow_change;
   logic idle_due;
@@ -235,8 +300,9 @@ module ppr_tx_arb
   logic [FLOW_BITS-1:0] resend_limit;
 
   assign hold              = desel_pending && !release_q;
-  assign flow_xoff         = own_xoff || rx_xoff_q || hold;
-  assign flow_change       = flow_xoff != flow_sent_q;
+  assign rx_hold           = own_xoff && !own_release_q;
+  assign flow_xoff         = rx_hold || rx_xoff_q || hold;
+  assign flow_change       = flow_xoff != flow_sent_q || flow_due_q;
   assign idle_due          = idle_count_q >= IDLE_BITS'(IDLE_BLOCKS);
   assign resend_limit      = relay_q ? FLOW_BITS'(RELAY_WORDS) : FLOW_BITS'(FLOW_WORDS);
   assign resend_due        = flow_count_q >= resend_limit;
@@ -266,7 +332,7 @@ module ppr_tx_arb
       end
     end else if (queue_count_q != '0) begin
       src = SRC_QUEUE;
-    end else if (fwd_take) begin
+    end else if (take) begin
       src = SRC_FWD;
     end else if (error_go) begin
       src = SRC_ERROR;
@@ -295,7 +361,7 @@ module ppr_tx_arb
     end
   end
 
-  assign merged = own_xoff || rx_xoff_next || hold;
+  assign merged = rx_hold || rx_xoff_next || hold;
 
   always_comb begin
     load_word = chosen.word;
@@ -335,7 +401,7 @@ module ppr_tx_arb
 
   always_comb begin
     queue_pushes = '0;
-    if (fwd_take) begin
+    if (take) begin
       queue_pushes = direct ? 2'(fwd_two) : 2'(fwd_has_evt) + 2'(fwd.valid);
     end
   end
@@ -384,29 +450,34 @@ module ppr_tx_arb
   // ---------------------------------------------------------------------------
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      alive_q       <= 1'b0;
-      slot_word     <= '0;
-      slot_link     <= LINK_IDLE;
-      slot_blk      <= '0;
-      slot_last_q   <= '0;
-      slot_lanes    <= LANES_X1;
-      queue_q       <= '0;
-      queue_rd_q    <= '0;
-      queue_wr_q    <= '0;
-      queue_count_q <= '0;
-      own_active_q  <= 1'b0;
-      fwd_open_q    <= 1'b0;
-      rx_xoff_q     <= 1'b0;
-      flow_sent_q   <= 1'b0;
-      relay_q       <= 1'b0;
-      flow_count_q  <= FLOW_BITS'(FLOW_WORDS);
-      idle_count_q  <= '0;
-      error_count_q <= '0;
-      release_q     <= 1'b0;
-      stall_count_q <= '0;
-      resp_first_q  <= 1'b0;
-      sop_tail_q    <= 1'b0;
-      spacer_q      <= 1'b0;
+      alive_q          <= 1'b0;
+      slot_word        <= '0;
+      slot_link        <= LINK_IDLE;
+      slot_blk         <= '0;
+      slot_last_q      <= '0;
+      slot_lanes       <= LANES_X1;
+      queue_q          <= '0;
+      queue_rd_q       <= '0;
+      queue_wr_q       <= '0;
+      queue_count_q    <= '0;
+      own_active_q     <= 1'b0;
+      fwd_open_q       <= 1'b0;
+      split_q          <= 1'b0;
+      rx_xoff_q        <= 1'b0;
+      flow_sent_q      <= 1'b0;
+      relay_q          <= 1'b0;
+      flow_count_q     <= FLOW_BITS'(FLOW_WORDS);
+      idle_count_q     <= '0;
+      error_count_q    <= '0;
+      release_q        <= 1'b0;
+      own_release_q    <= 1'b0;
+      opened_in_xoff_q <= 1'b0;
+      frozen_q         <= 1'b0;
+      flow_due_q       <= 1'b0;
+      stall_count_q    <= '0;
+      resp_first_q     <= 1'b0;
+      sop_tail_q       <= 1'b0;
+      spacer_q         <= 1'b0;
     end else begin
       alive_q <= 1'b1;
 
@@ -433,7 +504,7 @@ module ppr_tx_arb
       // Queue
       begin
         automatic logic [QUEUE_AW-1:0] wr = queue_wr_q;
-        if (fwd_take) begin
+        if (take) begin
           if (fwd_has_evt && !direct) begin
             queue_q[wr] <= fwd_first;
             wr = wr + 1'b1;
@@ -460,6 +531,10 @@ module ppr_tx_arb
       // Forwarded packet state
       if (fwd_take) begin
         fwd_open_q <= fwd.open;
+        split_q    <= 1'b0;
+      end else if (front_take) begin
+        fwd_open_q <= 1'b0;
+        split_q    <= 1'b1;
       end
 
       // Flow words
@@ -470,6 +545,15 @@ module ppr_tx_arb
         flow_count_q <= '0;
       end else if (slot_done && !resend_due) begin
         flow_count_q <= flow_count_q + 1'b1;
+      end
+
+      // The state is due again once RAW mode has ended, so that the first
+      // gap carries it
+      frozen_q <= frozen;
+      if (frozen_q && !frozen) begin
+        flow_due_q <= 1'b1;
+      end else if (slot_done && load_link inside {LINK_XOFF, LINK_XON}) begin
+        flow_due_q <= 1'b0;
       end
 
       // IDLE spacing in blocks
@@ -493,6 +577,16 @@ module ppr_tx_arb
         release_q <= 1'b0;
       end else if (stall_count_q == STALL_BITS'(STALL_CYCLES)) begin
         release_q <= 1'b1;
+      end
+
+      // RX buffer XOFF release, ended by the close of the packet
+      if (fwd_take && (!fwd.open || fwd_starts)) begin
+        opened_in_xoff_q <= fwd.open && own_xoff;
+      end
+      if (!own_xoff || !fwd_open_q || front_take || (fwd_take && (!fwd.open || fwd_starts))) begin
+        own_release_q <= 1'b0;
+      end else if (stall_count_q == STALL_BITS'(STALL_CYCLES) && !opened_in_xoff_q) begin
+        own_release_q <= 1'b1;
       end
       if (!desel_pending || frame_start) begin
         resp_first_q <= 1'b0;
@@ -545,6 +639,35 @@ module ppr_tx_arb
   a_quiet_in_raw :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    raw_active |-> !fwd_ready && !frame_pop && slot_link == LINK_IDLE);
+
+  a_own_outside_forwarded :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_start |-> !fwd_open_q);
+
+  // A forwarded packet starts under the RX buffer's XOFF only when holding it
+  // could overflow the forward FIFO or stall a response that lacks room
+  a_open_under_xoff :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fwd_take && fwd.valid && fwd.open && fwd_starts && own_first && !fwd_has_evt
+                   |-> frame_ready && !room || fwd_fifo_free < 9'(HOLD_FREE));
+
+  a_split_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   split_q |-> fwd_valid && fwd_starts && fwd.open);
+
+  a_release_safe :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   own_release_q |-> fwd_open_q && !opened_in_xoff_q);
+
+  // After RAW mode the first gap that carries no due IDLE set carries the
+  // merged state
+  a_flow_after_raw :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   flow_due_q && !frozen && slot_done && !own_active_q && src == SRC_IDLE |-> idle_due);
+
+  a_flow_due_bounded :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $fell(
+      frozen
+  ) |-> ##[1:RAW_FLOW_CYCLES] !flow_due_q);
 
   a_fwd_item_nonempty :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

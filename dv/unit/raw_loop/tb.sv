@@ -127,6 +127,7 @@ module tb;
       .pay_ready    (pay_ready),
       .pay_complete (2'b00),
       .own_xoff     (1'b0),
+      .selected     (1'b1),
       .desel_pending(1'b0),
       .error_word   (1'b0),
       .align_lost   (1'b0),
