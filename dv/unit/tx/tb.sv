@@ -21,6 +21,19 @@ module tb;
   localparam int unsigned ATE_REACTION = 40;
   localparam int unsigned FLOW_IN_RESPONSE = 12;
   localparam longint MIN_CHECKS = 100000;
+
+  // RX buffer of a selected device, from the flow control levels
+  localparam int unsigned RX_WORDS = 1024;
+  localparam int unsigned XOFF_FREE = 842;
+  localparam int unsigned XON_FREE = 874;
+  // Responses the executor may have issued and not yet sent
+  localparam int unsigned RESP_SLOTS = 6;
+  // An ATE that finds no forwarded packet to stop in stops after this
+  localparam int unsigned ATE_GRACE = 200;
+  localparam int unsigned HANG_LIMIT = 40000;
+  // The merged state leaves at the first gap after RAW mode, which with
+  // nothing else to send is the first word slot after the loop
+  localparam int unsigned RAW_FLOW_LIMIT = 32;
   localparam longint MAX_CYCLES = 3_000_000;
 
   // ---------------------------------------------------------------------------
@@ -44,11 +57,16 @@ module tb;
   logic                                      pay_ready;
   logic      [          1:0]                 pay_complete = '0;
   logic                                      own_xoff = 1'b0;
+  logic                                      selected = 1'b0;
   logic                                      desel_pending = 1'b0;
   logic                                      error_word = 1'b0;
   logic                                      align_lost = 1'b0;
   logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] tx_data;
   logic                                      flow_xoff;
+  logic      [NUM_LANES-1:0]                 loop_valid = '0;
+  link_e     [NUM_LANES-1:0]                 loop_link = {NUM_LANES{LINK_NONE}};
+  logic      [NUM_LANES-1:0][BLOCK_BITS-1:0] loop_plain = '0;
+  logic                                      raw_active;
 
   always #1.28 clk = ~clk;
   initial #0.5 rst_n = 1'b0;
@@ -84,14 +102,15 @@ module tb;
       .pay_ready    (pay_ready),
       .pay_complete (pay_complete),
       .own_xoff     (own_xoff),
+      .selected     (selected),
       .desel_pending(desel_pending),
       .error_word   (error_word),
       .align_lost   (align_lost),
-      .rx_valid     ('0),
-      .rx_link      ({NUM_LANES{LINK_NONE}}),
-      .rx_plain     ('0),
+      .rx_valid     (loop_valid),
+      .rx_link      (loop_link),
+      .rx_plain     (loop_plain),
       .tap_reset    (1'b0),
-      .raw_active   (),
+      .raw_active   (raw_active),
       .tx_data      (tx_data),
       .flow_xoff    (flow_xoff)
   );
@@ -151,6 +170,23 @@ module tb;
   int unsigned   desel_xoff_words = 0;
   longint        ate_flow_at                 [$];
   bit            ate_flow_val                [$];
+
+  // RX buffer and executor model of a selected device
+  bit            model_on = 0;
+  int unsigned   own_xoff_recent = 0;
+  int unsigned   resp_frames_max = 24;
+  int unsigned   rx_cols = 0;
+  int unsigned   rx_cols_max = 0;
+  int unsigned   rec_cols = 0;
+  bit            rec_open = 0;
+  int unsigned   records                     [$];
+  int unsigned   records_done = 0;
+  bit            ate_stops_anywhere = 0;
+  longint        ate_xoff_since = -1;
+  longint        exp_open_at = -100;
+  int unsigned   own_releases = 0;
+  int unsigned   stops_in_open = 0;
+  longint        flow_seen_at = -1;
 
   function automatic void check(bit ok, string what);
     tb_log::check(ok, what);
@@ -316,6 +352,15 @@ module tb;
         end
         ate_flow_at.push_back(cycle);
         ate_flow_val.push_back(t.xoff);
+        flow_seen_at = cycle;
+        // The RX buffer's XOFF gives way only to let the ATE finish a
+        // forwarded packet it stopped in. The state is taken over the
+        // cycles the word took to reach the receiver.
+        if (model_on && !t.xoff && own_xoff_recent == 'hFF) begin
+          check(paused && fsrc.exp_open,
+                "RX buffer XOFF released without a forwarded packet open and the ATE stopped");
+          own_releases++;
+        end
         if (desel_pending) begin
           if (t.xoff) begin
             desel_xoff_words++;
@@ -368,7 +413,10 @@ module tb;
       if (fwd_fifo_free < min_free) min_free = fwd_fifo_free;
       check(fwd_fifo_free != 0, "forward FIFO full");
       if (latency_mode) check(fwd_fifo_free == FIFO_WORDS, "forward backlog in pass-through");
-      check(!own_xoff || flow_xoff, "flow status off without own XOFF");
+      if (fsrc.exp_open) exp_open_at = cycle;
+      own_xoff_recent = (own_xoff_recent << 1 | int'(own_xoff)) & 'hFF;
+      check(!own_xoff || flow_xoff || model_on && cycle - exp_open_at < 16,
+            "flow status off without own XOFF");
 
       // The merged state follows own_xoff once it has been stable
       own_stable++;
@@ -378,6 +426,51 @@ module tb;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // RX buffer model
+  // ---------------------------------------------------------------------------
+  // Columns of packets the device keeps fill the buffer, the executor frees a
+  // record when it can issue its response, and the levels give own_xoff.
+  function automatic void model_cycle();
+    int unsigned free;
+    if (fwd_in.frm.valid) begin
+      for (int c = 0; c < WORD_COLS; c++) begin
+        if (!fwd_in.frm.pkt[c] || fwd_in.fwd[c]) continue;
+        case (fwd_in.frm.word[c].kind)
+          COL_S: begin
+            rec_open = 1;
+            rec_cols = 1;
+            rx_cols++;
+          end
+          COL_D: begin
+            if (rec_open) begin
+              rec_cols++;
+              rx_cols++;
+            end
+          end
+          COL_T: begin
+            if (rec_open) records.push_back(rec_cols);
+            rec_open = 0;
+          end
+          default: ;
+        endcase
+      end
+    end
+    if (rx_cols > rx_cols_max) rx_cols_max = rx_cols;
+    check(rx_cols <= RX_WORDS * WORD_COLS, $sformatf(
+          "RX buffer model overflow, %0d columns", rx_cols));
+
+    if (records.size() != 0 && rsrc.queued.size() + rsrc.expected.size() < RESP_SLOTS) begin
+      rx_cols -= records.pop_front();
+      records_done++;
+      rsrc.add(rsrc.make($urandom_range(resp_frames_max, 1), 1));
+    end
+
+    free = RX_WORDS - (rx_cols + WORD_COLS - 1) / WORD_COLS;
+    if (free < XOFF_FREE) own_xoff = 1'b1;
+    else if (free >= XON_FREE) own_xoff = 1'b0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Drivers
@@ -394,9 +487,18 @@ module tb;
         void'(ate_flow_at.pop_front());
         ate_xoff = ate_flow_val.pop_front();
       end
-      // This ATE breaks the TARGET rule and stops only inside a packet
-      if (!ate_xoff) paused = 0;
-      else if (fsrc.exp_open) paused = 1;
+      // This ATE breaks the TARGET rule and stops only inside a packet, or
+      // after a grace time when none comes
+      if (!ate_xoff) begin
+        paused         = 0;
+        ate_xoff_since = -1;
+      end else begin
+        if (ate_xoff_since < 0) ate_xoff_since = cycle;
+        if (fsrc.exp_open || ate_stops_anywhere && cycle - ate_xoff_since >= ATE_GRACE) begin
+          if (!paused && fsrc.exp_open) stops_in_open++;
+          paused = 1;
+        end
+      end
     end else begin
       ate_flow_at.delete();
       ate_flow_val.delete();
@@ -409,6 +511,7 @@ module tb;
       fwd_in = fsrc.next_cycle();
     end
     absorb_items();
+    if (model_on) model_cycle();
 
     rsrc.write_cycle();
     if (!resp_valid || resp_taken) rsrc.drive_header(resp_valid, resp);
@@ -732,6 +835,249 @@ module tb;
     check(last_flow == 1'b0, "XON not sent once the responses were out");
   endtask
 
+  // Selected device whose RX buffer reaches XOFF while the ATE stops inside
+  // forwarded packets, with the RX buffer and executor modelled
+  task automatic selected_xoff(lanes_e mode, int unsigned cycles, int unsigned frames_max);
+    int unsigned guard = 0;
+    int unsigned stops_before = stops_in_open;
+    int unsigned releases_before = own_releases;
+    int unsigned done_before = records_done;
+    int unsigned episodes = 0;
+    bit          was_xoff = 0;
+    $display("phase: selected with the RX buffer at XOFF, %s", mode.name());
+    set_mode(mode);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    fsrc.fwd_permille   = 250;
+    fsrc.gap_permille   = 20;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    fsrc.long_permille  = 150;
+    fsrc.fill_max       = 4;
+    rsrc.write_permille = 150;
+    rsrc.valid_permille = 1000;
+    min_free            = FIFO_WORDS;
+    resp_frames_max     = frames_max;
+    model_on            = 1;
+    rx_cols             = 0;
+    rx_cols_max         = 0;
+    rec_open            = 0;
+    records.delete();
+    ate_xoff           = 0;
+    ate_follows_flow   = 1;
+    ate_stops_anywhere = 1;
+    paused             = 0;
+    repeat (cycles) begin
+      drive_cycle();
+      if (own_xoff && !was_xoff) episodes++;
+      was_xoff = own_xoff;
+    end
+
+    // The ATE finishes the packet it is in under flow control, then stops
+    while (!fsrc.at_boundary() && guard < HANG_LIMIT) begin
+      drive_cycle();
+      guard++;
+    end
+    check(guard < HANG_LIMIT, $sformatf(
+          "ATE held inside a forwarded packet, own XOFF %b, %0d records and %0d responses waiting",
+          own_xoff,
+          records.size(),
+          rsrc.queued.size() + rsrc.expected.size()
+          ));
+    ate_follows_flow   = 0;
+    ate_stops_anywhere = 0;
+    paused             = 1;
+    guard              = 0;
+    while ((records.size() != 0 || !rsrc.idle() || rsrc.expected.size() != 0 || own_xoff)
+           && guard < HANG_LIMIT) begin
+      drive_cycle();
+      guard++;
+    end
+    check(guard < HANG_LIMIT, $sformatf(
+          "RX buffer never drained, own XOFF %b, %0d records and %0d responses waiting",
+          own_xoff,
+          records.size(),
+          rsrc.queued.size() + rsrc.expected.size()
+          ));
+    repeat (300) drive_cycle();
+    check(last_flow == 1'b0, "XON not sent once the RX buffer drained");
+    $display(
+        "  %0d XOFF episodes, %0d stops inside forwarded packets, %0d releases, %0d records, peak %0d words, lowest FIFO free %0d",
+        episodes, stops_in_open - stops_before, own_releases - releases_before,
+        records_done - done_before, (rx_cols_max + WORD_COLS - 1) / WORD_COLS, min_free);
+    check(episodes >= 5 && stops_in_open - stops_before >= 5,
+          "too few XOFF episodes with the ATE stopped inside a forwarded packet");
+    model_on = 0;
+    selected = 1'b0;
+    rsrc.valid_permille = 800;
+    drain();
+  endtask
+
+  // The RX buffer's XOFF rises while a forwarded packet is already open on TX
+  // and the responses that would drain the buffer wait behind it
+  task automatic xoff_rises_open();
+    int unsigned releases_before = own_releases;
+    int unsigned rises = 0;
+    $display("phase: RX buffer XOFF rising inside an open forwarded packet");
+    set_mode(LANES_X1);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    fsrc.fwd_permille   = 1000;
+    fsrc.long_permille  = 1000;
+    fsrc.gap_permille   = 100;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    fsrc.fill_max       = 4;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    model_on            = 1;
+    rx_cols             = 0;
+    rec_open            = 0;
+    records.delete();
+    resp_frames_max  = 24;
+    ate_follows_flow = 0;
+    paused           = 0;
+    for (int i = 0; i < 12; i++) begin
+      int unsigned guard = 0;
+      longint      stopped_at;
+      bit          stopped = 0;
+
+      int unsigned starts;
+
+      // A forwarded packet that has just started on the link and is still
+      // arriving
+      while (rx.in_packet && guard < 5000) begin
+        drive_cycle();
+        guard++;
+      end
+      while (!(rx.in_packet && fsrc.exp_open && rsrc.idle() && rsrc.expected.size() == 0
+               && records.size() == 0 && !own_xoff) && guard < 5000) begin
+        drive_cycle();
+        guard++;
+      end
+      starts = fsrc.fwd_starts;
+
+      // Full response slots, and records that take the buffer past the XOFF
+      // level while the executor cannot issue them
+      for (int r = 0; r < RESP_SLOTS; r++) rsrc.add(rsrc.make($urandom_range(24, 1), 1));
+      repeat (24) begin
+        records.push_back(8 * WORD_COLS);
+        rx_cols += 8 * WORD_COLS;
+      end
+      stopped_at = cycle;
+
+      // The ATE obeys the XOFF at once, inside the packet when it still is
+      guard = 0;
+      while (!(last_flow && flow_seen_at >= stopped_at) && guard < 2000) begin
+        drive_cycle();
+        guard++;
+      end
+      if (fsrc.exp_open) begin
+        paused     = 1;
+        stopped    = 1;
+        stopped_at = cycle;
+        if (fsrc.fwd_starts == starts) rises++;
+      end
+
+      // It goes on at the next XON and stops again at the end of its packet
+      guard = 0;
+      while ((records.size() != 0 || !rsrc.idle() || rsrc.expected.size() != 0 || own_xoff)
+             && guard < HANG_LIMIT) begin
+        drive_cycle();
+        guard++;
+        if (stopped && !last_flow && flow_seen_at > stopped_at) begin
+          paused  = 0;
+          stopped = 0;
+        end
+        if (!stopped && fsrc.at_boundary()) paused = 1;
+      end
+      check(guard < HANG_LIMIT, $sformatf(
+            "RX buffer never drained after XOFF in an open packet, %0d records and %0d responses waiting",
+            records.size(),
+            rsrc.queued.size() + rsrc.expected.size()
+            ));
+      paused = 0;
+      if (guard >= HANG_LIMIT) break;
+    end
+    $display("  %0d stops inside a packet open before the XOFF, %0d releases", rises,
+             own_releases - releases_before);
+    check(rises >= 3 && own_releases - releases_before >= rises, $sformatf(
+          "%0d releases of the RX buffer's XOFF for %0d stops in a packet open before it",
+          own_releases - releases_before,
+          rises
+          ));
+    ate_follows_flow    = 0;
+    ate_stops_anywhere  = 0;
+    model_on            = 0;
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+    drain();
+  endtask
+
+  // After RAW mode the merged flow state goes out at the first gap
+  task automatic raw_flow_resend();
+    $display("phase: flow word after RAW mode");
+    set_mode(LANES_X1);
+    own_xoff = 1'b0;
+    paused   = 1;
+    for (int n = 0; n < 6; n++) begin
+      own_resp     r = new();
+      int unsigned count = $urandom_range(20, 4);
+      int unsigned guard = 0;
+      int unsigned looped = 0;
+      longint      loop_end;
+      r.id          = rsrc.next_id++;
+      r.complete_at = 0;
+      r.header.push_back({16'h0000, RSP_RAWR, 8'h00});
+      r.header.push_back({count[7:0], count[15:8], count[23:16], count[31:24]});
+      r.build();
+      rsrc.add(r);
+      while (!raw_active && guard < 2000) begin
+        drive_cycle();
+        guard++;
+      end
+      check(raw_active, "RAW loop never started");
+
+      // Lane 0 loops COUNT blocks between IDLE blocks. The looped blocks
+      // carry IDLE content, so that the receiver model sees IDLE only.
+      loop_plain[0] = {{8{CHAR_IDLE}}, SYNC_CTRL};
+      while (looped < count) begin
+        loop_valid[0] = 1'b1;
+        loop_link[0]  = $urandom_range(2) == 0 ? LINK_IDLE : LINK_NONE;
+        if (loop_link[0] == LINK_NONE) looped++;
+        drive_cycle();
+      end
+      loop_end     = cycle;
+      loop_link[0] = LINK_IDLE;
+      guard        = 0;
+      while (raw_active && guard < 100) begin
+        drive_cycle();
+        guard++;
+      end
+      check(!raw_active, "RAW loop did not end after COUNT blocks");
+      guard = 0;
+      while (!(flow_seen_at > loop_end) && guard < 6000) begin
+        drive_cycle();
+        guard++;
+      end
+      loop_valid[0] = 1'b0;
+      $display("  COUNT %0d, flow word %0d cycles after the last looped block", count,
+               flow_seen_at - loop_end);
+      check(flow_seen_at > loop_end && flow_seen_at - loop_end <= RAW_FLOW_LIMIT, $sformatf(
+            "flow word %0d cycles after the last looped block", flow_seen_at - loop_end));
+      check(last_flow == own_xoff, "flow word after RAW mode does not carry the merged state");
+      repeat ($urandom_range(300, 100)) drive_cycle();
+    end
+    paused = 0;
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -757,6 +1103,7 @@ module tb;
       mixed(LANES_X2, 30000, 0);
       mixed(LANES_X1, 30000, 0);
       responses_back_to_back();
+      selected_xoff(LANES_X4, 30000, 24);
     end else begin
       soak(LANES_X4, 120000);
       soak(LANES_X2, 50000);
@@ -767,6 +1114,10 @@ module tb;
       xoff_in_response();
       responses_back_to_back();
       deselected_pending();
+      selected_xoff(LANES_X4, 40000, 24);
+      selected_xoff(LANES_X1, 40000, 96);
+      xoff_rises_open();
+      raw_flow_resend();
     end
 
     // Windows between a received XOFF and XON hold no own response start
