@@ -904,8 +904,43 @@ arrive.
 A received XOFF stops the device from starting another response of its own. A
 response already started runs to its end, because forwarded words may only wait
 for it at a packet boundary. Forwarded words have priority at packet boundaries,
-and an own response starts only when it is complete in the response buffer and
-the forward FIFO has room for the words that can arrive during it.
+except under the RX buffer's XOFF as described below, and an own response starts
+only when it is complete in the response buffer and the forward FIFO has room
+for the words that can arrive during it.
+
+The ATE may stop inside a forwarded packet, and no response can start inside
+one, so the RX buffer's XOFF must not depend on the ATE finishing that packet.
+While the RX buffer asks for XOFF and the received state is XON, a device that
+is selected, or deselected with responses pending, therefore gives its own
+responses priority over every forwarded packet that has not yet started on TX.
+
+* At a packet boundary a complete response with room starts first.
+* A forwarded packet that would still be open after its first word waits in the
+  forward FIFO. A word that ends one forwarded packet and starts the next is
+  sent as two words, the columns ahead of the S in the first, and the second
+  waits in the same way.
+* A waiting packet starts when a complete response lacks room or when fewer
+  than 16 words of the forward FIFO are free, so the forward FIFO cannot
+  overflow.
+
+Link words and forwarded packets that end in their first word do not wait. A
+forwarded packet that is already open on TX continues. When the forward path
+has drained while such a packet is open, the RX buffer's XOFF is released until
+the packet ends on TX, provided the packet started on TX while that XOFF was
+off. The ATE then finishes the packet, and the XOFF is sent again at its end.
+From the start of the packet on TX to that point the received stream stays
+inside the packet. The RX buffer takes no record in that time but that of a
+TARGET, which is one column or fails and is reclaimed by the packet's end, so
+the XOFF that follows has the whole allowance of section 9.1 behind it and the
+RX buffer cannot overflow. The forwarding latency of section 10 is unchanged
+for a device that is not selected and has no response pending.
+
+The rule has one limit. A forwarded packet that starts on TX while the RX
+buffer asks for XOFF, because the received state was XOFF, a response lacked
+room or the forward FIFO ran low, does not release that XOFF, because the RX
+buffer may already be too full for the words that would follow it. If the ATE
+stops inside such a packet while the response buffer is full, the device keeps
+XOFF until the ATE sends the rest of the packet.
 
 10 Performance
 ==============
