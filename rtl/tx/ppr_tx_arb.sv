@@ -160,7 +160,8 @@ module ppr_tx_arb
 
   // A word that ends one forwarded packet and starts the next can go out in
   // two parts, the columns ahead of the S first and the rest later, so that
-  // the second packet can wait at the boundary between them
+  // the second packet can wait at the boundary between them. A link event
+  // of the item goes with the first part.
   always_comb begin
     fwd_starts = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
@@ -179,7 +180,7 @@ module ppr_tx_arb
     end
   end
 
-  assign fwd_has_evt    = fwd.evt != LINK_NONE;
+  assign fwd_has_evt    = fwd.evt != LINK_NONE && !split_q;
   assign fwd_first.link = fwd.evt;
   assign fwd_first.word = fwd.word;
   assign fwd_two        = fwd_has_evt && fwd.valid;
@@ -255,7 +256,7 @@ module ppr_tx_arb
   end
 
   assign fwd_wait = hold_ok && !fwd_open_q;
-  assign split_go = hold_ok && fwd_open_q && fwd_starts && !fwd_has_evt && !split_q;
+  assign split_go = hold_ok && fwd_open_q && fwd_starts && !split_q;
 
   assign error_go = alive_q && !frozen && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
   assign resp_want = alive_q && !frozen && slot_done && !own_active_q && boundary && !error_go
@@ -647,7 +648,7 @@ module ppr_tx_arb
   // could overflow the forward FIFO or stall a response that lacks room
   a_open_under_xoff :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   fwd_take && fwd.valid && fwd.open && fwd_starts && own_first && !fwd_has_evt
+                   fwd_take && fwd.valid && fwd.open && fwd_starts && own_first
                    |-> frame_ready && !room || fwd_fifo_free < 9'(HOLD_FREE));
 
   a_split_held :
