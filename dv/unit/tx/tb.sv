@@ -923,22 +923,24 @@ module tb;
     int unsigned rises = 0;
     $display("phase: RX buffer XOFF rising inside an open forwarded packet");
     set_mode(LANES_X1);
-    own_xoff            = 1'b0;
-    selected            = 1'b1;
-    fsrc.fwd_permille   = 1000;
-    fsrc.long_permille  = 1000;
-    fsrc.gap_permille   = 100;
-    fsrc.flow_permille  = 0;
-    fsrc.clear_permille = 0;
-    fsrc.break_permille = 0;
-    fsrc.bond_permille  = 0;
-    fsrc.cut_permille   = 0;
-    fsrc.fill_max       = 4;
-    rsrc.write_permille = 1000;
-    rsrc.valid_permille = 1000;
-    model_on            = 1;
-    rx_cols             = 0;
-    rec_open            = 0;
+    own_xoff             = 1'b0;
+    selected             = 1'b1;
+    fsrc.fwd_permille    = 1000;
+    fsrc.long_permille   = 1000;
+    fsrc.gap_permille    = 100;
+    fsrc.flow_permille   = 0;
+    fsrc.clear_permille  = 0;
+    fsrc.break_permille  = 0;
+    fsrc.cut_permille    = 0;
+    fsrc.fill_max        = 4;
+    // BOND tokens, half of them in the cycle of a word
+    fsrc.bond_permille   = 30;
+    fsrc.attach_permille = 500;
+    rsrc.write_permille  = 1000;
+    rsrc.valid_permille  = 1000;
+    model_on             = 1;
+    rx_cols              = 0;
+    rec_open             = 0;
     records.delete();
     resp_frames_max  = 24;
     ate_follows_flow = 0;
@@ -1012,11 +1014,12 @@ module tb;
           own_releases - releases_before,
           rises
           ));
-    ate_follows_flow    = 0;
-    ate_stops_anywhere  = 0;
-    model_on            = 0;
-    selected            = 1'b0;
-    rsrc.valid_permille = 800;
+    ate_follows_flow     = 0;
+    ate_stops_anywhere   = 0;
+    model_on             = 0;
+    selected             = 1'b0;
+    fsrc.attach_permille = 0;
+    rsrc.valid_permille  = 800;
     drain();
   endtask
 
