@@ -494,6 +494,45 @@ scan_kinds                      a clean broadcast SCAN in expected-and-mask     
                                 word, no response until CLEAR) and a SCAN cut by
                                 CLEAR in mid-packet (no hold, no shift, no
                                 response)
+lost_start                      a 00 or 11 header on the block that carries S,    DR-35
+                                with S in column 0 and in column 1, in x1 and
+                                x4, then a SCAN with U: no Update, error hold and
+                                one ERROR word, a SCAN executed after CLEAR
+lost_lock_x1                    lane 0 loses lock in x1 while a whole SCAN is     DR-35
+                                sent and relocks: error hold, two ERROR words, no
+                                Update before the CLEAR
+align_loss_idle                 loss of alignment in x4 with no packet open:      DR-35
+                                error hold, no SCAN executed until CLEAR
+raw_deselected                  a raw pattern through a deselected device: one    DR-35
+                                count in FORMAT_ERRORS for each run of stray
+                                columns, no error hold
+random_traffic with             seeds 20 and 21 (x1 and x4) damage the block      DR-35
+``+LOST_START``                 that carries S in about one packet in 40, and
+                                the model holds the device from the loss to the
+                                next CLEAR, so any Update or Capture there fails
+stream_break_s                  an S in column 7 of a word that a split x1 word   errors
+                                or a loss of alignment (x2, x4) cuts, a SCAN and
+                                a RESET cut that way: error hold with one FAIL
+                                marker, no Update and no RESETR before the
+                                CLEAR, every packet after it answered
+xoff_forwarded_open             the ATE stops on XOFF inside a TARGET that the    flow
+                                selected device acts on and forwards, with about
+                                350 SCANRs waiting, x1 and x4: every SCANR once
+                                and in order, OVERFLOWS 0, XON within 60,000
+                                cycles
+forward_rejected_s              an S rejected inside a forwarded packet passes    forwarding
+                                as a column of that packet, with no word added
+forward_cut_latency             forwarded packets cut by an accepted S, once,     forwarding
+                                twice and 373 times in a row, and by a CLEAR, in
+                                x1 and x4: every block within 22 to 23 (x1) or
+                                19 to 20 (x4) cycles
+forward_error_word              an ERROR word from upstream passes a deselected   forwarding
+                                device in its slot
+reset_core_first_packet         a CH-SELECT whose S block arrives one or two      resets
+                                core cycles after ``core_rst_n`` rises, and a
+                                RESET behind it: both answered, FORMAT_ERRORS 0
+raw_flow_resend                 XON on TX within 400 cycles of the last looped    RAW
+                                block after a RAW of COUNT 4 to 20
 =============================== ================================================= ============
 
 2.2 Self-tests
