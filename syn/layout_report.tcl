@@ -37,21 +37,36 @@ set report [open $::env(REPORTS_DIR)/6_layout.rpt w]
 # -----------------------------------------------------------------------------
 # Clocks
 # -----------------------------------------------------------------------------
+# The channel clocks capture only the scan ports and read as one line
 puts $report "section clocks"
+set clock_lines {}
 foreach clock [all_clocks] {
   set name [get_name $clock]
-  set registers [llength [all_registers -clock $name]]
-  set late [find_timing_paths -path_delay max -scenes WC -to [get_clocks $name] \
+  if {[string match chan_clk* $name]} {
+    if {[lsearch -exact $clock_lines chan_clk*] < 0} {
+      lappend clock_lines chan_clk*
+    }
+  } else {
+    lappend clock_lines $name
+  }
+}
+foreach name $clock_lines {
+  set clocks [get_clocks $name]
+  set registers 0
+  foreach clock $clocks {
+    incr registers [llength [all_registers -clock [get_name $clock]]]
+  }
+  set late [find_timing_paths -path_delay max -scenes WC -to $clocks \
     -group_path_count $path_limit -endpoint_path_count 1 -slack_max 0]
   lassign [negative_total $late] total failing
   set slacks {}
   foreach {delay corner} {max WC min BC max BC min WC} {
     lappend slacks [worst_slack [find_timing_paths -path_delay $delay -scenes $corner \
-      -to [get_clocks $name]]]
+      -to $clocks]]
   }
   lassign $slacks setup_wc hold_bc setup_bc hold_wc
   puts $report [format "clock %s registers %d setup_wc %s tns_wc %s failing_wc %d hold_bc %s setup_bc %s hold_wc %s" \
-    $name $registers $setup_wc $total $failing $hold_bc $setup_bc $hold_wc]
+    [regsub {\*$} $name {}] $registers $setup_wc $total $failing $hold_bc $setup_bc $hold_wc]
 }
 
 # -----------------------------------------------------------------------------
@@ -110,6 +125,86 @@ dict for {bus ports} $buses {
     [worst_slack [find_timing_paths -path_delay max -scenes WC $ends $ports]] \
     [worst_slack [find_timing_paths -path_delay min -scenes BC $ends $ports]]]
 }
+
+# -----------------------------------------------------------------------------
+# Scan ports
+# -----------------------------------------------------------------------------
+# Worst setup and hold of each scan port bus at both corners. A port counts as
+# timed on its own clock when it has paths of the check and every one of them
+# runs to or from the clock of its channel, or for a tile port from each of
+# the 16 channel clocks of its tile and no other.
+proc own_scan_clocks {name} {
+  regexp {^([a-z_]+)\[([0-9]+)\]$} $name -> bus index
+  if {![string match tile_* $bus]} {
+    return [list chan_clk$index]
+  }
+  set own {}
+  for {set chan [expr {$index * 16}]} {$chan < ($index + 1) * 16} {incr chan} {
+    lappend own chan_clk$chan
+  }
+  return $own
+}
+
+puts $report "section scan"
+set spreads {}
+foreach bus {chan_scan_in chan_scan_out tile_scan_en tile_scan_update} {
+  set ports [get_ports $bus*]
+  set line [format "scan %s ports %d" $bus [llength $ports]]
+  foreach {check delay corner} {setup max WC hold min WC setup max BC hold min BC} {
+    if {$bus eq "chan_scan_out"} {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -from $ports \
+        -group_path_count $path_limit -endpoint_path_count 1]
+      set port_property startpoint
+      set clock_property startpoint_clock
+    } else {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $ports \
+        -group_path_count $path_limit -endpoint_path_count 1]
+      set port_property endpoint
+      set clock_property endpoint_clock
+    }
+    set worst ""
+    set seen [dict create]
+    set foreign [dict create]
+    set arrivals {}
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+      if {$bus eq "chan_scan_out"} {
+        lappend arrivals [get_property [lindex [get_property $path points] 0] arrival]
+      }
+      set port [get_full_name [get_property $path $port_property]]
+      set clock [get_property $path $clock_property]
+      set clock [expr {$clock eq "" ? "none" : [get_name $clock]}]
+      if {[lsearch -exact [own_scan_clocks $port] $clock] >= 0} {
+        dict set seen $port $clock 1
+      } else {
+        dict set foreign $port 1
+      }
+    }
+    set own 0
+    dict for {port clocks} $seen {
+      if {![dict exists $foreign $port] && \
+          [dict size $clocks] == [llength [own_scan_clocks $port]]} {
+        incr own
+      }
+    }
+    set worst [expr {$worst eq "" ? "none" : [format %.1f $worst]}]
+    set corner [string tolower $corner]
+    append line [format " %s_%s %s own %d" $check $corner $worst $own]
+
+    # The input delay is the same on every channel, so the spread of the
+    # start arrivals is the spread of the channel clock latencies
+    if {[llength $arrivals] > 0} {
+      set arrivals [lsort -real $arrivals]
+      lappend spreads [format "%s_%s %.1f" $check $corner \
+        [expr {[lindex $arrivals end] - [lindex $arrivals 0]}]]
+    }
+  }
+  puts $report $line
+}
+puts $report "spread chan_clk [join $spreads]"
 
 # -----------------------------------------------------------------------------
 # Resets

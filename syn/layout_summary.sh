@@ -34,7 +34,7 @@ summary() {
     fail("unread line in the run record: " $0)
   }
 
-  /^section (clocks|paths|ports|resets|cells)$/ { section = $2; seen[section] = 1; next }
+  /^section (clocks|paths|ports|scan|resets|cells)$/ { section = $2; seen[section] = 1; next }
   /^section end$/                        { section = ""; seen["end"] = 1; next }
   section == ""                          { fail("line outside the sections: " $0) }
 
@@ -71,6 +71,26 @@ summary() {
     fail("unread line in the ports: " $0)
   }
 
+  # Worst slack and the ports timed on their own clocks, per check and corner
+  section == "scan" {
+    if (NF == 20 && $1 == "scan" && $3 == "ports" && number($4) && $5 == "setup_wc" && \
+        $9 == "hold_wc" && $13 == "setup_bc" && $17 == "hold_bc") {
+      scan_order[++scan_count] = $2
+      scan_ports[$2] = $4
+      for (i = 5; i <= 17; i += 4) {
+        if (!slack($(i + 1)) || $(i + 2) != "own" || !number($(i + 3))) fail("unread scan line: " $0)
+        scan_slack[$2, $i] = $(i + 1); scan_own[$2, $i] = $(i + 3)
+      }
+      next
+    }
+    if (NF == 10 && $1 == "spread" && $2 == "chan_clk" && $3 == "setup_wc" && $5 == "hold_wc" && \
+        $7 == "setup_bc" && $9 == "hold_bc" && number($4) && number($6) && number($8) && number($10)) {
+      spread = sprintf("%s ps setup WC, %s ps hold WC, %s ps setup BC, %s ps hold BC", $4, $6, $8, $10)
+      next
+    }
+    fail("unread line in the scan ports: " $0)
+  }
+
   section == "resets" {
     if ($0 ~ /^reset pins [0-9]+$/)  { reset_pins = $3; next }
     if ($0 ~ /^reset timed [0-9]+$/) { reset_timed = $3; next }
@@ -90,7 +110,7 @@ summary() {
 
   END {
     if (failed) exit 1
-    split("clocks paths ports resets cells end", names, " ")
+    split("clocks paths ports scan resets cells end", names, " ")
     for (i in names) if (!seen[names[i]]) fail("report section " names[i] " is missing")
     if (count == 0) fail("no clock in the report")
     if (!("WC" in recovery) || !("BC" in recovery)) fail("reset checks missing at a corner")
@@ -133,6 +153,24 @@ summary() {
       if (negative(port_setup[p])) missed = missed " " p "(setup WC)"
       if (negative(port_hold[p]))  missed = missed " " p "(hold BC)"
     }
+    if (scan_count != 4) fail("expected four scan port buses, found " scan_count + 0)
+    if (spread == "") fail("latency spread of the channel clocks missing")
+    printf "  %-16s %6s %19s %19s %19s %19s\n", "scan ports", "ports", \
+      "setup WC (own)", "hold WC (own)", "setup BC (own)", "hold BC (own)"
+    split("setup_wc hold_wc setup_bc hold_bc", checks, " ")
+    for (i = 1; i <= scan_count; i++) {
+      b = scan_order[i]
+      printf "  %-16s %6d", b, scan_ports[b]
+      for (k = 1; k <= 4; k++) {
+        printf " %10s (%5d)", scan_slack[b, checks[k]], scan_own[b, checks[k]]
+        if (scan_slack[b, checks[k]] == "none" || negative(scan_slack[b, checks[k]]))
+          missed = missed " " b "(" checks[k] ")"
+        else if (scan_own[b, checks[k]] != scan_ports[b])
+          missed = missed " " b "(" checks[k] ", " scan_ports[b] - scan_own[b, checks[k]] " ports off their own clocks)"
+      }
+      printf "\n"
+    }
+    printf "  channel clock latency spread: %s\n", spread
     printf "  reset pins %d, %d timed, recovery WC %s BC %s, removal WC %s BC %s (ps)\n", \
       reset_pins, reset_timed, recovery["WC"], recovery["BC"], removal["WC"], removal["BC"]
     split("WC BC", corners, " ")
@@ -143,7 +181,7 @@ summary() {
     printf "  routing DRC violations %d\n", violations
     printf "  run time %d s synthesis and %d s layout on %d cores, peak %d MB and %d MB\n", \
       run["synthesis_seconds"], run["layout_seconds"], run["cores"], run["synthesis_peak_mb"], run["layout_peak_mb"]
-    if (missed != "") printf "layout %s: negative slack:%s\n", build, missed
+    if (missed != "") printf "layout %s: missed:%s\n", build, missed
     if (violations != 0) printf "layout %s: %d routing DRC violations\n", build, violations
     if (missed != "" || violations != 0) exit 1
     printf "layout %s: every clock met at both corners, no routing DRC violation\n", build
