@@ -31,17 +31,12 @@ for {set group 0} {$group < $num_groups} {incr group} {
 create_clock -name tck -period $tck_period [get_ports tck]
 
 # The channel clocks are core_clk gated on whole scan cycles of D core cycles.
-# The fastest setting, D = 2, is timed. Each chan_clk port has a clock of its
-# own, so that the scan ports of a channel are timed with the latency of the
-# channel's own gate and wire.
-set num_chans      512
-set chans_per_tile 16
-set chan_clocks    {}
-for {set chan 0} {$chan < $num_chans} {incr chan} {
-  create_generated_clock -name chan_clk$chan -source [get_ports core_clk] \
-    -divide_by $scan_divider [get_ports "chan_clk\[$chan\]"]
-  lappend chan_clocks chan_clk$chan
-}
+# The fastest setting, D = 2, is timed. Before the clock tree the channel
+# clocks are ideal and all alike, so one clock stands for every chan_clk port.
+# The clock tree hook of the layout (layout_cts.tcl) replaces it by a clock on
+# each port, which carries the latency of that channel's gate and wire.
+create_generated_clock -name scan_clk -source [get_ports core_clk] \
+  -divide_by $scan_divider [get_ports chan_clk*]
 
 # Tile clock switches
 # The clock mux of a tile passes either the core clock or the tile's functional
@@ -79,7 +74,7 @@ if {[llength $tile_core_clocks] != 0 && [llength $tile_core_clocks] != $num_grou
 # -----------------------------------------------------------------------------
 # Crossings and resets
 # -----------------------------------------------------------------------------
-set core_clocks [concat core_clk $chan_clocks $tile_core_clocks]
+set core_clocks [concat core_clk scan_clk $tile_core_clocks]
 
 # Every path between these groups passes a synchronizer wrapper
 set_clock_groups -asynchronous \
@@ -155,25 +150,11 @@ for {set group 0} {$group < $num_groups} {incr group} {
 # Scan ports
 # The sequencer changes the scan outputs on the core edge at the falling scan
 # edge, so they reach the tiles half a scan cycle before the rising edge. Their
-# budget is set against that half cycle. The chain ports of a channel refer to
-# the channel's clock. The enable and update of a tile reach all 16 chains of
-# the tile, so they are checked against each of the tile's channel clocks.
+# budget is set against that half cycle.
 set scan_period  [expr {$scan_divider * $core_period}]
 set scan_outputs [get_ports {chan_scan_in* tile_scan_en* tile_scan_update*}]
-for {set chan 0} {$chan < $num_chans} {incr chan} {
-  port_delays chan_clk$chan $scan_period [get_ports "chan_scan_out\[$chan\]"] {}
-  port_delays chan_clk$chan [expr {$scan_period / 2}] {} [get_ports "chan_scan_in\[$chan\]"]
-}
-for {set group 0} {$group < $num_groups} {incr group} {
-  set tile_outputs [get_ports [list "tile_scan_en\[$group\]" "tile_scan_update\[$group\]"]]
-  set max [expr {0.40 * $scan_period / 2}]
-  set min [expr {-0.05 * $scan_period / 2}]
-  for {set chan [expr {$group * $chans_per_tile}]} \
-      {$chan < ($group + 1) * $chans_per_tile} {incr chan} {
-    set_output_delay -clock chan_clk$chan -max $max -add_delay $tile_outputs
-    set_output_delay -clock chan_clk$chan -min $min -add_delay $tile_outputs
-  }
-}
+port_delays scan_clk $scan_period [get_ports chan_scan_out*] {}
+port_delays scan_clk [expr {$scan_period / 2}] {} $scan_outputs
 
 # The default hold check launches the scan outputs on the core edge at the
 # rising scan edge, where the sequencer never changes them. Move the hold
@@ -219,10 +200,10 @@ set_clock_uncertainty -setup [expr {$cdr_jitter + $variation}] $rx_clocks
 
 # A hold check launches and captures on one edge, where period jitter
 # cancels, so hold keeps the variation only. The scan outputs are the
-# exception: their hold launch is one core cycle after the channel clock edge,
-# so the channel clocks also carry the core clock's jitter for hold.
+# exception: their hold launch is one core cycle after the scan clock edge, so
+# the scan clock also carries the core clock's jitter for hold.
 set_clock_uncertainty -hold $variation [all_clocks]
-set_clock_uncertainty -hold [expr {$pll_jitter + $variation}] [get_clocks $chan_clocks]
+set_clock_uncertainty -hold [expr {$pll_jitter + $variation}] [get_clocks scan_clk]
 
 # Every port sees a driver or a receiver at the edge of the block. Inputs are
 # given the 40 ps slew of a small buffer (BUFx2 at the slow corner driving
