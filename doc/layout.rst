@@ -27,7 +27,8 @@ CELL_PAD_IN_SITES_DETAIL_PLACEMENT 1 site         padding on each side of a cell
 GPL_TIMING_DRIVEN                  0              global placement by wire length and routability,
                                                   as the timing-driven steps take too long at this size
 SKIP_LAST_GASP                     1              no last repair pass, for run time
-HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair over the BC corner
+HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair beyond the hold
+                                                  uncertainty, for the change after routing
 CORNERS                            WC BC          setup at the slow corner, hold at the fast one
 GDS_ALLOW_EMPTY                    fake.*         the macros have no layout of their own
 ================================== ============== ======================================================
@@ -62,15 +63,30 @@ Every port delay is a share of the window that the port has. An input takes
 40 % of the window outside the block at most and 5 % at least, and an output
 leaves 40 % and 5 % of it to the receiver. The window is the period of the
 port's clock. The ports whose window or checks differ from the default are
-listed below, with the scan ports at D = 2.
+listed below, with the scan ports at D = 2 and their clocks as from the clock
+tree on.
 
-============================================ ============== ========= =========== =========== ===============
-Ports                                        Reference edge Window    Max delay   Min delay   Multicycle
-============================================ ============== ========= =========== =========== ===============
-chan_scan_out                                scan_clk rise  5,120 ps  2,048 ps    256 ps      setup 2, hold 1
-chan_scan_in, tile_scan_en, tile_scan_update scan_clk rise  2,560 ps  1,024 ps    -128 ps     hold 1
-tdo, tdo_en                                  tck rise       10,000 ps 4,000 ps    -500 ps     none
-============================================ ============== ========= =========== =========== ===============
+============================================ ================ ========= =========== =========== ===============
+Ports                                        Reference edge   Window    Max delay   Min delay   Multicycle
+============================================ ================ ========= =========== =========== ===============
+chan_scan_out[c]                             chan_clk[c] rise 5,120 ps  2,048 ps    256 ps      setup 2, hold 1
+chan_scan_in[c]                              chan_clk[c] rise 2,560 ps  1,024 ps    -128 ps     hold 1
+tile_scan_en[g], tile_scan_update[g]         chan_clk rise of 2,560 ps  1,024 ps    -128 ps     hold 1
+                                             each channel of
+                                             tile g
+tdo, tdo_en                                  tck rise         10,000 ps 4,000 ps    -500 ps     none
+============================================ ================ ========= =========== =========== ===============
+
+Before the clock tree the channel clocks are ideal and all alike, so the
+constraints declare one generated clock (``scan_clk``, core_clk divided by
+D = 2) on all 512 ``chan_clk`` ports. The hook at the start of the clock tree
+step (``syn/layout_cts.tcl``) replaces it by a generated clock on each port
+(``chan_clk0`` to ``chan_clk511``), with the same period, delays and
+uncertainty. From the clock tree on, every check of a channel's scan ports
+starts from the latency of that channel's own clock gate and wire, which
+differs from port to port by the spread of section 4. The enable and update of
+a tile reach the 16 chains of the tile, so each is checked against all 16
+channel clocks of its tile.
 
 The collector samples ``chan_scan_out`` at the core edge that raises the scan
 clock for the next shift, at least a scan period after the scan edge that
@@ -91,6 +107,31 @@ scan edge, where they never change, so a hold multicycle of one core cycle
 from ``core_clk`` moves that launch to the next falling scan edge. TDO and its
 enable leave on the falling edge of TCK and are sampled on the next rising
 edge, so their delays refer to the rising edge.
+
+2.1 Uncertainty, loads and transitions
+--------------------------------------
+
+The clock uncertainties are listed below. Setup takes the period jitter of the
+clock and 20 ps of on-chip variation, which the flow does not otherwise
+derate. A hold check launches and captures on the same edge, where the period
+jitter cancels, so hold takes the variation alone. The channel clocks are the
+exception, because the hold check of the scan outputs launches one core cycle
+after the channel clock edge and so also sees the jitter of core_clk.
+
+=============================== ======== ======= =====================================================
+Clocks                          Setup    Hold    Jitter
+=============================== ======== ======= =====================================================
+core_clk, tile clocks           40 ps    20 ps   20 ps, transmit PLL word clock
+scan_clk, channel clocks        40 ps    40 ps   20 ps, from core_clk
+rx_clk0 to rx_clk3              60 ps    20 ps   40 ps, one unit interval of the 25.78125 Gb/s line
+                                                 (38.8 ps), the phase step of the clock recovery
+func_clk0 to 31, tck            40 ps    20 ps   20 ps
+=============================== ======== ======= =====================================================
+
+Every input has a transition of 40 ps, that of a small buffer (BUFx2) driving
+about 5 fF at the slow corner, and every output a load of 4 fF, that of a
+receiving buffer pin and about 15 um of wire. The hold repair adds its margin
+(HOLD_SLACK_MARGIN) on top of the hold uncertainty.
 
 3 Reset timing
 ===============
@@ -116,7 +157,8 @@ block on the extracted wires and writes one report, which
 Figure                            Definition
 ================================= ===========================================================
 setup WC                          worst setup or recovery slack of the paths that the clock
-                                  captures, at the slow corner
+                                  captures, at the slow corner (the 512 channel clocks
+                                  on one line)
 TNS WC, failing                   sum of the negative setup slacks of those endpoints, and
                                   their number
 hold BC                           worst hold or removal slack of the paths that the clock
@@ -126,6 +168,10 @@ worst paths                       the ten worst endpoints of setup at WC and of 
                                   with start point and capturing clock
 ports                             worst setup at WC and hold at BC of the paths from each
                                   input bus and to each output bus, clock ports left out
+scan ports                        worst setup and hold of ``chan_scan_in``, ``chan_scan_out``,
+                                  ``tile_scan_en`` and ``tile_scan_update`` at WC and BC, and
+                                  for each check the number of ports whose paths all run
+                                  to or from their own channel clocks
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -142,7 +188,9 @@ section, on a line that it cannot read, on a clock that clocks registers but
 has no timed path, on functional clocks that clock registers when no tile
 clock was declared (the constraints found no clock switch), on a reset check
 without a timed path, on a negative setup, hold, recovery or removal slack at
-either corner, on a negative port slack and on a routing DRC violation. It
+either corner, on a negative port slack, on a scan port check that is
+negative, has no timed path or leaves a port off its own channel clocks, and
+on a routing DRC violation. It
 prints every build before it fails.
 
 5 Runs
