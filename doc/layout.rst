@@ -83,8 +83,8 @@ D = 2) on all 512 ``chan_clk`` ports. The hook at the start of the clock tree
 step (``syn/layout_cts.tcl``) replaces it by a generated clock on each port
 (``chan_clk0`` to ``chan_clk511``), with the same period, delays and
 uncertainty. From the clock tree on, every check of a channel's scan ports
-starts from the latency of that channel's own clock gate and wire, which
-differs from port to port by the spread of section 4. The enable and update of
+starts from the latency of that channel's own clock gate and wire, whose
+spread the report of section 4 gives. The enable and update of
 a tile reach the 16 chains of the tile, so each is checked against all 16
 channel clocks of its tile.
 
@@ -172,6 +172,9 @@ scan ports                        worst setup and hold of ``chan_scan_in``, ``ch
                                   ``tile_scan_en`` and ``tile_scan_update`` at WC and BC, and
                                   for each check the number of ports whose paths all run
                                   to or from their own channel clocks
+latency spread                    spread of the ``chan_scan_out`` start arrivals over the 512
+                                  ports for each check and corner, which is the spread of
+                                  the channel clock latencies
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -190,8 +193,7 @@ clock was declared (the constraints found no clock switch), on a reset check
 without a timed path, on a negative setup, hold, recovery or removal slack at
 either corner, on a negative port slack, on a scan port check that is
 negative, has no timed path or leaves a port off its own channel clocks, and
-on a routing DRC violation. It
-prints every build before it fails.
+on a routing DRC violation. It prints every build before it fails.
 
 5 Runs
 ======
@@ -586,13 +588,81 @@ tile clock switch flops (+242.6 ps to +293.6 ps), and in the lean build the
 adder tree of the scan collector's setup count (+601.0 ps). The worst hold
 checks of both builds are the write data of the RAM macros.
 
-5.9 Not run
------------
+5.9 Runs with a clock per channel
+---------------------------------
+
+The constraints of section 2, with a clock on each channel port from the
+clock tree on and the uncertainty, loads and transitions of section 2.1, were
+laid out by ``make pnr`` on the release RTL with the settings of section 1.
+The call took 41 min on four cores. The lean build met every check, and the
+default build missed setup at WC on the recovery of the tile clock switch
+flops. The figures, as ``syn/layout_summary.sh`` prints them, are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       355,086, 81,273.8 um2     340,741, 76,166.7 um2
+Standard cells after layout          472,855                   440,309
+Standard cell area                   60,855.0 um2              56,531.7 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               203,846.8 um2, 45.1 %     189,058.0 um2, 44.9 %
+Setup at WC, worst                   -818.5 ps (core_clk,      +805.3 ps (core_clk)
+                                     recovery)
+TNS at WC, failing endpoints         -8,575.9 ps, 30           0, 0
+Hold at BC, worst                    +1.4 ps (func_clk7)       +8.5 ps (core_clk)
+Hold at BC, core_clk                 +10.5 ps                  +8.5 ps
+Setup at BC, worst                   +120.2 ps (core_clk)      +1,115.2 ps (core_clk)
+Hold at WC, worst                    +24.9 ps (func_clk18)     +54.4 ps (core_clk)
+Recovery at WC and BC                -818.5 ps, +120.2 ps      +1,090.3 ps, +1,813.8 ps
+Removal at WC and BC                 +72.8 ps, +20.0 ps        +72.2 ps, +19.4 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      359 s, 1,750 MB           125 s, 1,749 MB
+Layout run time, peak memory         1,311 s, 5,692 MB         583 s, 5,561 MB
+==================================== ========================= =========================
+
+The worst slack of each scan port bus is given below in ps, for the default
+build and then the lean build. Every one of the 1,088 scan ports was timed on
+its own channel clocks in each check.
+
+================== ============ ============ ============ ============
+Ports              Setup WC     Hold WC      Setup BC     Hold BC
+================== ============ ============ ============ ============
+chan_scan_in       +1,411.4     +1,902.1     +1,467.8     +2,168.5
+                   +1,450.5     +1,864.7     +1,481.0     +2,141.9
+chan_scan_out      +2,189.7     +510.8       +2,621.3     +363.7
+                   +2,236.4     +544.6       +2,656.9     +388.2
+tile_scan_en       +1,575.6     +1,857.9     +1,533.7     +2,129.9
+                   +1,562.2     +1,842.7     +1,536.2     +2,135.6
+tile_scan_update   +1,503.2     +1,876.3     +1,494.6     +2,139.1
+                   +1,527.1     +1,852.7     +1,518.2     +2,140.3
+================== ============ ============ ============ ============
+
+The latency of the channel clocks spread over 212.9 ps at WC and 95.3 ps at BC
+in the default build, and over 374.1 ps and 144.1 ps in the lean build, whose
+512 channel gates hang below one scan clock gate.
+
+The hold repair now aims at the hold uncertainty and the margin together,
+40 ps on core_clk. It inserted 77,624 hold buffers at the clock tree step of
+the default build and 62,900 in the lean build, which is most of the growth in
+cells and layout run time over section 5.8. The slacks above include the
+uncertainty, so the worst hold of the functional clocks, at the clock gating
+checks of the tile clock switch, is about 21 ps before it.
+
+The 30 failing endpoints of the default build are the recovery pins of the
+tile clock switch flops (``mux_run_q``), which are clocked on the falling core
+edge and so have half a core cycle from the core reset synchronizer. The
+reset net of the synchronizer reaches 45,960 asynchronous pins through chains
+of up to 56 buffers, and its release arrives up to 2.50 ns after the launching
+edge. Neither the repair after the clock tree nor that after global routing
+shortened it. The same check had +242.6 ps in the run of section 5.8, so the
+depth of the reset tree, and with it this check, changes by more than a
+nanosecond from one netlist to the next. The flops need a whole core cycle of
+recovery for the check to be safe, which is a change of the RTL.
+
+5.10 Not run
+------------
 
 The last repair pass and any check of the GDS outside the router (DRC by
 KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
 sampling change alone (section 5.6). The timing in OpenSTA of section 5.4 was
-not repeated on the later runs. Every ``chan_scan_out`` input is still timed
-against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
-launching edge is timed with the clock latency that the router's timer picks for
-that clock, and no timing with a clock per channel port was run.
+not repeated on the later runs.
