@@ -643,21 +643,31 @@ in the default build, and over 374.1 ps and 144.1 ps in the lean build, whose
 
 The hold repair now aims at the hold uncertainty and the margin together,
 40 ps on core_clk. It inserted 77,624 hold buffers at the clock tree step of
-the default build and 62,900 in the lean build, which is most of the growth in
-cells and layout run time over section 5.8. The slacks above include the
-uncertainty, so the worst hold of the functional clocks, at the clock gating
-checks of the tile clock switch, is about 21 ps before it.
+the default build and 62,900 in the lean build, against 12,410 in the
+comparison run below, which is most of the growth in cells and layout run time
+over section 5.8. The slacks above include the uncertainty. The worst hold of
+the functional clocks, at the clock gating checks of the tile clock switch, is
+about 21 ps without it.
 
 The 30 failing endpoints of the default build are the recovery pins of the
 tile clock switch flops (``mux_run_q``), which are clocked on the falling core
 edge and so have half a core cycle from the core reset synchronizer. The
 reset net of the synchronizer reaches 45,960 asynchronous pins through chains
 of up to 56 buffers, and its release arrives up to 2.50 ns after the launching
-edge. Neither the repair after the clock tree nor that after global routing
-shortened it. The same check had +242.6 ps in the run of section 5.8, so the
-depth of the reset tree, and with it this check, changes by more than a
-nanosecond from one netlist to the next. The flops need a whole core cycle of
-recovery for the check to be safe, which is a change of the RTL.
+edge.
+
+For comparison, the default build was laid out once more by
+``tools/pnr.sh`` on the same RTL with the constraints and hooks of section 5.8.
+It gave the figures of section 5.8 again, to the tenth of a picosecond, from
+the same netlist of 356,585 cells, in 198 s of synthesis and 464 s of layout.
+The two runs part at synthesis, which builds a netlist of 355,086 cells under
+the uncertainty, loads and transitions of section 2.1. The worst recovery of ``mux_run_q`` at the
+clock tree step was -1,709.9 ps in the comparison run, which the repair after
+the tree took to -11.8 ps, and -2,167.9 ps in the run above, where the repair
+took the target to be out of reach, stopped early at -1,120.8 ps and left the
+reset chain long. The check therefore depends on how far the repair gets
+with the reset tree of one placement, and it stays safe only once the flops
+have a whole core cycle of recovery, which is a change of the RTL.
 
 5.10 Not run
 ------------
