@@ -201,7 +201,7 @@ on a routing DRC violation. It prints every build before it fails.
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
 last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB of
-memory, and a call of ``make pnr`` leaves about 20 GB of files below
+memory, and a call of ``make pnr`` leaves about 22 GB of files below
 ``build/pnr``.
 The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
 the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
