@@ -27,7 +27,8 @@ CELL_PAD_IN_SITES_DETAIL_PLACEMENT 1 site         padding on each side of a cell
 GPL_TIMING_DRIVEN                  0              global placement by wire length and routability,
                                                   as the timing-driven steps take too long at this size
 SKIP_LAST_GASP                     1              no last repair pass, for run time
-HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair over the BC corner
+HOLD_SLACK_MARGIN                  20 ps          margin of the hold repair beyond the hold
+                                                  uncertainty, for the change after routing
 CORNERS                            WC BC          setup at the slow corner, hold at the fast one
 GDS_ALLOW_EMPTY                    fake.*         the macros have no layout of their own
 ================================== ============== ======================================================
@@ -62,15 +63,30 @@ Every port delay is a share of the window that the port has. An input takes
 40 % of the window outside the block at most and 5 % at least, and an output
 leaves 40 % and 5 % of it to the receiver. The window is the period of the
 port's clock. The ports whose window or checks differ from the default are
-listed below, with the scan ports at D = 2.
+listed below, with the scan ports at D = 2 and their clocks as from the clock
+tree on.
 
-============================================ ============== ========= =========== =========== ===============
-Ports                                        Reference edge Window    Max delay   Min delay   Multicycle
-============================================ ============== ========= =========== =========== ===============
-chan_scan_out                                scan_clk rise  5,120 ps  2,048 ps    256 ps      setup 2, hold 1
-chan_scan_in, tile_scan_en, tile_scan_update scan_clk rise  2,560 ps  1,024 ps    -128 ps     hold 1
-tdo, tdo_en                                  tck rise       10,000 ps 4,000 ps    -500 ps     none
-============================================ ============== ========= =========== =========== ===============
+============================================ ================ ========= =========== =========== ===============
+Ports                                        Reference edge   Window    Max delay   Min delay   Multicycle
+============================================ ================ ========= =========== =========== ===============
+chan_scan_out[c]                             chan_clk[c] rise 5,120 ps  2,048 ps    256 ps      setup 2, hold 1
+chan_scan_in[c]                              chan_clk[c] rise 2,560 ps  1,024 ps    -128 ps     hold 1
+tile_scan_en[g], tile_scan_update[g]         chan_clk rise of 2,560 ps  1,024 ps    -128 ps     hold 1
+                                             each channel of
+                                             tile g
+tdo, tdo_en                                  tck rise         10,000 ps 4,000 ps    -500 ps     none
+============================================ ================ ========= =========== =========== ===============
+
+Before the clock tree the channel clocks are ideal and all alike, so the
+constraints declare one generated clock (``scan_clk``, core_clk divided by
+D = 2) on all 512 ``chan_clk`` ports. The hook at the start of the clock tree
+step (``syn/layout_cts.tcl``) replaces it by a generated clock on each port
+(``chan_clk0`` to ``chan_clk511``), with the same period, delays and
+uncertainty. From the clock tree on, every check of a channel's scan ports
+starts from the latency of that channel's own clock gate and wire, whose
+spread the report of section 4 gives. The enable and update of
+a tile reach the 16 chains of the tile, so each is checked against all 16
+channel clocks of its tile.
 
 The collector samples ``chan_scan_out`` at the core edge that raises the scan
 clock for the next shift, at least a scan period after the scan edge that
@@ -91,6 +107,31 @@ scan edge, where they never change, so a hold multicycle of one core cycle
 from ``core_clk`` moves that launch to the next falling scan edge. TDO and its
 enable leave on the falling edge of TCK and are sampled on the next rising
 edge, so their delays refer to the rising edge.
+
+2.1 Uncertainty, loads and transitions
+--------------------------------------
+
+The clock uncertainties are listed below. Setup takes the period jitter of the
+clock and 20 ps of on-chip variation, which the flow does not otherwise
+derate. A hold check launches and captures on the same edge, where the period
+jitter cancels, so hold takes the variation alone. The channel clocks are the
+exception, because the hold check of the scan outputs launches one core cycle
+after the channel clock edge and so also sees the jitter of core_clk.
+
+=============================== ======== ======= =====================================================
+Clocks                          Setup    Hold    Jitter
+=============================== ======== ======= =====================================================
+core_clk, tile clocks           40 ps    20 ps   20 ps, transmit PLL word clock
+scan_clk, channel clocks        40 ps    40 ps   20 ps, from core_clk
+rx_clk0 to rx_clk3              60 ps    20 ps   40 ps, one unit interval of the 25.78125 Gb/s line
+                                                 (38.8 ps), the phase step of the clock recovery
+func_clk0 to 31, tck            40 ps    20 ps   20 ps
+=============================== ======== ======= =====================================================
+
+Every input has a transition of 40 ps, that of a small buffer (BUFx2) driving
+about 5 fF at the slow corner, and every output a load of 4 fF, that of a
+receiving buffer pin and about 15 um of wire. The hold repair adds its margin
+(HOLD_SLACK_MARGIN) on top of the hold uncertainty.
 
 3 Reset timing
 ===============
@@ -116,7 +157,8 @@ block on the extracted wires and writes one report, which
 Figure                            Definition
 ================================= ===========================================================
 setup WC                          worst setup or recovery slack of the paths that the clock
-                                  captures, at the slow corner
+                                  captures, at the slow corner (the 512 channel clocks
+                                  on one line)
 TNS WC, failing                   sum of the negative setup slacks of those endpoints, and
                                   their number
 hold BC                           worst hold or removal slack of the paths that the clock
@@ -126,6 +168,13 @@ worst paths                       the ten worst endpoints of setup at WC and of 
                                   with start point and capturing clock
 ports                             worst setup at WC and hold at BC of the paths from each
                                   input bus and to each output bus, clock ports left out
+scan ports                        worst setup and hold of ``chan_scan_in``, ``chan_scan_out``,
+                                  ``tile_scan_en`` and ``tile_scan_update`` at WC and BC, and
+                                  for each check the number of ports whose paths all run
+                                  to or from their own channel clocks
+latency spread                    spread of the ``chan_scan_out`` start arrivals over the 512
+                                  ports for each check and corner, which is the spread of
+                                  the channel clock latencies
 recovery, removal                 worst slack at the asynchronous pins, at each corner
 cells                             standard cells, without fill, decap and tap cells
 cell area, macro area             area of those cells and of the macros
@@ -142,8 +191,9 @@ section, on a line that it cannot read, on a clock that clocks registers but
 has no timed path, on functional clocks that clock registers when no tile
 clock was declared (the constraints found no clock switch), on a reset check
 without a timed path, on a negative setup, hold, recovery or removal slack at
-either corner, on a negative port slack and on a routing DRC violation. It
-prints every build before it fails.
+either corner, on a negative port slack, on a scan port check that is
+negative, has no timed path or leaves a port off its own channel clocks, and
+on a routing DRC violation. It prints every build before it fails.
 
 5 Runs
 ======
@@ -151,7 +201,7 @@ prints every build before it fails.
 Every run below was made on four cores of a shared machine, with the timing
 repair after the clock tree and after global routing in place and only the
 last repair pass (SKIP_LAST_GASP) left out. Every run stayed under 6.0 GB of
-memory, and a call of ``make pnr`` leaves about 20 GB of files below
+memory, and a call of ``make pnr`` leaves about 22 GB of files below
 ``build/pnr``.
 The runs of sections 5.1 to 5.4 are of the RTL before the sampling change of
 the Interface Specification (section 7.3), which sampled ``chan_scan_out`` one
@@ -538,13 +588,91 @@ tile clock switch flops (+242.6 ps to +293.6 ps), and in the lean build the
 adder tree of the scan collector's setup count (+601.0 ps). The worst hold
 checks of both builds are the write data of the RAM macros.
 
-5.9 Not run
------------
+5.9 Runs with a clock per channel
+---------------------------------
+
+The constraints of section 2, with a clock on each channel port from the
+clock tree on and the uncertainty, loads and transitions of section 2.1, were
+laid out by ``make pnr`` on the release RTL with the settings of section 1.
+The call took 41 min on four cores. The lean build met every check, and the
+default build missed setup at WC on the recovery of the tile clock switch
+flops. The figures, as ``syn/layout_summary.sh`` prints them, are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       355,086, 81,273.8 um2     340,741, 76,166.7 um2
+Standard cells after layout          472,855                   440,309
+Standard cell area                   60,855.0 um2              56,531.7 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               203,846.8 um2, 45.1 %     189,058.0 um2, 44.9 %
+Setup at WC, worst                   -818.5 ps (core_clk,      +805.3 ps (core_clk)
+                                     recovery)
+TNS at WC, failing endpoints         -8,575.9 ps, 30           0, 0
+Hold at BC, worst                    +1.4 ps (func_clk7)       +8.5 ps (core_clk)
+Hold at BC, core_clk                 +10.5 ps                  +8.5 ps
+Setup at BC, worst                   +120.2 ps (core_clk)      +1,115.2 ps (core_clk)
+Hold at WC, worst                    +24.9 ps (func_clk18)     +54.4 ps (core_clk)
+Recovery at WC and BC                -818.5 ps, +120.2 ps      +1,090.3 ps, +1,813.8 ps
+Removal at WC and BC                 +72.8 ps, +20.0 ps        +72.2 ps, +19.4 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      359 s, 1,750 MB           125 s, 1,749 MB
+Layout run time, peak memory         1,311 s, 5,692 MB         583 s, 5,561 MB
+==================================== ========================= =========================
+
+The worst slack of each scan port bus is given below in ps, for the default
+build and then the lean build. Every one of the 1,088 scan ports was timed on
+its own channel clocks in each check.
+
+================== ============ ============ ============ ============
+Ports              Setup WC     Hold WC      Setup BC     Hold BC
+================== ============ ============ ============ ============
+chan_scan_in       +1,411.4     +1,902.1     +1,467.8     +2,168.5
+                   +1,450.5     +1,864.7     +1,481.0     +2,141.9
+chan_scan_out      +2,189.7     +510.8       +2,621.3     +363.7
+                   +2,236.4     +544.6       +2,656.9     +388.2
+tile_scan_en       +1,575.6     +1,857.9     +1,533.7     +2,129.9
+                   +1,562.2     +1,842.7     +1,536.2     +2,135.6
+tile_scan_update   +1,503.2     +1,876.3     +1,494.6     +2,139.1
+                   +1,527.1     +1,852.7     +1,518.2     +2,140.3
+================== ============ ============ ============ ============
+
+The latency of the channel clocks spread over 212.9 ps at WC and 95.3 ps at BC
+in the default build, and over 374.1 ps and 144.1 ps in the lean build, whose
+512 channel gates hang below one scan clock gate.
+
+The hold repair now aims at the hold uncertainty and the margin together,
+40 ps on core_clk. It inserted 77,624 hold buffers at the clock tree step of
+the default build and 62,900 in the lean build, against 12,410 in the
+comparison run below, which is most of the growth in cells and layout run time
+over section 5.8. The slacks above include the uncertainty. The worst hold of
+the functional clocks, at the clock gating checks of the tile clock switch, is
+about 21 ps without it.
+
+The 30 failing endpoints of the default build are the recovery pins of the
+tile clock switch flops (``mux_run_q``), which are clocked on the falling core
+edge and so have half a core cycle from the core reset synchronizer. The
+reset net of the synchronizer reaches 45,960 asynchronous pins through chains
+of up to 56 buffers, and its release arrives up to 2.50 ns after the launching
+edge.
+
+For comparison, the default build was laid out once more by
+``tools/pnr.sh`` on the same RTL with the constraints and hooks of section 5.8.
+It gave the figures of section 5.8 again, to the tenth of a picosecond, from
+the same netlist of 356,585 cells, in 198 s of synthesis and 464 s of layout.
+The two runs part at synthesis, which builds a netlist of 355,086 cells under
+the uncertainty, loads and transitions of section 2.1. The worst recovery of ``mux_run_q`` at the
+clock tree step was -1,709.9 ps in the comparison run, which the repair after
+the tree took to -11.8 ps, and -2,167.9 ps in the run above, where the repair
+took the target to be out of reach, stopped early at -1,120.8 ps and left the
+reset chain long. The check therefore depends on how far the repair gets
+with the reset tree of one placement, and it stays safe only once the flops
+have a whole core cycle of recovery, which is a change of the RTL.
+
+5.10 Not run
+------------
 
 The last repair pass and any check of the GDS outside the router (DRC by
 KLayout, LVS) were not run. The lean build was not laid out on the RTL of the
 sampling change alone (section 5.6). The timing in OpenSTA of section 5.4 was
-not repeated on the later runs. Every ``chan_scan_out`` input is still timed
-against the one scan clock of all 512 ``chan_clk`` ports, so its hold at the
-launching edge is timed with the clock latency that the router's timer picks for
-that clock, and no timing with a clock per channel port was run.
+not repeated on the later runs.

@@ -31,7 +31,10 @@ for {set group 0} {$group < $num_groups} {incr group} {
 create_clock -name tck -period $tck_period [get_ports tck]
 
 # The channel clocks are core_clk gated on whole scan cycles of D core cycles.
-# The fastest setting, D = 2, is timed.
+# The fastest setting, D = 2, is timed. Before the clock tree the channel
+# clocks are ideal and all alike, so one clock stands for every chan_clk port.
+# The clock tree hook of the layout (layout_cts.tcl) replaces it by a clock on
+# each port, which carries the latency of that channel's gate and wire.
 create_generated_clock -name scan_clk -source [get_ports core_clk] \
   -divide_by $scan_divider [get_ports chan_clk*]
 
@@ -178,3 +181,33 @@ set_multicycle_path -hold -end 1 -from [get_ports chan_scan_out*] -to [get_clock
 # the default build reported that miss at the 1,667 ps period.
 port_delays tck $tck_period [get_ports {tms tdi}] {}
 port_delays tck [expr {$tck_period / 2}] {} [get_ports {tdo tdo_en}]
+
+# -----------------------------------------------------------------------------
+# Uncertainty, loads and transitions
+# -----------------------------------------------------------------------------
+# Setup uncertainty is the period jitter of the clock plus 20 ps of on-chip
+# variation, which the flow does not derate. The transmit PLL word clock
+# (core_clk and every clock derived from it), the tile clocks and TCK are
+# given 20 ps of jitter. The recovered rx_clk is given one unit interval of
+# the 25.78125 Gb/s line (38.8 ps, taken as 40 ps), the phase step of the
+# receiver's clock recovery, which lands whole on one word clock period.
+set variation   20
+set pll_jitter  20
+set cdr_jitter  40
+set rx_clocks   [get_clocks rx_clk*]
+set_clock_uncertainty -setup [expr {$pll_jitter + $variation}] [all_clocks]
+set_clock_uncertainty -setup [expr {$cdr_jitter + $variation}] $rx_clocks
+
+# A hold check launches and captures on one edge, where period jitter
+# cancels, so hold keeps the variation only. The scan outputs are the
+# exception: their hold launch is one core cycle after the scan clock edge, so
+# the scan clock also carries the core clock's jitter for hold.
+set_clock_uncertainty -hold $variation [all_clocks]
+set_clock_uncertainty -hold [expr {$pll_jitter + $variation}] [get_clocks scan_clk]
+
+# Every port sees a driver or a receiver at the edge of the block. Inputs are
+# given the 40 ps slew of a small buffer (BUFx2 at the slow corner driving
+# about 5 fF), and outputs a load of 4 fF, that of a receiving buffer pin and
+# about 15 um of wire to it.
+set_input_transition 40 [all_inputs]
+set_load 4 [all_outputs]
