@@ -1064,6 +1064,10 @@ bridge write. The reset of a RESET of type TRST is driven from a core flop and,
 like ``trst_n``, is released with no synchronizer, so it acts without TCK and
 costs no TCK edge. The test registers are reset once for each assertion of
 ``trst_n`` and once for each RESET of type TRST, also where the two overlap.
+A pin write whose Update-DR meets a TAP reset is either applied whole or
+dropped. A TAP reset drops the pin writes held for a full queue, apart from one
+that the queue takes on the first rising edge of TCK after the reset asserts,
+which is applied whole.
 
 11.5 Bridge moves
 -----------------

@@ -13,7 +13,7 @@ module ppr_regs
     input logic trst_n,
     input logic trst_request,
 
-    // Pin TAP, in tck
+    // Pin TAP, in tck; pin_wr is held from the edge into Update-DR
     input  logic       pin_wr_valid,
     input  reg_wr_t    pin_wr,
     input  logic       snap_hold,
@@ -73,12 +73,8 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
-  // Unlike the TAP controller, the mirror leaves a TAP reset through a
-  // synchronizer. The release takes two TCK edges, and no Update-DR can come
-  // that early.
   logic tck_core_rst_n;
   logic tck_tap_rst_n;
-  logic mirror_rst_n;
   logic tap_rst_core_n;
   logic trst_core_n;
 
@@ -118,7 +114,35 @@ module ppr_regs
       .rst_n (trst_core_n)
   );
 
-  assign mirror_rst_n = tck_core_rst_n && tck_tap_rst_n;
+  // ---------------------------------------------------------------------------
+  // TAP reset and Update-DR in the sender
+  // ---------------------------------------------------------------------------
+  // The mirror, the sender and the TCK side of the pin queue take the core
+  // reset alone. They see the TAP reset and the Update-DR, which the TAP reset
+  // clears asynchronously, only through the two flops below on the falling
+  // edge of TCK, because flops that sampled either through logic could settle
+  // apart and split a push. Each of the two may settle either way, so a write
+  // whose update meets the reset is sent whole or dropped. The half period
+  // resolves them before the rising edge.
+  //
+  // The hold follows the TAP reset synchronizer, so the mirror leaves a TAP
+  // reset on the second rising edge of TCK after it ends. No Update-DR can come
+  // that early.
+  logic tap_hold_q;
+  logic update_q;
+  logic pin_update;
+
+  always_ff @(negedge tck or negedge tck_core_rst_n) begin
+    if (!tck_core_rst_n) begin
+      tap_hold_q <= 1'b1;
+      update_q   <= 1'b0;
+    end else begin
+      tap_hold_q <= !tck_tap_rst_n;
+      update_q   <= pin_wr_valid;
+    end
+  end
+
+  assign pin_update = update_q && !tap_hold_q;
 
   // ---------------------------------------------------------------------------
   // Queues between the domains
@@ -185,9 +209,9 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // Mirror
   // ---------------------------------------------------------------------------
-  // LINK survives a TAP reset, the test registers return to their reset
-  // values at once. A copy is not taken for a register whose pin write waits
-  // or is on its way, because it holds an older value.
+  // LINK survives a TAP reset, the test registers keep their reset values
+  // while the hold lasts. A copy is not taken for a register whose pin write
+  // waits or is on its way, because it holds an older value.
   logic  [REG_WORD_BITS-1:0] link_mirror_q;
   logic  [    NUM_WREGS-1:0] pin_dirty_q;
   seqs_t                     pin_seq_q;
@@ -196,13 +220,13 @@ module ppr_regs
   for (genvar index = 0; index < NUM_WREGS; index++) begin : g_take
     assign back_take[index] = back_valid && back_in.written[index] && !pin_dirty_q[index]
         && back_in.seq[index] == pin_seq_q[index]
-        && !(pin_wr_valid && pin_wr.sel == reg_sel_e'(index));
+        && !(pin_update && pin_wr.sel == reg_sel_e'(index));
   end
 
   always_ff @(posedge tck or negedge tck_core_rst_n) begin
     if (!tck_core_rst_n) begin
       link_mirror_q <= REG_WORDS_RESET[REG_LINK];
-    end else if (pin_wr_valid && pin_wr.sel == REG_LINK) begin
+    end else if (pin_update && pin_wr.sel == REG_LINK) begin
       link_mirror_q <= pin_wr.value & REG_WRITE_MASK[REG_LINK];
     end else if (back_take[REG_LINK]) begin
       link_mirror_q <= back_in.words[REG_LINK];
@@ -214,10 +238,12 @@ module ppr_regs
   for (genvar index = 1; index < NUM_WREGS; index++) begin : g_mirror
     logic [REG_WORD_BITS-1:0] mirror_q;
 
-    always_ff @(posedge tck or negedge mirror_rst_n) begin
-      if (!mirror_rst_n) begin
+    always_ff @(posedge tck or negedge tck_core_rst_n) begin
+      if (!tck_core_rst_n) begin
         mirror_q <= REG_WORDS_RESET[index];
-      end else if (pin_wr_valid && pin_wr.sel == reg_sel_e'(index)) begin
+      end else if (tap_hold_q) begin
+        mirror_q <= REG_WORDS_RESET[index];
+      end else if (pin_update && pin_wr.sel == reg_sel_e'(index)) begin
         mirror_q <= pin_wr.value & REG_WRITE_MASK[index];
       end else if (back_take[index]) begin
         mirror_q <= back_in.words[index];
@@ -232,14 +258,15 @@ module ppr_regs
   // ---------------------------------------------------------------------------
   // A write enters the queue on its own Update-DR edge, because the host may
   // stop TCK in Run-Test/Idle right after it. A write that finds the queue
-  // full is marked and sent once the core has taken one, which needs TCK.
+  // full is marked and sent once the core has taken one, which needs TCK. The
+  // TAP reset drops the marks.
   logic     [NUM_WREGS-1:0] pin_wanted;
   logic                     pin_pick;
   reg_sel_e                 pin_pick_sel;
 
   always_comb begin
-    pin_wanted = pin_dirty_q;
-    if (pin_wr_valid && writable(pin_wr.sel)) begin
+    pin_wanted = tap_hold_q ? '0 : pin_dirty_q;
+    if (pin_update && writable(pin_wr.sel)) begin
       pin_wanted[pin_wr.sel] = 1'b1;
     end
     pin_pick_sel = REG_LINK;
@@ -260,20 +287,22 @@ module ppr_regs
     if (writable(pin_pick_sel)) begin
       pin_send.seq   = pin_seq_q[pin_pick_sel] + 1'b1;
       pin_send.value = pin_words[pin_pick_sel];
-      if (pin_wr_valid && pin_wr.sel == pin_pick_sel) begin
+      if (pin_update && pin_wr.sel == pin_pick_sel) begin
         pin_send.value = pin_wr.value & REG_WRITE_MASK[pin_pick_sel];
       end
     end
   end
 
-  always_ff @(posedge tck or negedge mirror_rst_n) begin
-    if (!mirror_rst_n) begin
+  always_ff @(posedge tck or negedge tck_core_rst_n) begin
+    if (!tck_core_rst_n) begin
+      pin_dirty_q <= '0;
+    end else if (tap_hold_q) begin
       pin_dirty_q <= '0;
     end else begin
       for (int index = 0; index < NUM_WREGS; index++) begin
         if (pin_pick && pin_pick_sel == reg_sel_e'(index)) begin
           pin_dirty_q[index] <= 1'b0;
-        end else if (pin_wr_valid && pin_wr.sel == reg_sel_e'(index)) begin
+        end else if (pin_update && pin_wr.sel == reg_sel_e'(index)) begin
           pin_dirty_q[index] <= 1'b1;
         end
       end
@@ -559,12 +588,26 @@ module ppr_regs
       snap_due_q && !refresh |-> hold_low_seen_q);
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       pin_apply |-> pin_stage_q.seq != applied_seq_q[pin_stage_q.sel]);
-  assert property (@(posedge tck) disable iff (!mirror_rst_n) pin_wr_valid |-> !$isunknown(pin_wr));
+  assert property (@(posedge tck) disable iff (!tck_core_rst_n) pin_update |-> !$isunknown(pin_wr));
   assert property (@(posedge tck) disable iff (!tck_core_rst_n) back_valid |-> !$isunknown(
       back_in
   ));
   assert property (@(posedge tck) disable iff (!tck_core_rst_n)
       (pin_words & ~REG_WRITE_MASK) == '0);
+
+  // A pin write enters the queue whole, so its pointers agree and the core
+  // applies only whole entries
+  a_pin_queue_gray :
+  assert property (@(posedge tck) disable iff (!u_pin_queue.wr_side_rst_n)
+      u_pin_queue.wr_ptr_gray_q == (u_pin_queue.wr_ptr_q ^ (u_pin_queue.wr_ptr_q >> 1)));
+  a_pin_entry_whole :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) pin_apply |-> writable(
+      pin_stage_q.sel
+  ) && (pin_stage_q.value & ~REG_WRITE_MASK[pin_stage_q.sel]) == '0);
+  a_pin_send_whole :
+  assert property (@(posedge tck) disable iff (!tck_core_rst_n) pin_pick |-> writable(
+      pin_send.sel
+  ) && (pin_send.value & ~REG_WRITE_MASK[pin_send.sel]) == '0);
   // verilator lint_on SYNCASYNCNET
 `endif
 

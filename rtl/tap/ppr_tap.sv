@@ -56,6 +56,7 @@ module ppr_tap
   tap_state_e state;
   tap_state_e state_next;
   logic       tdo_bit;
+  reg_wr_t    shift_wr;
 
   ppr_tap_shift u_shift (
       .clk        (tck),
@@ -72,8 +73,21 @@ module ppr_tap
       .state_next (state_next),
       .tdo_bit    (tdo_bit),
       .wr_valid   (wr_valid),
-      .wr         (wr)
+      .wr         (shift_wr)
   );
+
+  // ---------------------------------------------------------------------------
+  // Pin write
+  // ---------------------------------------------------------------------------
+  // The write is copied on the edge into Update-DR to flops that a TAP reset
+  // leaves alone, so it is stable whenever wr_valid can be sampled high. A TAP
+  // reset on that edge may leave the copy part loaded, but wr_valid then stays
+  // low until the next copy.
+  always_ff @(posedge tck) begin
+    if (state_next == TAP_UPDATE_DR) begin
+      wr <= shift_wr;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Snapshot hold
