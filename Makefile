@@ -135,7 +135,7 @@ pnr:
 # The short jobs run in CI, the long ones in formal-long outside it
 FORMAL_SHORT = async_fifo clock_mux tap_fsm forward shift_sequencer
 FORMAL_LONG  = deskew_fifo deskew_fifo_order forward_order shift_sequencer_order \
-               fail_reclaim fail_hold
+               fail_reclaim fail_hold tap_reset
 formal:
 	@formal/run_formal $(BUILD)/formal $(FORMAL_SHORT)
 

@@ -758,7 +758,15 @@ The other jobs also define ``SYNTHESIS``, which leaves out the assertion
 sections of the RTL, because the prover reads neither their X checks nor their
 multi-cycle sequences. Their properties are written a second time as
 concurrent assertions at the end of each unit, and the unit testbenches
-(deskew_fifo, forward, scan_dist, cmd and rx_buffer) run them in simulation.
+(deskew_fifo, forward, scan_dist, cmd, rx_buffer and tap) run them in simulation.
+
+In the tap_reset job every flop clocked by TCK is mapped
+(``formal/tap_reset/race_map.v``) so that each of its bits takes the value of
+its input in the step before the edge or in the step before that, as the
+prover picks, which is how a flop can settle when its input changes inside
+its setup and hold window. TCK holds each level for at least two steps and
+TMS and TDI change only on its rising edge, so only the TAP reset, free at
+every step, meets a TCK edge.
 
 5.1 Results
 -----------
@@ -785,6 +793,7 @@ shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above           
 fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    106
                                                              each column
 fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    222
+tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    188
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
@@ -808,6 +817,10 @@ left the write side by the last step, so only a few records pass through the
 store of four words. A depth of 20 lets at most nineteen beats into the
 executor, and a SCAN checked against the layout takes several of those
 cycles.
+The depth of tap_reset counts solver steps, at least four to a TCK cycle.
+The pin queue opens at step 25 at the earliest, so a depth of 40 leaves about
+three TCK cycles with the queue open, in which writes held from before the
+opening can enter as well as the write of an Update-DR.
 
 5.2 Properties
 --------------
@@ -859,6 +872,11 @@ fail_reclaim           no column between the read point and the commit point   t
 fail_hold              no SCAN with C or U in its ICSU nibble goes to the scan the assertion on poisoned slots
                        engine or the bridge while a FAIL marker is ahead of it at the end of ``ppr_cmd_exec``
                        in the record stream with no CLEAR marker between
+tap_reset              with a TAP reset at any step: the binary and Gray write ``a_pin_queue_gray``,
+                       pointers of the pin-write queue agree, the read pointer ``a_pin_entry_whole``,
+                       never passes the write pointer, the core applies only   ``a_pin_send_whole`` and
+                       whole writes and the mirror holds only reset values and ``a_no_overflow`` of the queue
+                       whole writes
 ====================== ======================================================= ==================================
 
 The harnesses leave parts of the block out, as listed below.
@@ -898,6 +916,13 @@ The harnesses leave parts of the block out, as listed below.
   free, and a record stream framed as the RX buffer delivers it (records whole,
   markers as single beats). The harness tags each header entering the record
   queue in a shadow of the queue.
+* tap_reset: the pin TAP and the register file of the default build, with no
+  bridge writes and no RESET of type TRST, whose reset reaches the TCK side
+  as ``trst_n`` does. The controller starts in any state but Update-DR and
+  writes each register only with a pattern of its own, so a write put together
+  from two writes or from a stale slot shows as a value that is not its
+  register's. The core side starts in reset, and the queue opens at step 25 at
+  the earliest.
 
 Each harness of the first three jobs was run once against a copy of its unit
 with a planted fault, and each such run failed. The same was done for the
@@ -921,6 +946,9 @@ fail_reclaim           the shared word of a reclaimed record rebuilt     FAIL at
                        from the assembly word instead of its snapshot
 fail_hold              a FAIL marker that leaves the error hold as it    FAIL at step 7, SCAN with C or U
                        is                                                behind the marker
+tap_reset              the push, the LINK mirror and the held writes     FAIL at step 29, Gray write pointer
+                       taken through logic from flops that the TAP reset one ahead of the binary one
+                       clears
 ====================== ================================================= ===================================
 
 The planted fault of fail_hold also trips the assertion on poisoned slots in
