@@ -1131,8 +1131,7 @@ core even when the host stops TCK in Run-Test/Idle right after it. The queue
 holds four writes. A pin write that finds it full is held in the ``tck`` domain
 and enters on the third rising edge of TCK after the core has applied one of the
 queued writes, so it reaches the core only once TCK runs again. A later pin write of the same register replaces the held one, and held writes of
-several registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE. A TAP
-reset drops a pin write held for a full queue.
+several registers enter in the order LINK, SCAN, GROUP, CAPTURE, COMPARE.
 
 The copy queue holds two copies of all registers, and the mirror takes one copy
 per rising edge of TCK. A write reaches the mirror on the third rising edge of
