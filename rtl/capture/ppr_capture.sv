@@ -140,11 +140,15 @@ module ppr_capture
   // clock pulse part way, and its release is timed against clk0 of the mux.
   // The wake-up releases the mux for one cycle and resets it again, which
   // leaves the scan clock running.
+  //
+  // The flop keeps its reset value at the first falling edge after the core
+  // reset rises, so that release is given a whole core cycle of recovery in
+  // the constraints. Half a cycle does not cover the reset tree of the block.
   always_ff @(negedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       mux_run_q <= 1'b0;
     end else begin
-      mux_run_q <= !(wake_q == WAKE_W'(1)
+      mux_run_q <= !(wake_q == WAKE_W'(WAKE_CYCLES) || wake_q == WAKE_W'(1)
           || (return_q > RETURN_W'(GRACE_CYCLES)
           && return_q <= RETURN_W'(GRACE_CYCLES + FORCE_CYCLES)));
     end
@@ -366,6 +370,10 @@ module ppr_capture
   a_wake_resets :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       wake_q == WAKE_W'(1) |=> !func_rst_sync_n && !clk1_taken && !mux_sel && idle);
+
+  a_mux_held_at_release :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      wake_q == WAKE_W'(WAKE_CYCLES) |-> !mux_run_q);
 
   a_tag_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) req_q |=> req_q -> $stable(tag_q));
