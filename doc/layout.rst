@@ -108,6 +108,13 @@ from ``core_clk`` moves that launch to the next falling scan edge. TDO and its
 enable leave on the falling edge of TCK and are sampled on the next rising
 edge, so their delays refer to the rising edge.
 
+The run flop of each tile clock switch (``mux_run_q``) changes on the falling
+edge of the core clock and keeps its reset value at the first falling edge
+after the core reset rises. The clock tree hook therefore checks the recovery
+of its reset at the second falling edge, a whole core cycle after the launch,
+with a setup multicycle of two and a hold multicycle of one. Half a cycle does
+not cover the reset tree of the block.
+
 2.1 Uncertainty, loads and transitions
 --------------------------------------
 

@@ -13,6 +13,21 @@ set reset_pins [all_registers -async_pins]
 unset_path_exceptions -to $reset_pins
 puts "reset timing: [llength $reset_pins] asynchronous pins timed from the clock tree on"
 
+# The run flop of each tile clock switch changes on the falling edge and keeps
+# its reset value at the first falling edge after the core reset rises, so its
+# release is checked at the second one, a whole core cycle after the launch.
+set mux_run_pins {}
+foreach pin $reset_pins {
+  if {[string match {*mux_run_q*} [get_full_name $pin]]} {
+    lappend mux_run_pins $pin
+  }
+}
+if {[llength $mux_run_pins] != 0} {
+  set_multicycle_path -setup 2 -to $mux_run_pins
+  set_multicycle_path -hold 1 -to $mux_run_pins
+}
+puts "reset timing: [llength $mux_run_pins] tile clock switch run flops released over a whole cycle"
+
 # -----------------------------------------------------------------------------
 # Channel clocks
 # -----------------------------------------------------------------------------
