@@ -563,13 +563,18 @@ class ppr_test_raw_flow_resend extends ppr_test_raw_loop;
     send(chsel(0, 1, '{16'h00FF}));
     quiet();
     read_status(0, status_before);
+
+    // COUNT is a whole number of words, so that no raw block follows the loop.
+    // The receive side restarts a few cycles after the last looped block, and
+    // a raw block in that time would be framed or not by that timing alone.
+    per_lane = WORD_COLS / BLOCK_COLS / lanes();
+    count    = (count + per_lane - 1) / per_lane * per_lane;
     enter_loop();
 
     // COUNT looped blocks, then fill words with IDLE sets 60 to 100 blocks apart
     tee.next = env;
     tee.link = 1;
     env.mons[1].sink = tee;
-    per_lane = WORD_COLS / BLOCK_COLS / lanes();
     env.ate.raw_start();
     env.ate.raw_idle_chance = 0;
     env.ate.send_raw(ceil_div(count, per_lane));
