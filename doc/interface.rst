@@ -469,19 +469,28 @@ and its act fails at the 1,033rd column, so it changes no selection state.
 An S that the framer rejects inside a forwarded packet is one of that packet's
 columns and passes unchanged in its place.
 
-A forwarded packet that an accepted S, a CLEAR set or a loss of alignment or
-block lock ends without a T is closed on TX with an E column and a T column. The
-transmitter has no spare capacity for the two columns, so they replace the last
-two columns of the packet ahead of the cut, and the forwarded stream keeps its
-length. The columns before the close pass unchanged. A cut in column 0 or 1 of a
-word places one or both columns in the word before the cut, and so does a cut
-between words. That word takes them while it is in the forwarder and has not yet
-waited for the transmitter, or while it is in the transmit slot ahead of its
-last block. Otherwise, or when one of the two columns is an S, the close is sent
-as a word of its own ahead of the cut. This happens, for example, when a removed
-IDLE block or a link word lies between that word and the cut. The words behind
-such a close word leave one word time later until removed IDLE blocks give the
-slot back.
+A forwarded packet that ends without a T is closed on TX with an E column and a
+T column where the two columns can replace the last two columns of the packet
+ahead of the cut. The end can be an accepted S, a CLEAR set or a break of the
+device's own word stream (a loss of alignment or block lock, a split word or a
+change of LINK). The transmitter has no spare capacity for added columns, so the
+forwarded stream keeps its length, and the columns before the close pass
+unchanged. A cut in column 0 or 1 of a word places one or both columns in the
+word before the cut, and so does a cut between words. That word takes them while
+it is in the forwarder and has not yet waited for the transmitter, or while it
+is in the transmit slot ahead of its last block.
+
+When the close cannot take the place of packet columns, because that word has
+left or one of the two columns is an S, a packet ended by a CLEAR set or by an
+accepted S that starts a forwarded packet is not closed. The S or the CLEAR set
+passes in the same place of the stream, so every receiver downstream ends the
+packet by section 8.1 as this device did, and no word is added. The transmitter
+still treats the packet as ended there, so own responses wait only inside a
+forwarded packet that is still open. A break of the word stream instead sends
+the close as a word of its own ahead of the cut, because the stream downstream
+would otherwise continue the packet. A break needs none when the word after it
+starts with such an S in column 0. The words behind a close word leave one word
+time later until removed IDLE blocks give the slot back.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register. It discards a forwarded packet over the length
@@ -889,8 +898,10 @@ the CLEAR marker that ends the interval, and not at all when an error found at
 ingress later in the same interval has already sent one.
 
 A CLEAR set drops the packet in progress at ingress, ends error hold, and is
-regenerated on TX in stream order, after any forwarded packet in progress has
-been closed with an E column and a T column.
+regenerated on TX in stream order. A forwarded packet in progress is closed ahead
+of it only where the E and T columns can replace columns of that packet (section
+5.2). Otherwise the packet passes without a close and is dropped by every
+receiver downstream at the same CLEAR set.
 
 An ERROR word travels down a chain in the forwarded stream. A word of eight E
 columns that arrives outside a packet is forwarded in its slot like the columns
@@ -1275,7 +1286,8 @@ records behind a SCAN with C                            start once every partici
                                                         capture, discarded up to CLEAR after a timeout, section 7.3
 TARGET against records already queued                   queued records execute and respond in order, section 5.3
 TARGET ending and a packet starting in one word         the new packet uses the state after the TARGET
-CLEAR against a forwarded packet in progress            the packet is closed with E and T, then CLEAR is sent
+CLEAR against a forwarded packet in progress            CLEAR is sent in stream order and every receiver drops the
+                                                        packet, which is closed in place when it can be, section 5.2
 CLEAR against a record in progress at ingress           the record is dropped without a marker
 other break of the word stream against a record in      the record fails, and a selected device enters error hold,
 progress at ingress                                     section 8.1

@@ -495,10 +495,11 @@ class ppr_ref_device;
 
     if (item.cut) begin
       // A forwarded packet cut by CLEAR or by an accepted S is closed with E
-      // and T, and the close can take the place of any column after its S
+      // and T in the place of any column after its S, or passes cut as it came
       if (fwd && cfg.has_forward && item.reason inside {"cut by CLEAR", "S inside packet"}) begin
         exp = new(RX_PKT);
         exp.cols = item.cols;
+        exp.reason = item.reason;
         if (item.reason == "cut by CLEAR") exp.cols.push_back(make_col(COL_E, COL_DATA_E));
         if (stamp_closes) begin
           exp.arrive = item.arrive;
@@ -851,9 +852,15 @@ class ppr_ref_device;
     return exp.same_cols(item);
   endfunction
 
-  // Received columns from the S on, then one E column
+  // Received columns from the S on, then one E column, or the same cut
   function bit early_match(ppr_rx_item exp, ppr_rx_item item);
     int unsigned kept = item.cols.size() - 1;
+    if (item.cut) begin
+      int unsigned sent = exp.cols.size() - (exp.reason == "cut by CLEAR");
+      if (item.reason != exp.reason || item.cols.size() != sent) return 1'b0;
+      foreach (item.cols[i]) if (item.cols[i] != exp.cols[i]) return 1'b0;
+      return 1'b1;
+    end
     if (item.good || item.cut || item.cols.size() < 2 || kept > exp.cols.size()) return 1'b0;
     if (item.cols[kept].kind != COL_E) return 1'b0;
     for (int i = 0; i < kept; i++) if (item.cols[i] != exp.cols[i]) return 1'b0;

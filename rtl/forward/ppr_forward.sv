@@ -92,9 +92,11 @@ module ppr_forward
   // columns outside every packet (an ERROR word) passes whole. Everything else
   // turns into fill. A forwarded packet that a CLEAR, a restart or an accepted
   // S ends without its T is closed with E and T in the place of its last two
-  // columns ahead of the cut, which keeps the stream length. A close word of
-  // its own is left for a cut whose columns have already gone out. A packet
-  // whose forwarded columns stop is closed in place.
+  // columns ahead of the cut, which keeps the stream length. When those
+  // columns have already gone out, a CLEAR or a forwarded accepted S passes
+  // without a close, because every receiver downstream ends the packet at the
+  // same place. Only a break of the word stream then gets a close word of its
+  // own. A packet whose forwarded columns stop is closed in place.
   line_e                   line_q;
   line_e                   line;
   close_e                  close;
@@ -125,7 +127,10 @@ module ppr_forward
   logic                    place_ahead;
   logic                    place_slot;
   logic                    carrier;
+  logic                    placed;
+  logic                    ended_downstream;
   logic   [COL_IDX_BITS:0] keep_cols;
+  logic   [COL_IDX_BITS:0] mark_cols;
   logic                    last_word_q;
   logic                    ahead_held;
   logic                    ahead_is_head;
@@ -156,8 +161,9 @@ module ppr_forward
   // or 1 for one column or both. Those go into the tail of the word ahead,
   // which the successor item carries while that word is still held here, or
   // which the transmitter patches while the word waits in its slot (x1 and
-  // x2). A word shown to the transmitter and not taken keeps its columns, and
-  // when neither place is left the close goes out as a word of its own.
+  // x2). A word shown to the transmitter and not taken keeps its columns.
+  // When neither place is left, only a break sends the close as a word of its
+  // own.
   always_comb begin
     cut_cols = '0;
     if (fwd_in.frm.evt != LINK_CLEAR && fwd_in.frm.valid && fwd_in.frm.sop && fwd_cols[0]) begin
@@ -181,7 +187,14 @@ module ppr_forward
       && cut_free && carrier && last_word_q && ahead_held && !(ahead_is_head && head_waited_q);
   assign place_slot = closing && line_q == LINE_OPEN && cut_cols < (COL_IDX_BITS + 1)'(2)
       && cut_free && last_word_q && !ahead_held && slot_close_ok;
-  assign keep_cols = (place_here || place_ahead || place_slot) ? cut_cols : '0;
+  assign placed = place_here || place_ahead || place_slot;
+
+  // Cut that the next receiver sees too
+  // The columns of the packet ahead of a forwarded S pass unchanged, so the
+  // S lands in the same column downstream.
+  assign ended_downstream = fwd_in.frm.evt == LINK_CLEAR || (sop_cols != '0 && fwd_cols[0]);
+  assign keep_cols = (placed || (closing && ended_downstream && line_q == LINE_OPEN)) ? cut_cols : '0;
+  assign mark_cols = placed ? cut_cols : '0;
 
   always_comb begin
     close      = CLOSE_NONE;
@@ -191,7 +204,7 @@ module ppr_forward
       tail = (cut_cols == '0) ? TAIL_E_T : TAIL_E;
     end else if (place_slot) begin
       slot_close = (cut_cols == '0) ? TAIL_E_T : TAIL_E;
-    end else if (closing && !place_here) begin
+    end else if (closing && !place_here && !ended_downstream) begin
       close = (line_q == LINE_OPEN) ? CLOSE_E_T : CLOSE_T;
     end
   end
@@ -204,12 +217,12 @@ module ppr_forward
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       out_word[c] = FILL_COL;
       if (fwd_in.frm.valid) begin
-        if (c < 32'(keep_cols)) begin
+        if (c < 32'(keep_cols) && (placed || fwd_cols[c])) begin
           out_word[c] = fwd_in.frm.word[c];
-          if (c + 2 == 32'(keep_cols)) begin
+          if (c + 2 == 32'(mark_cols)) begin
             out_word[c] = ERROR_COL;
           end
-          if (c + 1 == 32'(keep_cols)) begin
+          if (c + 1 == 32'(mark_cols)) begin
             out_word[c] = END_COL;
           end
         end else if (error_in) begin
@@ -599,6 +612,12 @@ module ppr_forward
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    close == CLOSE_E_T && cut_free && cut_cols < (COL_IDX_BITS + 1)'(2) && carrier
                    |-> !last_word_q || (ahead_held ? ahead_is_head && head_waited_q : !slot_close_ok));
+
+  // A close word only for a break of the word stream
+  a_close_word_on_break :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   close inside {CLOSE_E_T, CLOSE_T}
+                   |-> fwd_in.frm.evt != LINK_CLEAR && (sop_cols == '0 || !fwd_cols[0]));
 
   a_bypass_in_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -230,6 +230,17 @@ package fwd_stream_pkg;
       return 0;
     endfunction
 
+    // A forwarded S in the next word, with column 0 forwarded, ends the open
+    // packet downstream too
+    function bit next_word_cuts();
+      bit cuts = 0;
+      while (cols.size() < WORD_COLS) add_packet();
+      for (int c = 0; c < WORD_COLS; c++) begin
+        if (cols[c].pkt >= 0 && cols[c].pos == 0) cuts = cols[c].fwd;
+      end
+      return cuts && cols[0].fwd;
+    endfunction
+
     function void push_close(bit t_only, longint at);
       exp_item_t it;
       it.valid = 1;
@@ -375,8 +386,10 @@ package fwd_stream_pkg;
             breaks_open++;
             drop_open_packet();
             squeeze_fill();
-            if (!place_in_tail(t_only, attach && next_word_shows()))
-              push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+            if (!place_in_tail(t_only, attach && next_word_shows())) begin
+              if (attach && next_word_cuts()) exp_open = 0;
+              else push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+            end
           end else begin
             drop_open_packet();
             squeeze_fill();
@@ -402,10 +415,11 @@ package fwd_stream_pkg;
           events++;
           event_log.push_back(evt);
           if (evt == LINK_CLEAR) begin
+            // Every receiver downstream drops the packet at the CLEAR
             if (close_needed(t_only)) begin
               clears_open++;
-              if (!place_in_tail(t_only, 1))
-                push_close(t_only, cycle + (attach ? cycles_per_word - 1 : 0));
+              void'(place_in_tail(t_only, 1));
+              exp_open = 0;
             end
             drop_open_packet();
             squeeze_fill();
