@@ -140,6 +140,11 @@ class ppr_link_rx;
   ppr_rx_item              bond;
   int unsigned             bond_cols;
   int unsigned             e_run;
+  // Stamps of the last block of each ERROR word, for the latency of one
+  longint unsigned         error_arrive;
+  longint unsigned         error_depart;
+  longint unsigned         error_word_arrive [        $];
+  longint unsigned         error_word_depart [        $];
 
   // Statistics
   int unsigned             code_errors;
@@ -638,7 +643,7 @@ class ppr_link_rx;
     end_packet("lock lost");
     stream_break("lock lost");
     bond_cols = 0;
-    e_run     = 0;
+    close_error_run();
     gap_armed = 1'b0;
   endfunction
 
@@ -733,7 +738,11 @@ class ppr_link_rx;
   endfunction
 
   function void close_error_run();
-    if (e_run >= WORD_COLS) ppr_log::debug(1, $sformatf("%s: ERROR word", name));
+    if (e_run >= WORD_COLS) begin
+      ppr_log::debug(1, $sformatf("%s: ERROR word", name));
+      error_word_arrive.push_back(error_arrive);
+      error_word_depart.push_back(error_depart);
+    end
     error_words += e_run / WORD_COLS;
     e_run = 0;
   endfunction
@@ -798,8 +807,13 @@ class ppr_link_rx;
       return;
     end
 
-    if (col.kind == COL_E && !in_pkt && !dropping) e_run++;
-    else close_error_run();
+    // A word of E columns outside a packet passes a device as an ERROR word,
+    // also inside a dropped run
+    if (col.kind == COL_E && !in_pkt) begin
+      e_run++;
+      error_arrive = entry.arrive;
+      error_depart = entry.depart;
+    end else close_error_run();
 
     case (col.kind)
       COL_S: begin

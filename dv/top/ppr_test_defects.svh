@@ -380,27 +380,25 @@ class ppr_test_forward_stream extends ppr_test_script;
     check_latency();
   endtask
 
-  // The ERROR word of an upstream device, E in every column of one word
+  // The ERROR word of an upstream device, E in every column of one word. Its
+  // latency is taken from the stamps of its last block, as the latency meter
+  // takes that of packet blocks, so the delay of the output lane is left out.
   task error_word();
-    ppr_tx_item  item = new(TX_ERROR_WORD);
-    int unsigned in_before = env.mons[0].error_words;
-    int unsigned out_before = env.mons[1].error_words;
-    int          t_in = -1;
-    int          t_out = -1;
+    ppr_tx_item      item = new(TX_ERROR_WORD);
+    int unsigned     in_before = env.mons[0].error_words;
+    int unsigned     out_before = env.mons[1].error_words;
+    longint unsigned cycles;
     env.ate.send_item(item);
-    for (int i = 0; i < 2000 && t_out < 0; i++) begin
-      @(posedge vif.ate_clk);
-      if (t_in < 0 && env.mons[0].error_words > in_before) t_in = i;
-      if (t_out < 0 && env.mons[1].error_words > out_before) t_out = i;
-    end
+    for (int i = 0; i < 2000 && env.mons[1].error_words == out_before; i++) @(posedge vif.ate_clk);
     quiet();
     ppr_log::check(env.mons[0].error_words == in_before + 1, "the ATE sent no ERROR word");
     ppr_log::check(env.mons[1].error_words == out_before + 1, $sformatf(
                    "D0 passed on %0d ERROR words of one", env.mons[1].error_words - out_before));
-    if (t_in >= 0 && t_out >= 0) begin
-      ppr_log::note($sformatf("ERROR word forwarded after %0d cycles", t_out - t_in));
-      ppr_log::check(t_out - t_in <= FORWARD_LATENCY_MAX, $sformatf(
-                     "ERROR word forwarded after %0d cycles", t_out - t_in));
+    if (env.mons[0].error_words == in_before + 1 && env.mons[1].error_words == out_before + 1) begin
+      cycles = env.mons[1].error_word_depart[$] - env.mons[0].error_word_arrive[$];
+      ppr_log::note($sformatf("ERROR word forwarded after %0d cycles", cycles));
+      ppr_log::check(cycles <= FORWARD_LATENCY_MAX, $sformatf(
+                     "ERROR word forwarded after %0d cycles", cycles));
     end
   endtask
 endclass

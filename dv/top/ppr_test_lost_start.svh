@@ -8,6 +8,7 @@
 class ppr_test_stream_error_base extends ppr_test_tap_base;
   bit          [63:0] status_before;
   int unsigned        words_before;
+  int unsigned        upstream_before;
   int unsigned        holds_before;
   int unsigned        count_before;
   int unsigned        code_before;
@@ -36,6 +37,7 @@ class ppr_test_stream_error_base extends ppr_test_tap_base;
   task snapshot();
     read_status(0, status_before);
     words_before    = env.mons[1].error_words;
+    upstream_before = env.mons[0].error_words;
     holds_before    = model(0).holds;
     count_before    = responses(0);
     code_before     = env.mons[0].code_errors;
@@ -54,6 +56,7 @@ class ppr_test_stream_error_base extends ppr_test_tap_base;
                   int unsigned words_min, int unsigned words_max, bit exact_code = 1'b1);
     bit          [63:0] status;
     int unsigned        words;
+    int unsigned        upstream;
     int unsigned        code_errors = env.mons[0].code_errors - code_before;
     read_status(0, status);
     words = env.mons[1].error_words - words_before;
@@ -81,8 +84,16 @@ class ppr_test_stream_error_base extends ppr_test_tap_base;
           ));
     else
       ppr_log::check(counter_delta(status, 0) >= 1, $sformatf("%s: no code error counted", what));
-    ppr_log::check(words >= words_min && words <= words_max, $sformatf(
-                   "%s: %0d ERROR words, expected %0d to %0d", what, words, words_min, words_max));
+    // Words of E columns that reached the device outside a packet pass on
+    upstream = env.mons[0].error_words - upstream_before;
+    ppr_log::check(words >= words_min && words <= words_max + upstream, $sformatf(
+                   "%s: %0d ERROR words, expected %0d to %0d and up to %0d passed on",
+                   what,
+                   words,
+                   words_min,
+                   words_max,
+                   upstream
+                   ));
     ppr_log::check(responses(0) == count_before, $sformatf(
                    "%s: %0d responses in error hold", what, responses(0) - count_before));
     ppr_log::check(
@@ -252,9 +263,15 @@ class ppr_test_raw_deselected extends ppr_test_stream_error_base;
     ppr_log::check(runs > 0, "the raw pattern held no stray column");
     ppr_log::check(!status[48], "a raw pattern held a deselected device");
     ppr_log::check(model(0).holds == holds_before, "the model entered error hold");
+    // A deselected device sends no ERROR word of its own, and passes on the
+    // words of E columns of the pattern
     ppr_log::check(
-        env.mons[1].error_words == words_before, $sformatf(
-        "%0d ERROR words from a deselected device", env.mons[1].error_words - words_before));
+        env.mons[1].error_words - words_before <= env.mons[0].error_words - upstream_before,
+        $sformatf(
+        "%0d ERROR words from a deselected device for %0d words of E columns received",
+        env.mons[1].error_words - words_before,
+        env.mons[0].error_words - upstream_before
+        ));
     ppr_log::check(
         counter_delta(status, 16) == (runs > 255 ? 255 : runs), $sformatf(
         "FORMAT_ERRORS rose by %0d for %0d runs of stray columns", counter_delta(status, 16), runs
