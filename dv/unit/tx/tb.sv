@@ -120,6 +120,7 @@ module tb;
   // ---------------------------------------------------------------------------
   fwd_source     fsrc;
   int unsigned   fwd_taken = 0;
+  bit            head_absorbed = 0;
   resp_source    rsrc;
   lane_receiver  rx;
   fwd_token_t    fwd_exp                     [$];
@@ -199,11 +200,17 @@ module tb;
   // Items are taken from the model once the forwarder has handed them on,
   // because a close can still go into the tail of a word it holds. The lean
   // forwarder hands on events only, and no close.
+  //
+  // A head item that has waited takes no close any more, so it is taken at
+  // once. The first part of a split word leaves while the forwarder still
+  // holds the item, and its columns can reach the link long before the rest.
   function automatic void absorb_items();
-    while (fsrc.expected.size() != 0 && (LEAN || fwd_taken != 0)) begin
+    while (fsrc.expected.size() != 0
+           && (LEAN || fwd_taken != 0 || !head_absorbed && fsrc.expected[0].waited)) begin
       exp_item_t  it = fsrc.expected.pop_front();
       fwd_token_t t;
-      if (!LEAN) fwd_taken--;
+      if (!LEAN && fwd_taken != 0) fwd_taken--;
+      else if (!LEAN) head_absorbed = 1;
       t.in_cycle = it.in_cycle;
       if (it.evt inside {LINK_XOFF, LINK_XON}) begin
         t.kind = FWD_FLOW;
@@ -387,9 +394,13 @@ module tb;
   // ---------------------------------------------------------------------------
   // tx_data is quiet from the reset edge through the first edge after it
   always @(posedge clk) begin
-    if (rst_n && fwd_valid && fwd_ready) fwd_taken++;
-    else if (rst_n && fwd_valid && fsrc.expected.size() != 0 && !fsrc.expected[0].close)
+    if (rst_n && fwd_valid && fwd_ready) begin
+      if (head_absorbed) head_absorbed = 0;
+      else fwd_taken++;
+    end else if (rst_n && fwd_valid && !head_absorbed && fsrc.expected.size() != 0
+                 && !fsrc.expected[0].close) begin
       fsrc.expected[0].waited = 1;
+    end
     rx.cycle_in(tx_data, !(rst_n && rst_sampled));
     rst_sampled = rst_n;
     while (rx.tokens.size() != 0) take_token(rx.tokens.pop_front());
@@ -622,7 +633,8 @@ module tb;
     resp_valid    = 1'b0;
     pay_valid     = 1'b0;
     fsrc.reset();
-    fwd_taken = 0;
+    fwd_taken     = 0;
+    head_absorbed = 0;
     rsrc.reset();
     fwd_exp.delete();
     fwd_words.delete();
