@@ -148,6 +148,7 @@ module tb;
   int unsigned   min_free = FIFO_WORDS;
   int unsigned   own_seen = 0;
   int unsigned   fwd_packets_seen = 0;
+  int unsigned   fwd_cuts_seen = 0;
   int unsigned   clears_seen = 0;
   int unsigned   bonds_seen = 0;
   int unsigned   flows_seen = 0;
@@ -197,6 +198,16 @@ module tb;
   // ---------------------------------------------------------------------------
   // Expected forwarded stream
   // ---------------------------------------------------------------------------
+  // Packet ended by an accepted S or a CLEAR set
+  function automatic void expect_cut(longint in_cycle);
+    fwd_token_t p;
+    p.kind     = FWD_CUT;
+    p.cols     = acc;
+    p.in_cycle = in_cycle;
+    fwd_exp.push_back(p);
+    acc_open = 0;
+  endfunction
+
   // Items are taken from the model once the forwarder has handed them on,
   // because a close can still go into the tail of a word it holds. The lean
   // forwarder hands on events only, and no close.
@@ -218,6 +229,8 @@ module tb;
         fwd_exp.push_back(t);
         flow_markers++;
       end else if (it.evt == LINK_CLEAR) begin
+        // The CLEAR set ends an open packet downstream
+        if (acc_open) expect_cut(it.in_cycle);
         t.kind = FWD_CLEAR;
         fwd_exp.push_back(t);
       end else if (it.evt == LINK_BOND) begin
@@ -232,6 +245,7 @@ module tb;
         for (int c = 0; c < WORD_COLS; c++) begin
           case (it.word[c].kind)
             COL_S: begin
+              if (acc_open) expect_cut(it.in_cycle);
               acc      = {it.word[c]};
               acc_open = 1;
             end
@@ -287,6 +301,7 @@ module tb;
   endfunction
 
   function automatic void forwarded_token(fwd_kind_e kind, token_t t);
+    bit cols_match;
     take_flow_markers();
     flows_since.delete();
     flow_vals_since.delete();
@@ -294,8 +309,8 @@ module tb;
       check(0, $sformatf("unexpected forwarded %s: %s", kind.name(), cols_text(t.cols)));
       return;
     end
-    check(fwd_exp[0].kind == kind && (kind != FWD_PACKET || same_cols(fwd_exp[0].cols, t.cols)),
-          $sformatf(
+    cols_match = !(kind inside {FWD_PACKET, FWD_CUT}) || same_cols(fwd_exp[0].cols, t.cols);
+    check(fwd_exp[0].kind == kind && cols_match, $sformatf(
           "forwarded token %s %s, expected %s %s",
           kind.name(),
           cols_text(
@@ -342,6 +357,10 @@ module tb;
             expect_own_next = rsrc.expected.size() != 0;
           end
         end
+      end
+      TOK_CUT: begin
+        forwarded_token(FWD_CUT, t);
+        fwd_cuts_seen++;
       end
       TOK_CLEAR: begin
         forwarded_token(FWD_CLEAR, t);
@@ -1158,8 +1177,9 @@ module tb;
       end
     end
 
-    $display("tx: %0d own responses, %0d forwarded packets, %0d CLEAR and %0d BOND sets", own_seen,
-             fwd_packets_seen, clears_seen, bonds_seen);
+    $display(
+        "tx: %0d own responses, %0d forwarded packets, %0d ended without a T, %0d CLEAR and %0d BOND sets",
+        own_seen, fwd_packets_seen, fwd_cuts_seen, clears_seen, bonds_seen);
     $display(
         "tx: %0d flow words (%0d in received slots), %0d ERROR words of %0d, %0d XOFF windows",
         flows_seen, flow_markers, error_words_seen, error_words_sent, xoff_windows_start.size());
@@ -1183,6 +1203,8 @@ module tb;
     check(align_requests >= 5 && double_requests >= 2, "too few alignment losses");
     check(LEAN ? fwd_packets_seen == 0 : fwd_packets_seen > 5000, $sformatf(
           "%0d forwarded packets", fwd_packets_seen));
+    check(LEAN ? fwd_cuts_seen == 0 : fwd_cuts_seen >= 10, $sformatf(
+          "%0d forwarded packets ended without a T", fwd_cuts_seen));
     check(xoff_windows_start.size() > 10, "too few received XOFF windows");
     if (tb_log::errors == 0 && tb_log::checks > MIN_CHECKS) begin
       $display("TEST PASSED (%0d checks)", tb_log::checks);

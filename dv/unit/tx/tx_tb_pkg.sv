@@ -230,6 +230,7 @@ package tx_tb_pkg;
   // ---------------------------------------------------------------------------
   typedef enum {
     TOK_PACKET,
+    TOK_CUT,
     TOK_CLEAR,
     TOK_BOND,
     TOK_FLOW,
@@ -248,10 +249,12 @@ package tx_tb_pkg;
   } token_t;
 
   // Forwarded stream as the link must carry it, built from the forwarder's
-  // expected items: packets complete at their T, events in their place, and
-  // a marker where a received XOFF or XON gives its slot to the flow word.
+  // expected items: packets complete at their T, packets that an accepted S or
+  // a CLEAR set ends without a T, events in their place, and a marker where a
+  // received XOFF or XON gives its slot to the flow word.
   typedef enum {
     FWD_PACKET,
+    FWD_CUT,
     FWD_CLEAR,
     FWD_BOND,
     FWD_FLOW
@@ -429,6 +432,20 @@ package tx_tb_pkg;
       tokens.push_back(t);
     endfunction
 
+    // Packet that an accepted S or a CLEAR set ends without its T
+    function void push_cut();
+      token_t t;
+      t.kind        = TOK_CUT;
+      t.cols        = packet;
+      t.start       = packet_start;
+      t.stop        = tb_log::cycle;
+      t.start_col   = packet_col;
+      t.at_boundary = packet_free;
+      t.tail_fill   = 1;
+      tokens.push_back(t);
+      in_packet = 0;
+    endfunction
+
     // Packet parse over one assembled word
     function void parse_word(word_t w, longint start);
       bit open_at_start = in_packet;
@@ -445,13 +462,16 @@ package tx_tb_pkg;
       for (int c = 0; c < WORD_COLS; c++) begin
         case (w[c].kind)
           COL_S: begin
-            // Packet starts at least eight columns apart
+            // Packet starts at least eight columns apart. An S that far from
+            // the last one is accepted and ends an open packet there.
             longint at = longint'(column_words - 1) * WORD_COLS + c;
+            bit     accepted = at - last_sop_col >= 8;
             spacing_checks++;
-            if (at - last_sop_col < 8)
+            if (!accepted)
               fail($sformatf("S %0d columns after the previous one", at - last_sop_col));
             last_sop_col = at;
-            if (in_packet) fail($sformatf("S inside a packet: %s", cols_text(packet)));
+            if (in_packet && !accepted) fail($sformatf("S inside a packet: %s", cols_text(packet)));
+            else if (in_packet) push_cut();
             in_packet    = 1;
             packet       = {w[c]};
             packet_start = start;
@@ -558,7 +578,10 @@ package tx_tb_pkg;
           end
           CHAR_XOFF: push_token(TOK_FLOW, 1, tb_log::cycle);
           CHAR_XON:  push_token(TOK_FLOW, 0, tb_log::cycle);
-          default:   push_token(TOK_CLEAR, 0, tb_log::cycle);
+          default: begin
+            if (in_packet) push_cut();
+            push_token(TOK_CLEAR, 0, tb_log::cycle);
+          end
         endcase
         return;
       end
