@@ -140,6 +140,7 @@ class ppr_link_rx;
   ppr_rx_item              bond;
   int unsigned             bond_cols;
   int unsigned             e_run;
+  bit                      idle_in_word;
   // Stamps of the last block of each ERROR word, for the latency of one
   longint unsigned         error_arrive;
   longint unsigned         error_depart;
@@ -377,6 +378,11 @@ class ppr_link_rx;
   // Dropped columns still count for the spacing of packet starts
   function void x1_flush(bit drop);
     foreach (x1_pending[i]) begin
+      // An IDLE block removed inside a word leaves the word whole, so it ends
+      // no run of E columns
+      idle_in_word = 1'b0;
+      for (int j = i + 1; j < x1_pending.size(); j++)
+      if (x1_pending[j].blk.link == LINK_NONE) idle_in_word = 1'b1;
       if (drop && x1_pending[i].blk.link == LINK_NONE) begin
         if (in_pkt) cur.broken = 1'b1;
         if (x1_pending[i].blk.code_err) code_errors++;
@@ -386,6 +392,7 @@ class ppr_link_rx;
       end
       block_in(x1_pending[i]);
     end
+    idle_in_word = 1'b0;
     x1_pending.delete();
     x1_blocks = 0;
     x1_bond   = 1'b0;
@@ -546,7 +553,7 @@ class ppr_link_rx;
 
   function void idle_set();
     // A bonded IDLE set skips block_in, so it ends an E run here
-    close_error_run();
+    if (!idle_in_word) close_error_run();
     idles++;
     if (gap_armed && blocks_since_idle > max_idle_gap) max_idle_gap = blocks_since_idle;
     if (gap_armed && blocks_since_idle - rate_mark > max_rate_gap)
@@ -707,7 +714,7 @@ class ppr_link_rx;
       return;
     end
 
-    close_error_run();
+    if (!idle_in_word) close_error_run();
     case (blk.link)
       LINK_IDLE: idle_set();
       LINK_XOFF, LINK_XON: begin
