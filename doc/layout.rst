@@ -676,7 +676,66 @@ reset chain long. The check therefore depends on how far the repair gets
 with the reset tree of one placement, and it stays safe only once the flops
 have a whole core cycle of recovery, which is a change of the RTL.
 
-5.10 Not run
+5.10 Run of the corrected RTL
+-----------------------------
+
+The RTL with the lost-start rules, the forwarding, flow, reset and TAP reset
+corrections and the run flop of the tile clock switch held at its first
+falling edge (section 2) was laid out with the constraints and settings of
+sections 1 and 2. The two builds ran side by side, each on four cores, by the
+two calls of ``tools/pnr.sh`` that ``make pnr`` makes one after the other, and
+``syn/layout_summary.sh`` read the reports. The recovery of the run flops,
+which the run of section 5.9 missed by 818.5 ps, is met. The default build
+misses hold at BC by 0.4 ps on func_clk10 and by 0.2 ps on func_clk4, at the
+clock gating check of the tile clock switch (the enable of the functional
+clock into its gate), with 20 ps of hold uncertainty in the figure. Section
+5.9 gave the same checks about 21 ps without it. The lean build meets every
+check. The figures are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       357,905, 81,473.7 um2     341,157, 76,238.3 um2
+Standard cells after layout          467,014                   437,461
+Standard cell area                   60,198.8 um2              56,412.9 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               204,359.1 um2, 44.7 %     189,269.4 um2, 44.8 %
+Setup at WC, worst                   +502.9 ps (core_clk)      +807.7 ps (core_clk)
+TNS at WC, failing endpoints         0, 0                      0, 0
+Hold at BC, worst                    -0.4 ps (func_clk10)      +13.0 ps (core_clk)
+Hold at BC, core_clk                 +15.2 ps                  +13.0 ps
+Setup at BC, core_clk                +1,097.4 ps               +1,124.6 ps
+Hold at WC, core_clk                 +47.6 ps                  +29.2 ps
+Recovery at WC and BC                +720.3 ps, +1,107.0 ps    +1,080.7 ps, +1,769.0 ps
+Removal at WC and BC                 +73.8 ps, +20.0 ps        +67.5 ps, +20.3 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      349 s, 1,781 MB           189 s, 1,569 MB
+Layout run time, peak memory         971 s, 5,553 MB           912 s, 5,530 MB
+==================================== ========================= =========================
+
+The worst slack of each scan port bus is given below in ps, for the default
+build and then the lean build. Every one of the 1,088 scan ports was timed on
+its own channel clocks in each check.
+
+================== ============ ============ ============ ============
+Ports              Setup WC     Hold WC      Setup BC     Hold BC
+================== ============ ============ ============ ============
+chan_scan_in       +1,426.2     +1,958.5     +1,475.0     +2,193.7
+                   +1,433.6     +1,794.3     +1,468.5     +2,117.6
+chan_scan_out      +2,300.1     +451.2       +2,693.2     +325.6
+                   +2,204.8     +534.9       +2,638.6     +367.4
+tile_scan_en       +1,468.2     +1,974.6     +1,481.0     +2,188.4
+                   +1,589.8     +1,773.1     +1,533.0     +2,108.2
+tile_scan_update   +1,447.3     +1,980.5     +1,470.7     +2,200.1
+                   +1,546.7     +1,797.3     +1,514.6     +2,120.4
+================== ============ ============ ============ ============
+
+The latency of the channel clocks spread over 228.7 ps at WC and 105.3 ps at
+BC in the default build, and over 420.7 ps and 202.8 ps in the lean build.
+This was the second layout with a clock per channel, so the hold miss of the
+default build is listed with its figure and was not chased further.
+
+5.11 Not run
 ------------
 
 The last repair pass and any check of the GDS outside the router (DRC by

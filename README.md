@@ -7,7 +7,8 @@ scan response returns as packets on the transmit lanes. A device that is not the
 target of a packet forwards it to the next device of a daisy chain. An IEEE
 1149.1 TAP and a packet bridge give access to the configuration registers. The
 interface is specified in [doc/interface.rst](doc/interface.rst). This is
-release 1.0 of the block, tagged v1.0.
+release 1.0 of the block with the corrections listed under Changes since
+release 1.0.
 
 ## Block diagram
 
@@ -30,7 +31,9 @@ The features below are built and exercised by the tests that `make test` runs.
   descrambler, block decode with code errors, and an elastic buffer into the core
   clock that deletes and inserts IDLE blocks only and marks each deletion and
   insertion. The buffer carries one form of each block, the descrambled block
-  with its class, and the columns are picked after it.
+  with its class, and the columns are picked after it. It takes the core reset
+  from the pin, so every block that arrives after the reset rises reaches the
+  core.
 * Deskew in x1, x2 and x4: alignment on BOND sets with up to 64 blocks of skew
   and a lane map from their LANE fields, IDLE removed as whole sets by the
   elastic buffers' marks, XOFF, XON and CLEAR taken as all-lane sets, loss of
@@ -45,7 +48,10 @@ The features below are built and exercised by the tests that `make test` runs.
   length checks, in-order execution with a queue of response headers, FRAMES
   checked against the layout in force at execution, error hold with FAIL and
   CLEAR markers, one ERROR word per entry into error hold (RX buffer overflow
-  included), RESET of type TMS and TRST, RAW, and the register apply grant at
+  included), error hold at a framing error outside a packet (a packet whose
+  S was lost), at a loss of alignment (in x1 a lost lock on lane 0) and at
+  every break of the word stream other than a CLEAR, which fails the packet
+  that it cuts, RESET of type TMS and TRST, RAW, and the register apply grant at
   record boundaries with the scan engine empty. A RESET of type TRST resets the
   test registers before the record behind it starts. A deselected device holds XOFF
   only for records that still owe a response, so the TARGET that deselects it
@@ -72,17 +78,23 @@ The features below are built and exercised by the tests that `make test` runs.
   tile. The scan outputs are sampled at the core edge that raises the channel
   clock of the next shift, a whole scan period after the edge that launched
   them.
-* Forwarding with a fixed-latency pass-through and a forward FIFO, TX
-  arbitration at packet boundaries, own responses with CRC, merged XOFF and XON,
+* Forwarding with a fixed-latency pass-through and a forward FIFO that passes
+  the stream unchanged, an S rejected inside a forwarded packet and the ERROR
+  words of upstream devices included, and closes a forwarded packet that a
+  break of the device's own stream ends. TX arbitration at packet boundaries,
+  with own responses ahead of forwarded packets that have not started while
+  the RX buffer asks for XOFF, own responses with CRC, merged XOFF and XON,
   ERROR words, CLEAR and BOND regeneration, IDLE at the device rate, 64b/66b
   encoding, scrambling and striping over one, two or four lanes. The flow state
   is re-sent by the first device of a chain in place of an IDLE set and passed
   on by the others, which add no re-sends of their own.
 * RAW mode (default build): RAWR, then each lane's blocks looped back to the
-  same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset.
+  same TX lane for COUNT non-IDLE blocks, or until CLEAR or a TAP reset, and
+  the merged flow state at the first gap after the loop.
 * Pin TAP with the IEEE 1149.1 state machine, IDCODE and BYPASS without the core
   clock, and `trst_n` acting directly. A register file with a core master copy
-  and a TCK mirror, STATUS counters and flags and the COMPARE register. The
+  and a TCK mirror, STATUS counters and flags and the COMPARE register. A pin
+  write that meets a TAP reset at any instant is applied whole or dropped. The
   packet bridge, a second TAP controller run by SCAN packets to ID 0.
 * The lean build (no compare, capture controllers, RAW or forwarding), which
   discards and counts the packets that it would forward.
@@ -91,6 +103,31 @@ The features below are built and exercised by the tests that `make test` runs.
   `tdo_en` high exactly in Shift-IR and Shift-DR of a TAP state machine followed
   from TMS, no rising edge of any `chan_clk` while the core is in reset, and
   `tile_scan_en` high and `tile_scan_update` low in core reset.
+
+## Changes since release 1.0
+
+The corrections below change what is seen at the ports. The specification
+states each rule.
+
+* A packet whose S column is lost to a line error, a framing error outside a
+  packet and a loss of alignment (in x1 a lost lock on lane 0) put a selected
+  device into error hold, so no later Update or Capture fires over chains
+  that a lost packet loaded in part (sections 3.4, 8.1 and 8.2).
+* A packet cut by a break of the word stream right after its S column fails
+  with error hold. Before, the S column waiting at the word boundary took the
+  verdict of the next packet and could stop the device for good.
+* A selected device whose ATE stops on XOFF inside a packet that the device
+  forwards keeps sending its responses, or releases its XOFF until the packet
+  ends (section 9.3, with the limit under Known issues).
+* A forwarded packet passes unchanged: a rejected S stays one of its columns,
+  an accepted S or a CLEAR that ends it adds no word, and the ERROR word of an
+  upstream device passes on in its slot (sections 5.2, 6.3 and 8.2).
+* The first packet after a core reset is received (section 12.2), and the
+  flow state is sent at the first gap after RAW mode (section 6.3).
+* A TAP reset at any instant leaves the pin-write queue consistent (section
+  11.4).
+* Every scan port is timed against the clock of its own channel, with clock
+  uncertainty, port loads and input transitions in the constraints.
 
 ## Measured results
 
@@ -115,26 +152,30 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed by 31 ps at the functional clocks in the layout estimate, core_clk at -385 ps before repair (see Known issues). 356,585 cells, 91,207 registers, 81,302 um2 | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 31 ps to spare, short of the 128 ps asked, and core_clk is at -238 ps before repair. 340,478 cells, 86,960 registers, 76,115 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -385 ps, scan_clk +1,409 ps, rx_clk -188 to +265 ps, func_clk +279 to +330 ps, tck +5,883 ps | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -238 ps, scan_clk +1,401 ps, rx_clk +197 to +210 ps, tck +5,883 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +242.6 ps (core_clk, recovery of the tile clock switch flops on a half cycle), TNS 0, hold at BC +16.6 ps, recovery +242.6 and +702.2 ps and removal +71.5 and +27.3 ps at WC and BC, `chan_scan_out` setup +2,341.1 ps at WC and hold +372.2 ps at BC. 405,218 cells, 55,641 um2 of cells and 31,145 um2 of 42 macros, 42.6% of the core. 220 s of synthesis and 505 s of layout on 4 cores, peak 5,007 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +601.0 ps, TNS 0, hold at BC +13.6 ps, recovery +659.7 and +1,556.7 ps and removal +73.5 and +30.2 ps at WC and BC, `chan_scan_out` setup +2,313.2 ps and hold +366.1 ps. 372,473 cells, 51,673 um2 of cells and 28,336 um2 of 32 macros, 42.4% of the core. 98 s of synthesis and 446 s of layout on 4 cores, peak 5,350 MB | `make pnr` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -328.4 ps before repair and the layout estimate 25 ps short at the functional clocks (see Known issues). 357,905 cells, 91,281 registers, 81,474 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 11 ps to spare, short of the 128 ps asked, and core_clk is at -247.1 ps before repair. 341,157 cells, 87,044 registers, 76,238 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -328.4 ps, scan_clk +1,288.7 ps, rx_clk -78.3 to +108.2 ps, func_clk +216.6 to +290.1 ps, tck +5,767.0 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -247.1 ps, scan_clk +1,284.3 ps, rx_clk -65.6 to +284.2 ps, tck +5,763.0 ps | `make synth` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 0.4 ps (func_clk10) and 0.2 ps (func_clk4), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +502.9 ps, TNS 0, hold at BC +15.2 ps on core_clk, recovery +720.3 and +1,107.0 ps and removal +73.8 and +20.0 ps at WC and BC. 467,014 cells, 60,199 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 349 s of synthesis and 971 s of layout on 4 cores, peak 5,553 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +807.7 ps, TNS 0, hold at BC +13.0 ps, recovery +1,080.7 and +1,769.0 ps and removal +67.5 and +20.3 ps at WC and BC. 437,461 cells, 56,413 um2 of cells and 28,336 um2 of 32 macros, 44.8% of the core. 189 s of synthesis and 912 s of layout on 4 cores, peak 5,530 MB | `make pnr` |
+| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,426.2 ps, `chan_scan_out` hold +325.6 ps at BC and setup +2,300.1 ps, `tile_scan_en` setup +1,468.2 ps, `tile_scan_update` setup +1,447.3 ps. Lean build: +1,433.6, +367.4, +2,204.8, +1,589.8 and +1,546.7 ps | `make pnr` |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 12 min 2 s with a peak of 3.1 GB. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 78 s and 1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.4 GB in each build) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,509 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,387 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on the routed netlist with all 18,301 known | `make gls`, `make gls GLS_BUILD=lean` |
-| Gate-level reset check against a planted fault | fails | a copy of each default netlist with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
-| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
-| Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
-| Mutants of every unit (75 rows) | every one killed, proved equivalent or waived (at most two) | 64 killed, 9 proved equivalent, 2 waived (see Limits) | `make mutants` |
+| Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
+| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
+| Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions on the release 1.0 RTL, not measured again on this revision. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | on the release 1.0 RTL, not measured again: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
+| Mutants of every unit (84 rows) | every one killed, proved equivalent or waived (at most two) | 70 killed, 12 proved equivalent, 2 waived (see Limits) | `make mutants` |
 
-Every figure of the table is of the release revision, with the scan outputs
-sampled a whole scan period after their launch. The synthesis and equivalence
+The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
+eqcheck` and `make gls` are of this revision. Those of `make regress`, `make
+coverage` and the planted gate-level fault are of the release 1.0 revision
+and were not measured again, and the `make formal-long` row is described
+under Running. The synthesis and equivalence
 figures are of the netlist that keeps the 17 units as modules, which `make
 synth` and `make pnr` write. Both layouts start from that netlist, and `make
 eqcheck` proves each routed netlist against it. The test and mutant figures
-come from the two-core run of `.ci/run` described under Running. The RX buffer
+come from the run of `.ci/run` described under Running. The RX buffer
 level is not visible at the ports and is inferred by the testbench. Each
 figure comes from one run (see section 7 of the
 [verification plan](doc/verification.rst)).
@@ -162,31 +203,45 @@ The features and checks below are not built or not run.
 
 ## Known issues
 
-The issue below is open. No test fails, and `dv/known_failures` lists none.
+The issues below are open. No test fails, and `dv/known_failures` lists none.
 
+* A selected device can still hold XOFF for good in one case of section 9.3.
+  A forwarded packet that starts on TX while the RX buffer asks for XOFF,
+  because the received state was XOFF, a response lacked room in the forward
+  FIFO or the forward FIFO ran low, does not release that XOFF. If the ATE
+  stops inside such a packet while the response buffer is full, the device
+  waits for the rest of the packet and the ATE waits for XON. No test reaches
+  this case.
+* Under the RX buffer's XOFF, a word in which an accepted S ends an open
+  forwarded packet is sent in two parts, and the first part fills the columns
+  from the S on with P. The cut packet is failed either way, but the S then
+  reaches the next device one word later than it was received, against the
+  rule that such a packet passes unchanged (section 5.2). No test reaches
+  this case.
+* The layout of the default build misses hold at BC by 0.4 ps on func_clk10
+  and 0.2 ps on func_clk4, at the clock gating check of the tile clock switch,
+  with 20 ps of hold uncertainty in the figure (`make pnr`, layout flow
+  section 5.10). This was the second layout with the present constraints, so
+  the miss is listed and not chased further.
 * `make synth` fails on both builds, because core_clk has negative slack
-  before repair (-385 ps in the default build and -238 ps in the lean build).
-  In the default build the layout estimate of synthesis also misses the
-  1,667 ps functional clocks by 31 ps. It times the crossing of a tile's clock
-  switch from the core clock, although the constraints declare the two clocks
-  asynchronous. The lean build meets the estimate with 31 ps to spare, short
-  of the 5% asked. The paths that are negative before
-  repair run through the deskew lane FIFO count of the other lanes, the shift
-  sequencer's state, the RX buffer writer's free column count, the executor's
-  record header into the response queue, the layout check, the bridge job, the
-  command ingress length from the framer output and the lane alignment offset
-  on the receive clocks. The layout times the block in full after repair and
-  meets every clock in both builds.
+  before repair (SYNTH_DEFAULT in the default build and SYNTH_LEAN in the lean
+  build). The paths that are negative before repair run through the command
+  ingress forward decision into the forward FIFO pointers and counts, the
+  executor's record header into the response queue and the lane alignment
+  offset on the receive clocks. The layout times the block in full after
+  repair and meets setup in both builds.
 
 ## Limits
 
 The block and its checks have the limits below. None of them is a known data
 corruption or hang.
 
-* A forwarded packet that an accepted S ends without a T is closed on TX with
-  an E column and a T column, which can take the place of columns already
-  received (interface specification, section 5.2). The packet then arrives
-  shorter than it was sent and marked as failed.
+* A forwarded packet that a break of the device's own word stream ends (a
+  loss of alignment or a split word) is closed with an E column and a T
+  column. Where the close cannot take the place of the packet's last columns,
+  it is a word of its own, and the forwarding latency then grows by a word
+  until removed IDLE blocks give the slot back (interface specification,
+  section 5.2).
 * Forwarded words and link words that wait at a packet boundary go ahead of
   a device's ERROR word, so a CLEAR set that closely follows a failed packet
   can be regenerated on TX before the ERROR word of that packet (interface
@@ -195,9 +250,18 @@ corruption or hang.
 * `trst_n` has no input delay on TCK, so that the estimate of synthesis does
   not time its asynchronous path to `tdo_en`. Its release is therefore not
   timed against TCK in the layout either.
-* `chan_scan_out` is timed against one generated scan clock on all 512
-  `chan_clk` ports, whose latency the flow takes from the latest of those
-  ports. No timing per port was run.
+* Every scan port is timed against the clock of its own channel from the
+  clock tree on. Before the tree the channel clocks are ideal, so synthesis
+  times them as one scan clock. The clock uncertainty, port loads and input
+  transitions of the constraints are assumed values, each with its reason in
+  the layout flow document (section 2.1), and not figures of a receiver or a
+  board.
+* A packet that lies wholly in the dropped part of a split x1 or x2 word is
+  lost without a framing error (interface specification, section 8.1). That
+  takes two damaged IDLE blocks between two link words in x1, or an IDLE set
+  damaged on both lanes in x2.
+* A word of E columns outside a packet passes a device as an ERROR word, so
+  damaged blocks that fill a whole word also reach the ATE as one.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data, each with its reason (verification plan, section 7.2). The layout
   removes control flops that drive no load (122 of the default netlist and 478
