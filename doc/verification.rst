@@ -1037,23 +1037,25 @@ survives its test needs a new check, a proof that it is equivalent, or a
 written waiver, and at most two rows are waived. ``dv/mutants/README.rst``
 gives the rules, the parts and the proofs.
 
-The figures of the table, from one local run of ``.ci/run`` on the final RTL,
-are given below.
+The figures of the table, from one local run of ``.ci/run`` on the present
+RTL, are given below.
 
 ==================== =====
 Outcome              Rows
 ==================== =====
-killed               64
-proved equivalent    9
+killed               70
+proved equivalent    12
 waived               2
 other survivors      0
-total                75
+total                84
 ==================== =====
 
-Rows m010 and m018 left the table, because the lines they were drawn on are
-gone: the framer no longer closes a packet at the length limit, and the
-ingress checks its fields one stage later. In CI the mutants share the
-simulator slots with ``make test``.
+Rows m005, m010, m013, m018 and m019 left the table, because their mutants
+do not build or the lines they were drawn on are gone, and
+``dv/mutants/removed`` gives the reason of each. Rows m084 to m089 were drawn
+on the lines of the framer and the command ingress that the lost-start rules
+changed (``draw_mutants --since``). In CI the mutants share the simulator
+slots with ``make test``.
 
 A proof of a surviving row is a function of the files that it reads, so
 ``dv/mutants/proved`` records every proof of ``dv/mutants/equivalent`` with a
@@ -1066,7 +1068,7 @@ whose key is recorded and reports the row as ``survived, proved equivalent
 fails when a row is not proved. On two loaded cores the proofs had taken up to
 989 s each (m057), about 25 minutes of processor time in all, which CI no
 longer spends while the units are unchanged. The file was last written on the
-final RTL, where all nine rows were proved.
+present RTL, where all twelve rows were proved.
 
 7 Netlists
 ==========
@@ -1130,8 +1132,10 @@ the block the unit's reset is the synchronized core reset, so the claim for
 the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
-The table below gives every proof of one call of ``make eqcheck`` on the
-release revision, with
+On the present revision one call of ``make eqcheck`` proved all 48 steps in
+both builds, each unit proof within 97 s and 1.1 GB and each routed netlist
+against its layout netlist in 9 s. The table below gives every proof of one
+call of ``make eqcheck`` on the release revision, with
 the cells of each module as synthesis reports them (without those of the
 modules below it), the wall time of the proof and the peak memory that the
 checker reports. A number in parentheses counts the variants of a unit, and
@@ -1253,8 +1257,12 @@ descriptor and the RX buffer's free count, and the ``lock_lost`` flag of each
 lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
-The table below gives every run with its wall and processor time, on a machine
-shared with an equivalence run and a formal job. The runs of the default build
+On the present revision the same eight runs passed with every control flop
+known at every check: 21,536 control flops of the synthesized default netlist,
+21,452 of the routed one, 18,802 of the synthesized lean netlist and 18,342 of
+the routed one. The table below gives every run of the release revision with
+its wall and processor time, on a machine shared with an equivalence run and a
+formal job. The runs of the default build
 are those of one call of
 ``make gls``, and those of the lean build of one call of ``make gls
 GLS_BUILD=lean``. Every run passed its own checks, found every control flop

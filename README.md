@@ -159,8 +159,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 0.4 ps (func_clk10) and 0.2 ps (func_clk4), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +502.9 ps, TNS 0, hold at BC +15.2 ps on core_clk, recovery +720.3 and +1,107.0 ps and removal +73.8 and +20.0 ps at WC and BC. 467,014 cells, 60,199 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 349 s of synthesis and 971 s of layout on 4 cores, peak 5,553 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +807.7 ps, TNS 0, hold at BC +13.0 ps, recovery +1,080.7 and +1,769.0 ps and removal +67.5 and +20.3 ps at WC and BC. 437,461 cells, 56,413 um2 of cells and 28,336 um2 of 32 macros, 44.8% of the core. 189 s of synthesis and 912 s of layout on 4 cores, peak 5,530 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,426.2 ps, `chan_scan_out` hold +325.6 ps at BC and setup +2,300.1 ps, `tile_scan_en` setup +1,468.2 ps, `tile_scan_update` setup +1,447.3 ps. Lean build: +1,433.6, +367.4, +2,204.8, +1,589.8 and +1,546.7 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 12 min 2 s with a peak of 3.1 GB. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 78 s and 1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.4 GB in each build) | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,509 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,387 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,779 known at each of 12 and 110 checks, and on the routed netlist with all 18,301 known | `make gls`, `make gls GLS_BUILD=lean` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 17 min 35 s. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 97 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.5 GB in each build) | `make eqcheck` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,536 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,452 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,802 known at each of 12 and 110 checks, and on the routed netlist with all 18,342 known | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions on the release 1.0 RTL, not measured again on this revision. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
@@ -224,12 +224,16 @@ The issues below are open. No test fails, and `dv/known_failures` lists none.
   section 5.10). This was the second layout with the present constraints, so
   the miss is listed and not chased further.
 * `make synth` fails on both builds, because core_clk has negative slack
-  before repair (SYNTH_DEFAULT in the default build and SYNTH_LEAN in the lean
-  build). The paths that are negative before repair run through the command
-  ingress forward decision into the forward FIFO pointers and counts, the
-  executor's record header into the response queue and the lane alignment
-  offset on the receive clocks. The layout times the block in full after
-  repair and meets setup in both builds.
+  before repair (-328.4 ps in the default build and -247.1 ps in the lean
+  build). In the default build the layout estimate of synthesis also misses
+  the 1,667 ps functional clocks by 25 ps, on the crossing of a tile's clock
+  switch from the core clock, which the constraints declare asynchronous. The
+  lean build meets the estimate with 11 ps to spare, short of the 5% asked.
+  The worst paths before repair run from the command ingress forward
+  decision into the forward FIFO pointers (default build), from the
+  executor's record header into the response queue (lean build) and from
+  the lane alignment offset on the receive clocks. The layout times the block
+  in full after repair and meets setup in both builds.
 
 ## Limits
 
@@ -264,7 +268,7 @@ corruption or hang.
   damaged blocks that fill a whole word also reach the ATE as one.
 * The gate-level reset check counts the registers of `dv/gls/data_registers`
   as data, each with its reason (verification plan, section 7.2). The layout
-  removes control flops that drive no load (122 of the default netlist and 478
+  removes control flops that drive no load (84 of the default netlist and 460
   of the lean one), and the runs on the routed netlists cannot check those.
 * Two mutants are waived (m040 and m055), because no port can see either
   fault and the reset-started proof of each ends without an answer. m055 sets
