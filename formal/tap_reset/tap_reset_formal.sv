@@ -151,7 +151,7 @@ module tap_reset_formal
 
   assign wr_ptr      = u_regs.u_pin_queue.wr_ptr_q;
   assign rd_ptr      = u_regs.u_pin_queue.rd_ptr_q;
-  assign both_active = u_regs.u_pin_queue.wr_open_q && u_regs.u_pin_queue.rd_side_rst_n;
+  assign both_active = u_regs.u_pin_queue.wr_open && u_regs.u_pin_queue.rd_side_rst_n;
 
   always_comb begin
     if (!init_q) begin
