@@ -312,17 +312,25 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-A run of `.ci/run` on the release revision, from a fresh clone with an empty
-home folder and held to two cores (`JOBS=2 taskset -c 4,5`), passed in
-20 min 37 s while a layout and `make regress` ran on the other cores. Lint,
-elab and formal took about 1.7 minutes. `make test` and `make mutants` side by
-side then ended after 1,135 s. `make test` took 1,027 s on the two slots and
-30.7 minutes of processor time, and all 210 jobs passed, the longest
-(xoff_level_ring seed 2) at 66 s of processor time. The mutants gave 64
-killed, 9 proved equivalent from kept proofs and 2 waived. On all eight cores
-of the same machine (`JOBS=8`, with one formal job beside it), a later run
-from a fresh clone passed in 8 min 55 s, and its `make test` took 432 s and
-44.5 minutes of processor time with the same results.
+A run of `.ci/run` on this revision, from a fresh clone with an empty home
+folder and four slots (`JOBS=4`), passed in 12 min 13 s while the equivalence,
+synthesis and gate-level runs of the table shared the machine. `make test` and
+`make mutants` side by side ended after 648 s. `make test` took 615 s on the
+four slots and 56.3 minutes of processor time, and all 245 jobs passed, the
+longest (status_align_saturation seed 1) at 86 s of processor time. The
+mutants gave 70 killed, 12 proved equivalent from kept proofs and 2 waived.
+A second run from a fresh clone, held to two cores (`JOBS=2 taskset -c 0,1`)
+while formal, equivalence and gate-level runs used the other cores, passed in
+24 min 44 s. Its `make test` took 1,225 s on the two slots and 38.0 minutes of
+processor time, with all 245 jobs passed and the same mutant results.
+
+`make formal-long` on this revision, on one core beside the other runs, gave:
+deskew lane FIFO 175 s, its order proved without a bound in 883 s, forwarder
+order bounded at 12 in 378 s, sequencer order bounded at 27 in 271 s and
+246 s, failed records never released bounded at 11 in 121 s and never firing
+Update or Capture bounded at 20 in 248 s, and the pin-write queue against a TAP
+reset bounded at 40 steps in 221 s. The last job was run alone, after its
+harness was brought to the present name of a flop of the asynchronous FIFO.
 
 The proofs of surviving mutants are kept while their inputs are unchanged
 (see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
@@ -335,8 +343,10 @@ Each ring and four-lane run holds about 2.2 GB.
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
-gate-level targets stay out of CI too, because together they took about
-40 minutes on four cores, twice the two-core CI run.
+gate-level targets stay out of CI too. On this revision the layout of the two
+builds side by side took 22 minutes on eight cores, `make eqcheck` 17.6
+minutes and `make gls` of both builds about 9 minutes, more than the CI run
+on two cores.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
