@@ -810,29 +810,30 @@ every step, meets a TCK edge.
 5.1 Results
 -----------
 
-The jobs, their sizes and their results on the release revision are listed
+The jobs, their sizes and their results on the present revision are listed
 below. Times are wall seconds, with the engine given one core, from the
-two-core CI run for the short jobs and from one call of ``make formal-long``
-beside equivalence and gate-level runs for the others.
+four-slot CI run for the short jobs and from one call of ``make formal-long``
+beside equivalence and gate-level runs for the others (tap_reset run alone
+after its harness was mended).
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
 =============================== ============================ ============================= ======== ======= ===== ========
-async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  15, 13
-clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  1, 0
+async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  12, 12
+clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  0, 0
 tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  1
-deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  77
-deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  888
+deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  175
+deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  883
 forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  2
-forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    213
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    378
 shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  4, 4
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
-shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 27    251, 215
-fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    106
+shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 27    271, 246
+fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    121
                                                              each column
-fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    222
-tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    188
+fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    248
+tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    221
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward

@@ -193,9 +193,10 @@ The features and checks below are not built or not run.
   layout flow (`SKIP_LAST_GASP`), which is left out for run time.
 * Gate-level runs of the ring. The netlist runs as one device, because three
   copies of it do not fit in the memory of the machine.
-* Unbounded proofs of the forwarder's and the shift sequencer's order, and of
-  the two checks that a failed record fires no Update or Capture. These are
-  bounded (depths 11 to 27, `make formal-long`). The deskew lane FIFO's order
+* Unbounded proofs of the forwarder's and the shift sequencer's order, of
+  the two checks that a failed record fires no Update or Capture, and of the
+  pin-write queue against a TAP reset. These are bounded (depths 11 to 27,
+  and 40 solver steps for the queue, `make formal-long`). The deskew lane FIFO's order
   and occupancy, the forwarder's count and no-drop and the shift sequencer's
   whole-cycle pauses are proved.
 * An 8b/10b front end, a 128b/130b lane option, a PRBS31 checker for RAW mode,
