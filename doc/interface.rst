@@ -482,7 +482,8 @@ is in the transmit slot ahead of its last block.
 
 When the close cannot take the place of packet columns, because that word has
 left or one of the two columns is an S, a packet ended by a CLEAR set or by an
-accepted S that starts a forwarded packet is not closed. The S or the CLEAR set
+accepted S that starts a forwarded packet is not closed, except in a word that
+the RX buffer's XOFF splits (section 9.3). The S or the CLEAR set
 passes in the same place of the stream, so every receiver downstream ends the
 packet by section 8.1 as this device did, and no word is added. The transmitter
 still treats the packet as ended there, so own responses wait only inside a
@@ -966,9 +967,13 @@ slot of a received one. The devices behind the first of a
 chain therefore pass its re-sends on and add none of their own while those
 arrive.
 
-A received XOFF stops the device from starting another response of its own. The
-merged word in the slot of a received XOFF or XON waits, with the forwarded
-stream, behind an own response in progress. A
+The received state decides the start of own responses from the moment a received
+XOFF or XON reaches the forwarder, ahead of forwarded words that still wait in
+the forward FIFO: a received XOFF stops the device from starting another
+response of its own, and a received XON lets it start one before that XON has
+left on TX. The merged word in the slot of a received XOFF or XON waits, with the
+forwarded stream, behind an own response in progress, and the merged state sent
+takes the received state in that slot. A
 response already started runs to its end, because forwarded words may only wait
 for it at a packet boundary. Forwarded words have priority at packet boundaries,
 except under the RX buffer's XOFF as described below, and an own response starts
@@ -977,15 +982,22 @@ for the words that can arrive during it.
 
 The ATE may stop inside a forwarded packet, and no response can start inside
 one, so the RX buffer's XOFF must not depend on the ATE finishing that packet.
-While the RX buffer asks for XOFF and the received state is XON, a device that
-is selected, or deselected with responses pending, therefore gives its own
-responses priority over every forwarded packet that has not yet started on TX.
+While the RX buffer asks for XOFF, a device that is selected, or deselected with
+responses pending, therefore gives its own responses priority over every
+forwarded packet that has not yet started on TX, whatever the received state.
+A waiting packet never blocks a received XON, because the received state is
+taken where it arrives.
 
 * At a packet boundary a complete response with room starts first.
 * A forwarded packet that would still be open after its first word waits in the
   forward FIFO. A word that ends one forwarded packet and starts the next is
   sent as two words, the columns ahead of the S in the first, and the second
-  waits in the same way.
+  waits in the same way. When the S ends a packet that is still open at it
+  (no T and no close of section 5.2 ahead of it in the word), the first word
+  closes that packet with E and T in the two columns after the S's place, and
+  when the S is in column 7, with E there and T in column 0 of the second word.
+  The rest of both words is P. Every receiver downstream ends the packet at that
+  E and T as this device ended it at the S.
 * A waiting packet starts when a complete response lacks room or when fewer
   than 16 words of the forward FIFO are free, so the forward FIFO cannot
   overflow.
@@ -1003,11 +1015,18 @@ RX buffer cannot overflow. The forwarding latency of section 10 is unchanged
 for a device that is not selected and has no response pending.
 
 The rule has one limit. A forwarded packet that starts on TX while the RX
-buffer asks for XOFF, because the received state was XOFF, a response lacked
-room or the forward FIFO ran low, does not release that XOFF, because the RX
-buffer may already be too full for the words that would follow it. If the ATE
-stops inside such a packet while the response buffer is full, the device keeps
-XOFF until the ATE sends the rest of the packet.
+buffer asks for XOFF does not release that XOFF, because the RX buffer may
+already be too full for the words that would follow it. Such a packet starts
+only when a complete response lacks room or the forward FIFO runs low, and a
+waiting packet that is not complete fills the forward FIFO with its own columns
+alone. Both therefore need a packet of more than 119 words that has not ended
+when its first word reaches the head of the forward FIFO (the FIFO holds 256
+words, and a complete response of at most 129 words needs 137 free). A selected
+device forwards no packet that long from an ATE that keeps the TARGET rule of
+section 5.3 and configures every device of a chain before it sends a SCAN: only
+a response of another device or an over-length packet can be that long. If the
+ATE stops inside such a packet while the response buffer is full, the device
+keeps XOFF until the ATE sends the rest of the packet.
 
 10 Performance
 ==============
