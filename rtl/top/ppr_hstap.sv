@@ -500,6 +500,7 @@ module ppr_hstap
       .fwd_fifo_free(fwd_fifo_free),
       .fwd_close    (fwd_close),
       .fwd_close_ok (fwd_close_ok),
+      .fwd_in_evt   (fwd_word.frm.evt),
       .resp_valid   (resp_valid),
       .resp         (resp),
       .resp_ready   (resp_ready),

@@ -21,6 +21,9 @@ module ppr_tx
     input  logic [1:0] fwd_close = '0,
     output logic       fwd_close_ok,
 
+    // Link event entering the forwarder
+    input link_e fwd_in_evt,
+
     // Own response header columns
     input  logic  resp_valid,
     input  resp_t resp,
@@ -107,6 +110,7 @@ module ppr_tx
       .fwd_fifo_free(fwd_fifo_free),
       .fwd_close    (fwd_close),
       .fwd_close_ok (fwd_close_ok),
+      .fwd_in_evt   (fwd_in_evt),
       .frame_ready  (frame_ready),
       .frame_words  (frame_words),
       .frame_start  (frame_start),

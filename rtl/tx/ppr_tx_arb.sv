@@ -19,6 +19,9 @@ module ppr_tx_arb
     input  logic [1:0] fwd_close = '0,
     output logic       fwd_close_ok,
 
+    // Link event entering the forwarder
+    input link_e fwd_in_evt,
+
     // Own responses
     input  logic        frame_ready,
     input  logic  [8:0] frame_words,
@@ -169,13 +172,24 @@ module ppr_tx_arb
 
   assign fwd_close_ok = slot_fwd_q && !slot_done && queue_count_q == '0 && !split_q;
 
+  // Cut of a split word
+  logic [COL_IDX_BITS-1:0] cut_col;
+  logic                    end_ahead;
+  logic                    cut_open;
+  logic                    split_end_q;
+  logic                    fwd_ended_q;
+
   // A word that ends one forwarded packet and starts the next can go out in
   // two parts, the columns ahead of the S first and the rest later, so that
   // the second packet can wait at the boundary between them. A link event
   // of the item goes with the first part.
   always_comb begin
     fwd_starts = 1'b0;
+    end_ahead  = 1'b0;
+    cut_col    = '0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      end_ahead     = end_ahead || (!fwd_starts && fwd.word[c].kind == COL_T);
+      cut_col       = cut_col + COL_IDX_BITS'(!fwd_starts && c != 0);
       fwd_starts    = fwd_starts || (fwd.valid && fwd.word[c].kind == COL_S);
       from_start[c] = fwd_starts;
     end
@@ -188,6 +202,15 @@ module ppr_tx_arb
       if (front_take ? from_start[c] : split_q && !from_start[c]) begin
         fwd_second.word[c] = FILL_COL;
       end
+    end
+    if (front_take && cut_open) begin
+      fwd_second.word[cut_col] = ERROR_COL;
+      if (cut_col != COL_IDX_BITS'(WORD_COLS - 1)) begin
+        fwd_second.word[cut_col+1'b1] = END_COL;
+      end
+    end
+    if (split_q && split_end_q) begin
+      fwd_second.word[0] = END_COL;
     end
   end
 
@@ -202,6 +225,7 @@ module ppr_tx_arb
   logic                  own_active_q;
   logic                  fwd_open_q;
   logic                  rx_xoff_q;
+  logic                  arrived_xoff_q;
   logic                  flow_sent_q;
   logic                  relay_q;
   logic [ FLOW_BITS-1:0] flow_count_q;
@@ -219,26 +243,37 @@ module ppr_tx_arb
   logic                  rawr_armed_q;
 
   // ---------------------------------------------------------------------------
+  // Close in a split word
+  // ---------------------------------------------------------------------------
+  // A packet still open at the S of a split word is closed in the first part
+  // with E in the column of the S and T after it, or in column 0 of the
+  // second part when the S is in column 7. Receivers downstream then end it
+  // where this device did, instead of failing it on the fill. A word that
+  // left with a T in column 7 closed its packet, even when the close was put
+  // into its tail after the forwarder had marked it open.
+  assign cut_open = fwd_open_q && !fwd_ended_q && !end_ahead;
+
+  // ---------------------------------------------------------------------------
   // Start decisions
   // ---------------------------------------------------------------------------
-  logic                  gap;
-  logic                  boundary;
-  logic                  room;
-  logic                  error_go;
-  logic                  resp_want;
-  logic                  resp_go;
-  logic                  fill_go;
-  logic                  spacing;
-  logic                  path_empty;
-  logic                  own_first;
-  logic                  fwd_wait;
-  logic                  hold_ok;
-  logic                  split_go;
-  logic                  fwd_free;
+  logic gap;
+  logic boundary;
+  logic room;
+  logic error_go;
+  logic resp_want;
+  logic resp_go;
+  logic fill_go;
+  logic spacing;
+  logic path_empty;
+  logic own_first;
+  logic fwd_wait;
+  logic hold_ok;
+  logic split_go;
+  logic fwd_free;
 
   // From a RAWR until the end of the loop no item is taken and the slots hold
   // IDLE, which the encoder replaces with the looped blocks.
-  logic                  frozen;
+  logic frozen;
 
   assign frozen    = raw_active || rawr_armed_q;
   assign gap       = !fwd_valid && queue_count_q == '0;
@@ -249,8 +284,10 @@ module ppr_tx_arb
   // them, and a word that would start it inside another one is split. Packets
   // already open, complete one-word packets and link events pass. The wait
   // ends when a complete response lacks room or the FIFO runs low, so the
-  // FIFO cannot overflow.
-  assign own_first = own_xoff && (selected || desel_pending) && !rx_xoff_q;
+  // FIFO cannot overflow. A received XON queued behind the waiting packet
+  // still lets responses start, because starts follow the received state at
+  // the forwarder input.
+  assign own_first = own_xoff && (selected || desel_pending);
 
   if (CFG.has_forward) begin : g_room
     assign room = {1'b0, fwd_fifo_free} >= {1'b0, frame_words} + 10'(FIFO_MARGIN);
@@ -271,7 +308,7 @@ module ppr_tx_arb
 
   assign error_go = alive_q && !frozen && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
   assign resp_want = alive_q && !frozen && slot_done && !own_active_q && boundary && !error_go
-                   && frame_ready && !rx_xoff_q && room && (gap || resp_first_q || fwd_wait);
+                   && frame_ready && !arrived_xoff_q && room && (gap || resp_first_q || fwd_wait);
 
   // A response starts in column 0, so it waits behind one fill word when the
   // last word sent holds an S after column 0. Forwarded items stay in the
@@ -361,7 +398,22 @@ module ppr_tx_arb
 
   assign chosen = (src == SRC_QUEUE) ? queue_q[queue_rd_q] : (fwd_has_evt ? fwd_first : fwd_second);
 
-  // A received XOFF or XON takes effect in its slot and carries the merged state
+  // Received XOFF and XON
+  // Own starts follow the state where it enters the forwarder, which takes
+  // every XOFF and XON it is given. The merged word still takes the state in
+  // the slot of the received one, so the flow words keep their place in the
+  // forwarded stream.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      arrived_xoff_q <= 1'b0;
+    end else if (fwd_in_evt == LINK_XOFF) begin
+      arrived_xoff_q <= 1'b1;
+    end else if (fwd_in_evt == LINK_XON) begin
+      arrived_xoff_q <= 1'b0;
+    end
+  end
+
+  // The slot state is taken with the received word and carries the merged state
   always_comb begin
     rx_xoff_next = rx_xoff_q;
     if (slot_done && (src == SRC_QUEUE || src == SRC_FWD)) begin
@@ -475,7 +527,9 @@ module ppr_tx_arb
       queue_count_q    <= '0;
       own_active_q     <= 1'b0;
       fwd_open_q       <= 1'b0;
+      fwd_ended_q      <= 1'b0;
       split_q          <= 1'b0;
+      split_end_q      <= 1'b0;
       rx_xoff_q        <= 1'b0;
       flow_sent_q      <= 1'b0;
       relay_q          <= 1'b0;
@@ -550,11 +604,18 @@ module ppr_tx_arb
 
       // Forwarded packet state
       if (fwd_take) begin
-        fwd_open_q <= fwd.open;
-        split_q    <= 1'b0;
+        fwd_open_q  <= fwd.open;
+        split_q     <= 1'b0;
+        split_end_q <= 1'b0;
       end else if (front_take) begin
-        fwd_open_q <= 1'b0;
-        split_q    <= 1'b1;
+        fwd_open_q  <= 1'b0;
+        split_q     <= 1'b1;
+        split_end_q <= cut_open && cut_col == COL_IDX_BITS'(WORD_COLS - 1);
+      end
+      if (take && fwd.valid) begin
+        fwd_ended_q <= fwd_second.word[WORD_COLS-1].kind == COL_T;
+      end else if (fwd_close_ok && fwd_close == 2'd1) begin
+        fwd_ended_q <= 1'b1;
       end
 
       // Flow words
@@ -637,7 +698,7 @@ module ppr_tx_arb
 
   a_start_complete :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-                   frame_start |-> frame_valid && boundary && !rx_xoff_q && room);
+                   frame_start |-> frame_valid && boundary && !arrived_xoff_q && room);
 
   a_error_count_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -673,6 +734,23 @@ module ppr_tx_arb
   a_split_held :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    split_q |-> fwd_valid && fwd_starts && fwd.open);
+
+  // The first part of a split word holds no S
+  logic front_has_start;
+
+  always_comb begin
+    front_has_start = 1'b0;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      front_has_start = front_has_start || fwd_second.word[c].kind == COL_S;
+    end
+  end
+
+  a_split_front :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) front_take |-> !front_has_start);
+
+  a_split_end_pending :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   split_end_q |-> split_q && !fwd_open_q);
 
   a_release_safe :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -120,6 +120,7 @@ module tb;
       .fwd          ('0),
       .fwd_ready    (fwd_ready),
       .fwd_fifo_free(9'(CFG_BUILD.fwd_fifo_words)),
+      .fwd_in_evt   (LINK_NONE),
       .resp_valid   (resp_valid),
       .resp         (resp),
       .resp_ready   (resp_ready),

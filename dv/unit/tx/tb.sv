@@ -94,6 +94,7 @@ module tb;
       .fwd          (fwd),
       .fwd_ready    (fwd_ready),
       .fwd_fifo_free(fwd_fifo_free),
+      .fwd_in_evt   (fwd_in.frm.evt),
       .resp_valid   (resp_valid),
       .resp         (resp),
       .resp_ready   (resp_ready),
