@@ -192,6 +192,16 @@ module tb;
   int unsigned   stops_in_open = 0;
   longint        flow_seen_at = -1;
 
+  // Received state where it enters the forwarder, and directed streams
+  bit            arrived_xoff = 0;
+  int unsigned   arrival_starts = 0;
+  int unsigned   arrival_xoff_starts = 0;
+  bit            close_at_split = 0;
+  int unsigned   split_closes = 0;
+  bit            abort_next = 0;
+  int            directed_pkt = -1;
+  int unsigned   directed_pos = 0;
+
   function automatic void check(bit ok, string what);
     tb_log::check(ok, what);
   endfunction
@@ -246,7 +256,20 @@ module tb;
         for (int c = 0; c < WORD_COLS; c++) begin
           case (it.word[c].kind)
             COL_S: begin
-              if (acc_open) expect_cut(it.in_cycle);
+              // A split word closes the packet that its S cuts with E and T
+              if (acc_open && close_at_split) begin
+                fwd_token_t p;
+                acc.push_back(make_col(COL_E, COL_DATA_E));
+                acc.push_back(make_col(COL_T, COL_DATA_T));
+                p.kind         = FWD_PACKET;
+                p.cols         = acc;
+                p.in_cycle     = it.in_cycle;
+                close_at_split = 0;
+                split_closes++;
+                fwd_exp.push_back(p);
+              end else if (acc_open) begin
+                expect_cut(it.in_cycle);
+              end
               acc      = {it.word[c]};
               acc_open = 1;
             end
@@ -466,6 +489,22 @@ module tb;
     end
   end
 
+  // Own starts against the received state at the forwarder input, which every
+  // XOFF or XON given to the forwarder sets in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_xoff = 0;
+    end else begin
+      if (dut.u_arb.frame_start) begin
+        arrival_starts++;
+        if (arrived_xoff) arrival_xoff_starts++;
+        check(!arrived_xoff, "own response started after a received XOFF reached the forwarder");
+      end
+      if (fwd_in.frm.evt == LINK_XOFF) arrived_xoff = 1;
+      else if (fwd_in.frm.evt == LINK_XON) arrived_xoff = 0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // RX buffer model
   // ---------------------------------------------------------------------------
@@ -549,6 +588,10 @@ module tb;
       fsrc.cycle++;
     end else begin
       fwd_in = fsrc.next_cycle();
+      if (abort_next && fwd_in.frm.valid) begin
+        fwd_in.frm.abort = 1'b1;
+        abort_next       = 0;
+      end
     end
     absorb_items();
     if (model_on) model_cycle();
@@ -1065,6 +1108,225 @@ module tb;
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed streams
+  // ---------------------------------------------------------------------------
+  // One column of a directed stream: P fill outside packets, or a column of a
+  // forwarded packet that an S starts. The expected column is the input one.
+  function automatic void push_col(col_kind_e kind);
+    stream_col_t sc;
+    sc.cut = 0;
+    if (kind == COL_P) begin
+      sc.col     = fill_col();
+      sc.fwd     = 0;
+      sc.pkt     = -1;
+      sc.pos     = 0;
+      sc.fwd_pkt = 0;
+    end else begin
+      if (kind == COL_S) begin
+        directed_pkt = fsrc.next_pkt++;
+        directed_pos = 0;
+        sc.col = make_col(COL_S, {8'($urandom), 8'($urandom), 8'h81, CHAR_SOP});
+      end else if (kind == COL_T) begin
+        sc.col = make_col(COL_T, COL_DATA_T);
+      end else begin
+        sc.col = make_col(COL_D, $urandom);
+      end
+      sc.fwd     = 1;
+      sc.pkt     = directed_pkt;
+      sc.pos     = directed_pos++;
+      sc.fwd_pkt = 1;
+    end
+    sc.exp = sc.col;
+    fsrc.cols.push_back(sc);
+  endfunction
+
+  function automatic void push_cols(string kinds);
+    foreach (kinds[i]) begin
+      unique case (kinds[i])
+        "S": push_col(COL_S);
+        "D": push_col(COL_D);
+        "T": push_col(COL_T);
+        default: push_col(COL_P);
+      endcase
+    end
+  endfunction
+
+  // Quiet source at a packet boundary with only directed columns queued
+  task automatic directed_start();
+    fsrc.events_on      = 0;
+    fsrc.gap_permille   = 0;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    paused              = 1;
+    repeat (20) drive_cycle();
+    check(fsrc.at_boundary() && fsrc.busy == 0, "directed stream not at a packet boundary");
+    fsrc.cols.delete();
+    fsrc.since_start = 8;
+  endtask
+
+  // One input cycle from the source, then the source pauses again
+  task automatic step_source();
+    paused = 0;
+    drive_cycle();
+    paused = 1;
+  endtask
+
+  task automatic receive_flow(bit xoff);
+    fsrc.flow_state = xoff;
+    fsrc.inject.push_back(xoff ? LINK_XOFF : LINK_XON);
+    step_source();
+  endtask
+
+  // Words of the directed stream, each followed by three empty cycles. The
+  // source may give a removed IDLE first.
+  task automatic send_directed_words(int unsigned count);
+    repeat (count) begin
+      int unsigned guard = 0;
+      check(fsrc.cols.size() >= WORD_COLS, "directed stream ran out of columns");
+      do begin
+        step_source();
+        guard++;
+      end while (!fwd_in.frm.valid && guard < 4);
+      check(fwd_in.frm.valid, "directed word not sent");
+      repeat (3) drive_cycle();
+    end
+  endtask
+
+  // A received XOFF or XON decides own starts where it enters the forwarder,
+  // ahead of a forwarded packet that waits in the forward FIFO under the RX
+  // buffer's XOFF
+  task automatic received_flow_at_arrival();
+    int unsigned seen;
+    int unsigned guard;
+    $display("phase: received flow state at the forwarder input");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    directed_start();
+
+    // A received XOFF, then a TARGET that stays open after its first word
+    // (P P P P P P S CRC) while the RX buffer asks for XOFF
+    receive_flow(1);
+    repeat (20) drive_cycle();
+    own_xoff = 1'b1;
+    repeat (20) drive_cycle();
+    push_cols("PPPPPPSDTPPPPPPPPPPPPPPP");
+    send_directed_words(1);
+    rsrc.add(rsrc.make(3, 1));
+    seen = own_seen;
+    repeat (600) drive_cycle();
+    check(own_seen == seen, "own response went out under a received XOFF");
+
+    // The received XON lets the response go ahead of the packet, whose T the
+    // ATE holds back
+    receive_flow(0);
+    guard = 0;
+    while (own_seen == seen && guard < 3000) begin
+      drive_cycle();
+      guard++;
+    end
+    check(own_seen != seen, $sformatf(
+          "own response held after the received XON, forwarded packet open on TX %b",
+          dut.u_arb.fwd_open_q
+          ));
+    own_xoff = 1'b0;
+    send_directed_words(2);
+    drain();
+
+    // A received XOFF that arrives behind the waiting packet stops the start
+    // although its slot has not come
+    directed_start();
+    own_xoff = 1'b1;
+    repeat (20) drive_cycle();
+    push_cols("PPPPPPSDTPPPPPPPPPPPPPPP");
+    send_directed_words(1);
+    receive_flow(1);
+    repeat (4) drive_cycle();
+    rsrc.add(rsrc.make(3, 1));
+    seen = own_seen;
+    repeat (600) drive_cycle();
+    check(own_seen == seen, "own response went out after a received XOFF behind a waiting packet");
+    receive_flow(0);
+    guard = 0;
+    while (own_seen == seen && guard < 3000) begin
+      drive_cycle();
+      guard++;
+    end
+    check(own_seen != seen, "own response held after the received XON");
+    own_xoff = 1'b0;
+    send_directed_words(2);
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+    drain();
+    $display("  %0d own starts checked against the received state at the forwarder input",
+             arrival_starts);
+  endtask
+
+  // A word that the RX buffer's XOFF splits closes the packet its S cuts
+  // with E and T after the columns ahead of the S. The S of an accepted cut
+  // in column 0 or 1 reaches the split when the word ahead has left. In
+  // columns 2 to 7 the forwarder closes the packet in place ahead of it, so
+  // those are driven once as a cut the forwarder passes and once as the
+  // framer gives them.
+  task automatic split_word_close();
+    int unsigned closes_before = split_closes;
+    $display("phase: split word closing the packet its S cuts");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    for (int k = 0; k < WORD_COLS; k++) begin
+      for (int framed = 0; framed < 2; framed++) begin
+        string ahead = "";
+        bit    in_place = framed && k >= 2;
+        if (!framed && k < 2) continue;
+        directed_start();
+
+        // Packet open on TX before the XOFF
+        push_cols("SDDDDDDDDDDDDDDD");
+        send_directed_words(2);
+        own_xoff = 1'b1;
+        repeat (4) drive_cycle();
+
+        // The cut word, then the rest of the new packet
+        repeat (k) ahead = {ahead, "D"};
+        push_cols({ahead, "S"});
+        repeat (WORD_COLS - 1 - k) push_col(COL_D);
+        push_cols("DDDTPPPPPPPPPPPP");
+        if (in_place) begin
+          // The forwarder puts E and T in the two columns ahead of the S
+          fsrc.cols[k-2].exp = make_col(COL_E, COL_DATA_E);
+          fsrc.cols[k-1].exp = make_col(COL_T, COL_DATA_T);
+        end else begin
+          close_at_split = 1;
+        end
+        abort_next = framed;
+        send_directed_words(1);
+        repeat (40) drive_cycle();
+        own_xoff = 1'b0;
+        send_directed_words(2);
+        drain();
+        check(!close_at_split, $sformatf("cut in column %0d never closed", k));
+        close_at_split = 0;
+      end
+    end
+    $display("  %0d packets closed in a split word", split_closes - closes_before);
+    check(split_closes - closes_before == 8, "too few split words closing a packet");
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+  endtask
+
   // After RAW mode the merged flow state goes out at the first gap
   task automatic raw_flow_resend();
     $display("phase: flow word after RAW mode");
@@ -1162,21 +1424,14 @@ module tb;
       selected_xoff(LANES_X4, 40000, 24);
       selected_xoff(LANES_X1, 40000, 96);
       xoff_rises_open();
+      received_flow_at_arrival();
+      split_word_close();
       raw_flow_resend();
     end
 
-    // Windows between a received XOFF and XON hold no own response start
-    foreach (own_starts[i]) begin
-      foreach (xoff_windows_start[w]) begin
-        check(!(own_starts[i] > xoff_windows_start[w] && own_starts[i] < xoff_windows_stop[w]),
-              $sformatf(
-              "own response started at %0d under a received XOFF (%0d..%0d)",
-              own_starts[i],
-              xoff_windows_start[w],
-              xoff_windows_stop[w]
-              ));
-      end
-    end
+    $display("tx: %0d own starts checked against the received state at the forwarder input",
+             arrival_starts);
+    check(arrival_starts > 100, "too few own starts checked against the received state");
 
     $display(
         "tx: %0d own responses, %0d forwarded packets, %0d ended without a T, %0d CLEAR and %0d BOND sets",
