@@ -199,6 +199,7 @@ module tb;
   bit            close_at_split = 0;
   int unsigned   split_closes = 0;
   bit            abort_next = 0;
+  int unsigned   split_fronts = 0;
   int            directed_pkt = -1;
   int unsigned   directed_pos = 0;
 
@@ -500,6 +501,7 @@ module tb;
         if (arrived_xoff) arrival_xoff_starts++;
         check(!arrived_xoff, "own response started after a received XOFF reached the forwarder");
       end
+      if (dut.u_arb.front_take) split_fronts++;
       if (fwd_in.frm.evt == LINK_XOFF) arrived_xoff = 1;
       else if (fwd_in.frm.evt == LINK_XON) arrived_xoff = 0;
     end
@@ -1323,6 +1325,38 @@ module tb;
     end
     $display("  %0d packets closed in a split word", split_closes - closes_before);
     check(split_closes - closes_before == 8, "too few split words closing a packet");
+
+    // A packet closed in the tail of its last word while that word waited
+    // behind another is not closed again when the next word splits at an S
+    // in column 0
+    begin
+      int unsigned fronts_before;
+      int unsigned guard = 0;
+      directed_start();
+      own_xoff = 1'b1;
+      repeat (4) drive_cycle();
+      push_cols("SDDDDDDDDDDDDDDD");
+      send_directed_words(2);
+      check(fsrc.place_in_tail(0, 1), "no word ahead to take the close");
+      push_cols("SDDDDDDDDDDTPPPPPPPPPPPP");
+      abort_next = 1;
+      send_directed_words(1);
+      repeat (10) drive_cycle();
+      fronts_before = split_fronts;
+
+      // The first two words go, and the XOFF is back before the third
+      own_xoff = 1'b0;
+      while (!dut.u_arb.fwd_ended_q && guard < 100) begin
+        drive_cycle();
+        guard++;
+      end
+      own_xoff = 1'b1;
+      repeat (40) drive_cycle();
+      check(split_fronts == fronts_before + 1, "word after a tail close not split");
+      own_xoff = 1'b0;
+      send_directed_words(2);
+      drain();
+    end
     selected            = 1'b0;
     rsrc.valid_permille = 800;
   endtask
