@@ -1014,19 +1014,21 @@ the XOFF that follows has the whole allowance of section 9.1 behind it and the
 RX buffer cannot overflow. The forwarding latency of section 10 is unchanged
 for a device that is not selected and has no response pending.
 
-The rule has one limit. A forwarded packet that starts on TX while the RX
-buffer asks for XOFF does not release that XOFF, because the RX buffer may
-already be too full for the words that would follow it. Such a packet starts
-only when a complete response lacks room or the forward FIFO runs low, and a
-waiting packet that is not complete fills the forward FIFO with its own columns
-alone. Both therefore need a packet of more than 119 words that has not ended
-when its first word reaches the head of the forward FIFO (the FIFO holds 256
-words, and a complete response of at most 129 words needs 137 free). A selected
-device forwards no packet that long from an ATE that keeps the TARGET rule of
-section 5.3 and configures every device of a chain before it sends a SCAN: only
-a response of another device or an over-length packet can be that long. If the
-ATE stops inside such a packet while the response buffer is full, the device
-keeps XOFF until the ATE sends the rest of the packet.
+The rule has one limit. A forwarded packet that starts on TX while the RX buffer
+asks for XOFF does not release that XOFF, because the RX buffer may already be
+too full for the words that would follow it. Such a packet starts only when a
+complete response lacks room or the forward FIFO runs low, and a waiting packet
+that is not complete fills the forward FIFO with nothing but its own words and
+the link words received inside it. Both therefore need a packet of more than 121
+words, counting those link words, that has not ended when its first word reaches
+the head of the forward FIFO. Its first two words wait in the two output places
+ahead of the 256 words of the FIFO, and a complete response of at most 129 words
+needs 137 of the 256 free, so the FIFO must hold 120 words of the packet. A
+selected device forwards no packet that long from an ATE that keeps the TARGET
+rule of section 5.3 and configures every device of a chain before it sends a
+SCAN: only a response of another device or an over-length packet can be that
+long. If the ATE stops inside such a packet while the response buffer is full,
+the device keeps XOFF until the ATE sends the rest of the packet.
 
 10 Performance
 ==============
