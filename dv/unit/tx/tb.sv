@@ -200,6 +200,7 @@ module tb;
   int unsigned   split_closes = 0;
   bit            abort_next = 0;
   int unsigned   split_fronts = 0;
+  int unsigned   tail_ends_taken = 0;
   int            directed_pkt = -1;
   int unsigned   directed_pos = 0;
 
@@ -502,6 +503,9 @@ module tb;
         check(!arrived_xoff, "own response started after a received XOFF reached the forwarder");
       end
       if (dut.u_arb.front_take) split_fronts++;
+      if (fwd_valid && fwd_ready && fwd.valid && fwd.word[WORD_COLS-1].kind == COL_T) begin
+        tail_ends_taken++;
+      end
       if (fwd_in.frm.evt == LINK_XOFF) arrived_xoff = 1;
       else if (fwd_in.frm.evt == LINK_XON) arrived_xoff = 0;
     end
@@ -1331,6 +1335,7 @@ module tb;
     // in column 0
     begin
       int unsigned fronts_before;
+      int unsigned ends_before;
       int unsigned guard = 0;
       directed_start();
       own_xoff = 1'b1;
@@ -1343,10 +1348,11 @@ module tb;
       send_directed_words(1);
       repeat (10) drive_cycle();
       fronts_before = split_fronts;
+      ends_before   = tail_ends_taken;
 
       // The first two words go, and the XOFF is back before the third
-      own_xoff = 1'b0;
-      while (!dut.u_arb.fwd_ended_q && guard < 100) begin
+      own_xoff      = 1'b0;
+      while (tail_ends_taken == ends_before && guard < 100) begin
         drive_cycle();
         guard++;
       end
