@@ -243,37 +243,26 @@ module ppr_tx_arb
   logic                  rawr_armed_q;
 
   // ---------------------------------------------------------------------------
-  // Close in a split word
-  // ---------------------------------------------------------------------------
-  // A packet still open at the S of a split word is closed in the first part
-  // with E in the column of the S and T after it, or in column 0 of the
-  // second part when the S is in column 7. Receivers downstream then end it
-  // where this device did, instead of failing it on the fill. A word that
-  // left with a T in column 7 closed its packet, even when the close was put
-  // into its tail after the forwarder had marked it open.
-  assign cut_open = fwd_open_q && !fwd_ended_q && !end_ahead;
-
-  // ---------------------------------------------------------------------------
   // Start decisions
   // ---------------------------------------------------------------------------
-  logic gap;
-  logic boundary;
-  logic room;
-  logic error_go;
-  logic resp_want;
-  logic resp_go;
-  logic fill_go;
-  logic spacing;
-  logic path_empty;
-  logic own_first;
-  logic fwd_wait;
-  logic hold_ok;
-  logic split_go;
-  logic fwd_free;
+  logic                  gap;
+  logic                  boundary;
+  logic                  room;
+  logic                  error_go;
+  logic                  resp_want;
+  logic                  resp_go;
+  logic                  fill_go;
+  logic                  spacing;
+  logic                  path_empty;
+  logic                  own_first;
+  logic                  fwd_wait;
+  logic                  hold_ok;
+  logic                  split_go;
+  logic                  fwd_free;
 
   // From a RAWR until the end of the loop no item is taken and the slots hold
   // IDLE, which the encoder replaces with the looped blocks.
-  logic frozen;
+  logic                  frozen;
 
   assign frozen    = raw_active || rawr_armed_q;
   assign gap       = !fwd_valid && queue_count_q == '0;
@@ -305,6 +294,14 @@ module ppr_tx_arb
 
   assign fwd_wait = hold_ok && !fwd_open_q;
   assign split_go = hold_ok && fwd_open_q && fwd_starts && !split_q;
+
+  // A packet still open at the S of a split word is closed in the first part
+  // with E in the column of the S and T after it, or in column 0 of the
+  // second part when the S is in column 7. Receivers downstream then end it
+  // where this device did, instead of failing it on the fill. A word that
+  // left with a T in column 7 closed its packet, even when the close was put
+  // into its tail after the forwarder had marked it open.
+  assign cut_open = fwd_open_q && !fwd_ended_q && !end_ahead;
 
   assign error_go = alive_q && !frozen && slot_done && !own_active_q && boundary && gap && error_count_q != '0;
   assign resp_want = alive_q && !frozen && slot_done && !own_active_q && boundary && !error_go
