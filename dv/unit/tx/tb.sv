@@ -195,7 +195,6 @@ module tb;
   // Received state where it enters the forwarder, and directed streams
   bit            arrived_xoff = 0;
   int unsigned   arrival_starts = 0;
-  int unsigned   arrival_xoff_starts = 0;
   bit            close_at_split = 0;
   int unsigned   split_closes = 0;
   bit            abort_next = 0;
@@ -499,7 +498,6 @@ module tb;
     end else begin
       if (dut.u_arb.frame_start) begin
         arrival_starts++;
-        if (arrived_xoff) arrival_xoff_starts++;
         check(!arrived_xoff, "own response started after a received XOFF reached the forwarder");
       end
       if (dut.u_arb.front_take) split_fronts++;
