@@ -997,7 +997,9 @@ taken where it arrives.
   closes that packet with E and T in the two columns after the S's place, and
   when the S is in column 7, with E there and T in column 0 of the second word.
   The rest of both words is P. Every receiver downstream ends the packet at that
-  E and T as this device ended it at the S.
+  E and T as this device ended it at the S. Only an accepted S splits a word.
+  An S less than eight columns after the S of the packet open on TX is rejected
+  (section 8.1), so its word passes whole as part of that packet.
 * A waiting packet starts when a complete response lacks room or when fewer
   than 16 words of the forward FIFO are free, so the forward FIFO cannot
   overflow.

@@ -179,6 +179,15 @@ module ppr_tx_arb
   logic                    split_end_q;
   logic                    fwd_ended_q;
 
+  // Accepted starts
+  // The S of the packet open on TX was the last one accepted, so an S of the
+  // next word ahead of its column is rejected and passes as a packet column.
+  // The columns that can still start are kept as the framer keeps them.
+  logic [   WORD_COLS-1:0] start_ok_q;
+  logic [   WORD_COLS-1:0] start_ok;
+
+  assign start_ok = (fwd_open_q || split_q) ? start_ok_q : '1;
+
   // A word that ends one forwarded packet and starts the next can go out in
   // two parts, the columns ahead of the S first and the rest later, so that
   // the second packet can wait at the boundary between them. A link event
@@ -190,7 +199,7 @@ module ppr_tx_arb
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       end_ahead     = end_ahead || (!fwd_starts && fwd.word[c].kind == COL_T);
       cut_col       = cut_col + COL_IDX_BITS'(!fwd_starts && c != 0);
-      fwd_starts    = fwd_starts || (fwd.valid && fwd.word[c].kind == COL_S);
+      fwd_starts    = fwd_starts || (fwd.valid && start_ok[c] && fwd.word[c].kind == COL_S);
       from_start[c] = fwd_starts;
     end
   end
@@ -525,6 +534,7 @@ module ppr_tx_arb
       own_active_q     <= 1'b0;
       fwd_open_q       <= 1'b0;
       fwd_ended_q      <= 1'b0;
+      start_ok_q       <= '1;
       split_q          <= 1'b0;
       split_end_q      <= 1'b0;
       rx_xoff_q        <= 1'b0;
@@ -608,6 +618,9 @@ module ppr_tx_arb
         fwd_open_q  <= 1'b0;
         split_q     <= 1'b1;
         split_end_q <= cut_open && cut_col == COL_IDX_BITS'(WORD_COLS - 1);
+      end
+      if (fwd_take && fwd.valid) begin
+        start_ok_q <= fwd_starts ? from_start : '1;
       end
       if (take && fwd.valid) begin
         fwd_ended_q <= fwd_second.word[WORD_COLS-1].kind == COL_T;
@@ -732,13 +745,13 @@ module ppr_tx_arb
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    split_q |-> fwd_valid && fwd_starts && fwd.open);
 
-  // The first part of a split word holds no S
+  // The first part of a split word holds no S but rejected ones
   logic front_has_start;
 
   always_comb begin
     front_has_start = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
-      front_has_start = front_has_start || fwd_second.word[c].kind == COL_S;
+      front_has_start = front_has_start || (start_ok[c] && fwd_second.word[c].kind == COL_S);
     end
   end
 
