@@ -264,6 +264,7 @@ package fwd_stream_pkg;
 
     // Next word from the column stream, filling fwd_word_t and the expectation
     function void take_word(ref fwd_word_t in, output exp_item_t it, output bit any);
+      bit [WORD_COLS-1:0] starts = '0;
       any = 0;
       while (cols.size() < WORD_COLS) add_packet();
       in.frm.valid = 1;
@@ -286,6 +287,7 @@ package fwd_stream_pkg;
           cols[1].exp = make_col(COL_T, COL_DATA_T);
         end
         if (sc.fwd && sc.pos == 0) fwd_starts++;
+        starts[c] = sc.fwd && sc.pkt >= 0 && sc.pos == 0 && sc.exp.kind == COL_S;
         if (sc.exp.kind != COL_P) begin
           any = 1;
           if (sc.exp.kind == COL_S) exp_open = 1;
@@ -302,7 +304,7 @@ package fwd_stream_pkg;
       // ahead of its item
       if (any && exp_sop_tail) begin
         bit early = 0;
-        for (int c = 0; c < exp_sop_col; c++) if (it.word[c].kind == COL_S) early = 1;
+        for (int c = 0; c < exp_sop_col; c++) if (starts[c]) early = 1;
         if (early) begin
           exp_item_t f;
           f.valid = 1;
@@ -320,7 +322,7 @@ package fwd_stream_pkg;
         exp_sop_tail = 0;
         exp_sop_col  = 0;
         for (int c = 1; c < WORD_COLS; c++) begin
-          if (it.word[c].kind == COL_S) begin
+          if (starts[c]) begin
             exp_sop_tail = 1;
             exp_sop_col  = c;
           end

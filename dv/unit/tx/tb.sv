@@ -202,6 +202,7 @@ module tb;
   int unsigned   tail_ends_taken = 0;
   int            directed_pkt = -1;
   int unsigned   directed_pos = 0;
+  int            exp_start_col = -1;
 
   function automatic void check(bit ok, string what);
     tb_log::check(ok, what);
@@ -251,12 +252,22 @@ module tb;
       end
       if (it.valid && !LEAN) begin
         fwd_word_exp_t w;
-        w.word     = it.word;
-        w.in_cycle = it.in_cycle;
+        int            last_start = exp_start_col;
+        w.word        = it.word;
+        w.in_cycle    = it.in_cycle;
+        exp_start_col = -1;
         fwd_words.push_back(w);
         for (int c = 0; c < WORD_COLS; c++) begin
           case (it.word[c].kind)
             COL_S: begin
+              // An S less than eight columns after the last accepted one is
+              // a column of the open packet. Every item word stands for one
+              // input word, a close or fill word for a break.
+              if (exp_start_col >= 0 || c < last_start) begin
+                if (acc_open) acc.push_back(it.word[c]);
+                continue;
+              end
+              exp_start_col = c;
               // A split word closes the packet that its S cuts with E and T
               if (acc_open && close_at_split) begin
                 fwd_token_t p;
@@ -705,7 +716,8 @@ module tb;
     rsrc.reset();
     fwd_exp.delete();
     fwd_words.delete();
-    acc_open = 0;
+    acc_open      = 0;
+    exp_start_col = -1;
     flows_since.delete();
     flow_vals_since.delete();
     xoff_open_at = -1;
@@ -1133,6 +1145,8 @@ module tb;
         sc.col = make_col(COL_S, {8'($urandom), 8'($urandom), 8'h81, CHAR_SOP});
       end else if (kind == COL_T) begin
         sc.col = make_col(COL_T, COL_DATA_T);
+      end else if (kind == COL_E) begin
+        sc.col = make_col(COL_E, COL_DATA_E);
       end else begin
         sc.col = make_col(COL_D, $urandom);
       end
@@ -1145,12 +1159,27 @@ module tb;
     fsrc.cols.push_back(sc);
   endfunction
 
+  // An S that the framer rejects inside the open packet, one of its columns
+  function automatic void push_rejected();
+    stream_col_t sc;
+    sc.cut     = 0;
+    sc.col     = make_col(COL_S, {8'($urandom), 8'($urandom), 8'h81, CHAR_SOP});
+    sc.exp     = sc.col;
+    sc.fwd     = 1;
+    sc.pkt     = directed_pkt;
+    sc.pos     = directed_pos++;
+    sc.fwd_pkt = 1;
+    fsrc.cols.push_back(sc);
+  endfunction
+
   function automatic void push_cols(string kinds);
     foreach (kinds[i]) begin
       unique case (kinds[i])
         "S": push_col(COL_S);
         "D": push_col(COL_D);
         "T": push_col(COL_T);
+        "E": push_col(COL_E);
+        "R": push_rejected();
         default: push_col(COL_P);
       endcase
     end
@@ -1365,6 +1394,70 @@ module tb;
     rsrc.valid_permille = 800;
   endtask
 
+  // An S that a sender puts less than eight columns after the S of a packet
+  // open on TX is rejected, so under the RX buffer's XOFF with a response
+  // pending its word passes whole and the packet runs on to its T. Every pair
+  // of columns with the rejected S ahead of the packet's S is driven.
+  task automatic rejected_start_unsplit();
+    int unsigned fronts_before;
+    int unsigned rejected_before;
+    int unsigned seen;
+    $display("phase: rejected S inside an open forwarded packet");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    rx.rejected_ok      = 1;
+    for (int k = 0; k < WORD_COLS; k++) begin
+      for (int c = k + 1; c < WORD_COLS; c++) begin
+        string ahead = "";
+        string behind = "";
+        directed_start();
+
+        // Packet open on TX from column c before the XOFF
+        repeat (c) ahead = {ahead, "P"};
+        repeat (WORD_COLS - 1 - c) behind = {behind, "D"};
+        push_cols({ahead, "S", behind});
+        send_directed_words(1);
+        own_xoff = 1'b1;
+        rsrc.add(rsrc.make(3, 1));
+        repeat (4) drive_cycle();
+
+        // The next word with a rejected S in column k. No block carries a D
+        // ahead of an S, so an S in the second column of a block follows E.
+        ahead  = "";
+        behind = "";
+        repeat (k) ahead = {ahead, "D"};
+        if (k % 2 == 1) ahead[k-1] = "E";
+        repeat (WORD_COLS - 1 - k) behind = {behind, "D"};
+        push_cols({ahead, "R", behind});
+        push_cols("DDTPPPPPPPPPPPPP");
+        fronts_before   = split_fronts;
+        rejected_before = rx.rejected_seen;
+        seen            = own_seen;
+        send_directed_words(1);
+        repeat (6) drive_cycle();
+        check(split_fronts == fronts_before, $sformatf(
+              "word with a rejected S in column %0d after an S in column %0d split", k, c));
+        send_directed_words(2);
+        repeat (60) drive_cycle();
+        check(own_seen == seen + 1, "own response not sent after the packet");
+        check(rx.rejected_seen == rejected_before + 1, $sformatf(
+              "rejected S in column %0d after an S in column %0d not passed in its packet", k, c));
+        own_xoff = 1'b0;
+        drain();
+      end
+    end
+    $display("  %0d rejected S columns passed in their packets", rx.rejected_seen);
+    check(rx.rejected_seen == WORD_COLS * (WORD_COLS - 1) / 2, "too few rejected S columns");
+    rx.rejected_ok      = 0;
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+  endtask
+
   // After RAW mode the merged flow state goes out at the first gap
   task automatic raw_flow_resend();
     $display("phase: flow word after RAW mode");
@@ -1464,6 +1557,7 @@ module tb;
       xoff_rises_open();
       received_flow_at_arrival();
       split_word_close();
+      rejected_start_unsplit();
       raw_flow_resend();
     end
 

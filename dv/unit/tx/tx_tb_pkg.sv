@@ -310,6 +310,11 @@ package tx_tb_pkg;
     longint             last_sop_col                  = -8;
     int unsigned        spacing_checks                = 0;
 
+    // A sender that breaks the spacing rule, whose close S inside a packet is
+    // rejected and kept as one of its columns
+    bit                 rejected_ok                   = 0;
+    int unsigned        rejected_seen                 = 0;
+
     function new();
       foreach (history[l]) history[l] = '0;
       foreach (blocks_since_idle[l]) blocks_since_idle[l] = 0;
@@ -467,6 +472,11 @@ package tx_tb_pkg;
             longint at = longint'(column_words - 1) * WORD_COLS + c;
             bit     accepted = at - last_sop_col >= 8;
             spacing_checks++;
+            if (!accepted && in_packet && rejected_ok) begin
+              packet.push_back(w[c]);
+              rejected_seen++;
+              continue;
+            end
             if (!accepted)
               fail($sformatf("S %0d columns after the previous one", at - last_sop_col));
             last_sop_col = at;
