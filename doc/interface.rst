@@ -490,8 +490,11 @@ still treats the packet as ended there, so own responses wait only inside a
 forwarded packet that is still open. A break of the word stream instead sends
 the close as a word of its own ahead of the cut, because the stream downstream
 would otherwise continue the packet. A break needs none when the word after it
-starts with such an S in column 0. The words behind a close word leave one word
-time later until removed IDLE blocks give the slot back.
+starts with such an S in column 0. When a CLEAR set or a break lets the next
+forwarded S come less than eight columns after the last S sent, a word of P
+columns is sent ahead of that S and behind the CLEAR set, so that the starts sent
+stay eight columns apart. The words behind a close word or such a P word leave
+one word time later until removed IDLE blocks give the slot back.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register. It discards a forwarded packet over the length

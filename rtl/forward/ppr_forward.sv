@@ -398,9 +398,11 @@ module ppr_forward
     end else if (next_tail == TAIL_E) begin
       out.word[WORD_COLS-1] = ERROR_COL;
     end
+    // A fill word that spaces a start takes the link event of its item, so a
+    // CLEAR passes right behind the packet it ends
     if (head.close != CLOSE_NONE) begin
       out.valid = 1'b1;
-      out.evt   = LINK_NONE;
+      out.evt   = (head.close == CLOSE_FILL) ? head.evt : LINK_NONE;
       out.open  = 1'b0;
       for (int unsigned c = 0; c < WORD_COLS; c++) begin
         out.word[c] = FILL_COL;
@@ -440,6 +442,9 @@ module ppr_forward
 
       if (close_done) begin
         next_buf[0].close = CLOSE_NONE;
+        if (buf_q[0].close == CLOSE_FILL) begin
+          next_buf[0].evt = LINK_NONE;
+        end
       end
       if (pop) begin
         next_buf[0] = buf_q[1];
@@ -653,7 +658,9 @@ module ppr_forward
   a_tracked_item_at_head :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    track_at_head && out_valid |-> head.valid == track_item_q.valid
-                   && head.word == track_item_q.word && head.evt == track_item_q.evt
+                   && head.word == track_item_q.word
+                   && (head.evt == track_item_q.evt || track_item_q.close == CLOSE_FILL
+                       && head.close == CLOSE_NONE && head.evt == LINK_NONE)
                    && head.open == track_item_q.open && head.tail == track_item_q.tail);
 
   a_free_count_of_count :
