@@ -428,9 +428,15 @@ package fwd_stream_pkg;
           end
           in.frm.evt = evt;
           if (attach) begin
+            int unsigned fills = spacing_fill;
             attached++;
             take_word(in, it, any);
-            it.evt      = evt;
+            it.evt = evt;
+            // A fill word that spaces the start goes out with the event
+            if (spacing_fill != fills) begin
+              expected[$].evt = evt;
+              it.evt          = LINK_NONE;
+            end
             it.open     = exp_open;
             it.close    = 0;
             it.waited   = 0;

@@ -94,6 +94,7 @@ module tb;
   int unsigned slot_closes = 0;
   exp_item_t   dir_got               [$];
   int unsigned start_checks = 0;
+  bit          spacer_in_open = 0;
 
   function automatic void check(bit ok, string what);
     checks++;
@@ -145,7 +146,22 @@ module tb;
     out_words++;
 
     // Packet starts at least eight columns apart in the words sent
+    check_clear_place();
     check_spacing(out.valid, out.word);
+  endfunction
+
+  // A CLEAR set passes right behind the packet it ends, so that every receiver
+  // downstream drops that packet there. A fill word that spaces the S behind
+  // the CLEAR goes out after it.
+  function automatic void check_clear_place();
+    bit fill = out.valid && int'(dut.head.close) != 0;
+    foreach (out.word[c]) fill &= out.word[c].kind == COL_P;
+    if (out.evt == LINK_CLEAR) begin
+      check(!spacer_in_open, $sformatf(
+            "item %0d: CLEAR behind a fill word inside a packet open downstream", out_words - 1));
+      out_open = 0;
+    end
+    spacer_in_open = fill && out_open;
   endfunction
 
   // An S outside a packet must come eight columns after the last start. One
@@ -475,12 +491,14 @@ module tb;
     got.waited   = 0;
     got.in_cycle = cycle;
     dir_got.push_back(got);
+    check_clear_place();
     check_spacing(out.valid, out.word);
     out_words++;
   endfunction
 
   task automatic dir_settle(string name, int unsigned blocks);
     int unsigned guard = 0;
+    bit          behind_added = 0;
     dir_word(dir_make("PPPPPPPP", 8'h00, -1, 0, "00000000"), blocks);
     repeat (3) begin
       @(posedge clk);
@@ -521,8 +539,12 @@ module tb;
               exp.word
           )
           ));
-      check(dir_got[i].in_cycle - exp.in_cycle == PASS_LATENCY, $sformatf(
-            "%s item %0d: latency %0d", name, i, dir_got[i].in_cycle - exp.in_cycle));
+      // Words behind an added word leave later until a gap gives the slot back
+      behind_added |= i > 0 && src.expected[i-1].close;
+      if (!behind_added) begin
+        check(dir_got[i].in_cycle - exp.in_cycle == PASS_LATENCY, $sformatf(
+              "%s item %0d: latency %0d", name, i, dir_got[i].in_cycle - exp.in_cycle));
+      end
     end
     dir_got.delete();
     $display("directed %-28s %s", name, errors == dir_errors_at_start ? "pass" : "FAIL");
@@ -545,6 +567,25 @@ module tb;
       dir_word(dir_make("DDTPPPPP", 8'h00, -1, 0, "11100000"), blocks);
       dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
       dir_settle({"rejected S ", mode}, blocks);
+
+      // A CLEAR that comes with the next word ends a packet whose word has no
+      // room for the close, and lets the S of that word come early
+      dir_word(dir_make("PPPPPPSD", 8'h81, 6, 0, "00000011"), blocks);
+      begin
+        fwd_word_t in = dir_make("PPSDTPPP", 8'h81, 2, 0, "00111000");
+        exp_item_t fill;
+        in.frm.evt = LINK_CLEAR;
+        lean_expected.push_back(LINK_CLEAR);
+        dir_open = 0;
+        dir_word(in, blocks);
+        fill       = src.expected[$];
+        fill.evt   = LINK_CLEAR;
+        fill.open  = 0;
+        fill.close = 1;
+        foreach (fill.word[c]) fill.word[c] = fill_col();
+        src.expected.insert(src.expected.size() - 1, fill);
+      end
+      dir_settle({"CLEAR ahead of spacing ", mode}, blocks);
 
       // Cuts in a row, each S accepted eight columns after the last
       dir_word(dir_make("PPSDDDDD", 8'h83, 2, 0, "00111111"), blocks);
