@@ -186,8 +186,6 @@ module ppr_tx_arb
   logic [   WORD_COLS-1:0] start_ok_q;
   logic [   WORD_COLS-1:0] start_ok;
 
-  assign start_ok = (fwd_open_q || split_q) ? start_ok_q : '1;
-
   // A word that ends one forwarded packet and starts the next can go out in
   // two parts, the columns ahead of the S first and the rest later, so that
   // the second packet can wait at the boundary between them. A link event
@@ -276,6 +274,7 @@ module ppr_tx_arb
   assign frozen    = raw_active || rawr_armed_q;
   assign gap       = !fwd_valid && queue_count_q == '0;
   assign boundary  = !fwd_open_q && queue_count_q == '0;
+  assign start_ok  = (fwd_open_q || split_q) ? start_ok_q : '1;
 
   // While the RX buffer asks for XOFF and own responses can be pending, a
   // forwarded packet that would stay open after its first word waits behind
