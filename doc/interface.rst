@@ -997,7 +997,7 @@ taken where it arrives.
   sent as two words, the columns ahead of the S in the first, and the second
   waits in the same way. When the S ends a packet that is still open at it
   (no T and no close of section 5.2 ahead of it in the word), the first word
-  closes that packet with E and T in the two columns after the S's place, and
+  closes that packet with E in the S's column and T in the one after it, and
   when the S is in column 7, with E there and T in column 0 of the second word.
   The rest of both words is P. Every receiver downstream ends the packet at that
   E and T as this device ended it at the S. Only an accepted S splits a word.
