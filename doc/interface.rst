@@ -490,8 +490,11 @@ still treats the packet as ended there, so own responses wait only inside a
 forwarded packet that is still open. A break of the word stream instead sends
 the close as a word of its own ahead of the cut, because the stream downstream
 would otherwise continue the packet. A break needs none when the word after it
-starts with such an S in column 0. The words behind a close word leave one word
-time later until removed IDLE blocks give the slot back.
+starts with such an S in column 0. When a CLEAR set or a break lets the next
+forwarded S come less than eight columns after the last S sent, a word of P
+columns is sent ahead of that S and behind the CLEAR set, so that the starts sent
+stay eight columns apart. The words behind a close word or such a P word leave
+one word time later until removed IDLE blocks give the slot back.
 
 A build without forwarding discards every packet that the table forwards and
 counts it in the STATUS register. It discards a forwarded packet over the length
@@ -999,7 +1002,9 @@ taken where it arrives.
   rest of both words is P. Every receiver downstream ends the packet at that E
   and T as this device ended it at the S. Where the close of section 5.2 has
   already replaced the packet's last two columns, the first word holds no E and
-  T of its own.
+  T of its own. Only an accepted S splits a word. An S less than eight columns
+  after the S of the packet open on TX is rejected (section 8.1), so its word
+  passes whole as part of that packet.
 * A waiting packet starts when a complete response lacks room or when fewer
   than 16 words of the forward FIFO are free, so the forward FIFO cannot
   overflow.
@@ -1016,19 +1021,21 @@ the XOFF that follows has the whole allowance of section 9.1 behind it and the
 RX buffer cannot overflow. The forwarding latency of section 10 is unchanged
 for a device that is not selected and has no response pending.
 
-The rule has one limit. A forwarded packet that starts on TX while the RX
-buffer asks for XOFF does not release that XOFF, because the RX buffer may
-already be too full for the words that would follow it. Such a packet starts
-only when a complete response lacks room or the forward FIFO runs low, and a
-waiting packet that is not complete fills the forward FIFO with its own columns
-alone. Both therefore need a packet of more than 119 words that has not ended
-when its first word reaches the head of the forward FIFO (the FIFO holds 256
-words, and a complete response of at most 129 words needs 137 free). A selected
-device forwards no packet that long from an ATE that keeps the TARGET rule of
-section 5.3 and configures every device of a chain before it sends a SCAN: only
-a response of another device or an over-length packet can be that long. If the
-ATE stops inside such a packet while the response buffer is full, the device
-keeps XOFF until the ATE sends the rest of the packet.
+The rule has one limit. A forwarded packet that starts on TX while the RX buffer
+asks for XOFF does not release that XOFF, because the RX buffer may already be
+too full for the words that would follow it. Such a packet starts only when a
+complete response lacks room or the forward FIFO runs low, and a waiting packet
+that is not complete fills the forward FIFO with nothing but its own words and
+the link words received inside it. Both therefore need a packet of more than 121
+words, counting those link words, that has not ended when its first word reaches
+the head of the forward FIFO. Its first two words wait in the two output places
+ahead of the 256 words of the FIFO, and a complete response of at most 129 words
+needs 137 of the 256 free, so the FIFO must hold 120 words of the packet. A
+selected device forwards no packet that long from an ATE that keeps the TARGET
+rule of section 5.3 and configures every device of a chain before it sends a
+SCAN: only a response of another device or an over-length packet can be that
+long. If the ATE stops inside such a packet while the response buffer is full,
+the device keeps XOFF until the ATE sends the rest of the packet.
 
 10 Performance
 ==============

@@ -94,6 +94,7 @@ module tb;
       .fwd          (fwd),
       .fwd_ready    (fwd_ready),
       .fwd_fifo_free(fwd_fifo_free),
+      .fwd_in_evt   (fwd_in.frm.evt),
       .resp_valid   (resp_valid),
       .resp         (resp),
       .resp_ready   (resp_ready),
@@ -191,6 +192,18 @@ module tb;
   int unsigned   stops_in_open = 0;
   longint        flow_seen_at = -1;
 
+  // Received state where it enters the forwarder, and directed streams
+  bit            arrived_xoff = 0;
+  int unsigned   arrival_starts = 0;
+  bit            close_at_split = 0;
+  int unsigned   split_closes = 0;
+  bit            abort_next = 0;
+  int unsigned   split_fronts = 0;
+  int unsigned   tail_ends_taken = 0;
+  int            directed_pkt = -1;
+  int unsigned   directed_pos = 0;
+  int            exp_start_col = -1;
+
   function automatic void check(bit ok, string what);
     tb_log::check(ok, what);
   endfunction
@@ -239,13 +252,36 @@ module tb;
       end
       if (it.valid && !LEAN) begin
         fwd_word_exp_t w;
-        w.word     = it.word;
-        w.in_cycle = it.in_cycle;
+        int            last_start = exp_start_col;
+        w.word        = it.word;
+        w.in_cycle    = it.in_cycle;
+        exp_start_col = -1;
         fwd_words.push_back(w);
         for (int c = 0; c < WORD_COLS; c++) begin
           case (it.word[c].kind)
             COL_S: begin
-              if (acc_open) expect_cut(it.in_cycle);
+              // An S less than eight columns after the last accepted one is
+              // a column of the open packet. Every item word stands for one
+              // input word, a close or fill word for a break.
+              if (exp_start_col >= 0 || c < last_start) begin
+                if (acc_open) acc.push_back(it.word[c]);
+                continue;
+              end
+              exp_start_col = c;
+              // A split word closes the packet that its S cuts with E and T
+              if (acc_open && close_at_split) begin
+                fwd_token_t p;
+                acc.push_back(make_col(COL_E, COL_DATA_E));
+                acc.push_back(make_col(COL_T, COL_DATA_T));
+                p.kind         = FWD_PACKET;
+                p.cols         = acc;
+                p.in_cycle     = it.in_cycle;
+                close_at_split = 0;
+                split_closes++;
+                fwd_exp.push_back(p);
+              end else if (acc_open) begin
+                expect_cut(it.in_cycle);
+              end
               acc      = {it.word[c]};
               acc_open = 1;
             end
@@ -465,6 +501,25 @@ module tb;
     end
   end
 
+  // Own starts against the received state at the forwarder input, which every
+  // XOFF or XON given to the forwarder sets in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_xoff = 0;
+    end else begin
+      if (dut.u_arb.frame_start) begin
+        arrival_starts++;
+        check(!arrived_xoff, "own response started after a received XOFF reached the forwarder");
+      end
+      if (dut.u_arb.front_take) split_fronts++;
+      if (fwd_valid && fwd_ready && fwd.valid && fwd.word[WORD_COLS-1].kind == COL_T) begin
+        tail_ends_taken++;
+      end
+      if (fwd_in.frm.evt == LINK_XOFF) arrived_xoff = 1;
+      else if (fwd_in.frm.evt == LINK_XON) arrived_xoff = 0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // RX buffer model
   // ---------------------------------------------------------------------------
@@ -548,6 +603,10 @@ module tb;
       fsrc.cycle++;
     end else begin
       fwd_in = fsrc.next_cycle();
+      if (abort_next && fwd_in.frm.valid) begin
+        fwd_in.frm.abort = 1'b1;
+        abort_next       = 0;
+      end
     end
     absorb_items();
     if (model_on) model_cycle();
@@ -657,7 +716,8 @@ module tb;
     rsrc.reset();
     fwd_exp.delete();
     fwd_words.delete();
-    acc_open = 0;
+    acc_open      = 0;
+    exp_start_col = -1;
     flows_since.delete();
     flow_vals_since.delete();
     xoff_open_at = -1;
@@ -1064,6 +1124,340 @@ module tb;
     drain();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed streams
+  // ---------------------------------------------------------------------------
+  // One column of a directed stream: P fill outside packets, or a column of a
+  // forwarded packet that an S starts. The expected column is the input one.
+  function automatic void push_col(col_kind_e kind);
+    stream_col_t sc;
+    sc.cut = 0;
+    if (kind == COL_P) begin
+      sc.col     = fill_col();
+      sc.fwd     = 0;
+      sc.pkt     = -1;
+      sc.pos     = 0;
+      sc.fwd_pkt = 0;
+    end else begin
+      if (kind == COL_S) begin
+        directed_pkt = fsrc.next_pkt++;
+        directed_pos = 0;
+        sc.col = make_col(COL_S, {8'($urandom), 8'($urandom), 8'h81, CHAR_SOP});
+      end else if (kind == COL_T) begin
+        sc.col = make_col(COL_T, COL_DATA_T);
+      end else if (kind == COL_E) begin
+        sc.col = make_col(COL_E, COL_DATA_E);
+      end else begin
+        sc.col = make_col(COL_D, $urandom);
+      end
+      sc.fwd     = 1;
+      sc.pkt     = directed_pkt;
+      sc.pos     = directed_pos++;
+      sc.fwd_pkt = 1;
+    end
+    sc.exp = sc.col;
+    fsrc.cols.push_back(sc);
+  endfunction
+
+  // An S that the framer rejects inside the open packet, one of its columns
+  function automatic void push_rejected();
+    stream_col_t sc;
+    sc.cut     = 0;
+    sc.col     = make_col(COL_S, {8'($urandom), 8'($urandom), 8'h81, CHAR_SOP});
+    sc.exp     = sc.col;
+    sc.fwd     = 1;
+    sc.pkt     = directed_pkt;
+    sc.pos     = directed_pos++;
+    sc.fwd_pkt = 1;
+    fsrc.cols.push_back(sc);
+  endfunction
+
+  function automatic void push_cols(string kinds);
+    foreach (kinds[i]) begin
+      unique case (kinds[i])
+        "S": push_col(COL_S);
+        "D": push_col(COL_D);
+        "T": push_col(COL_T);
+        "E": push_col(COL_E);
+        "R": push_rejected();
+        default: push_col(COL_P);
+      endcase
+    end
+  endfunction
+
+  // Quiet source at a packet boundary with only directed columns queued
+  task automatic directed_start();
+    fsrc.events_on      = 0;
+    fsrc.gap_permille   = 0;
+    fsrc.flow_permille  = 0;
+    fsrc.clear_permille = 0;
+    fsrc.break_permille = 0;
+    fsrc.bond_permille  = 0;
+    fsrc.cut_permille   = 0;
+    paused              = 1;
+    repeat (20) drive_cycle();
+    check(fsrc.at_boundary() && fsrc.busy == 0, "directed stream not at a packet boundary");
+    fsrc.cols.delete();
+    fsrc.since_start = 8;
+  endtask
+
+  // One input cycle from the source, then the source pauses again
+  task automatic step_source();
+    paused = 0;
+    drive_cycle();
+    paused = 1;
+  endtask
+
+  task automatic receive_flow(bit xoff);
+    fsrc.flow_state = xoff;
+    fsrc.inject.push_back(xoff ? LINK_XOFF : LINK_XON);
+    step_source();
+  endtask
+
+  // Words of the directed stream, each followed by three empty cycles. The
+  // source may give a removed IDLE first.
+  task automatic send_directed_words(int unsigned count);
+    repeat (count) begin
+      int unsigned guard = 0;
+      check(fsrc.cols.size() >= WORD_COLS, "directed stream ran out of columns");
+      do begin
+        step_source();
+        guard++;
+      end while (!fwd_in.frm.valid && guard < 4);
+      check(fwd_in.frm.valid, "directed word not sent");
+      repeat (3) drive_cycle();
+    end
+  endtask
+
+  // A received XOFF or XON decides own starts where it enters the forwarder,
+  // ahead of a forwarded packet that waits in the forward FIFO under the RX
+  // buffer's XOFF
+  task automatic received_flow_at_arrival();
+    int unsigned seen;
+    int unsigned guard;
+    $display("phase: received flow state at the forwarder input");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    directed_start();
+
+    // A received XOFF, then a TARGET that stays open after its first word
+    // (P P P P P P S CRC) while the RX buffer asks for XOFF
+    receive_flow(1);
+    repeat (20) drive_cycle();
+    own_xoff = 1'b1;
+    repeat (20) drive_cycle();
+    push_cols("PPPPPPSDTPPPPPPPPPPPPPPP");
+    send_directed_words(1);
+    rsrc.add(rsrc.make(3, 1));
+    seen = own_seen;
+    repeat (600) drive_cycle();
+    check(own_seen == seen, "own response went out under a received XOFF");
+
+    // The received XON lets the response go ahead of the packet, whose T the
+    // ATE holds back
+    receive_flow(0);
+    guard = 0;
+    while (own_seen == seen && guard < 3000) begin
+      drive_cycle();
+      guard++;
+    end
+    check(own_seen != seen, $sformatf(
+          "own response held after the received XON, forwarded packet open on TX %b",
+          dut.u_arb.fwd_open_q
+          ));
+    own_xoff = 1'b0;
+    send_directed_words(2);
+    drain();
+
+    // A received XOFF that arrives behind the waiting packet stops the start
+    // although its slot has not come
+    directed_start();
+    own_xoff = 1'b1;
+    repeat (20) drive_cycle();
+    push_cols("PPPPPPSDTPPPPPPPPPPPPPPP");
+    send_directed_words(1);
+    receive_flow(1);
+    repeat (4) drive_cycle();
+    rsrc.add(rsrc.make(3, 1));
+    seen = own_seen;
+    repeat (600) drive_cycle();
+    check(own_seen == seen, "own response went out after a received XOFF behind a waiting packet");
+    receive_flow(0);
+    guard = 0;
+    while (own_seen == seen && guard < 3000) begin
+      drive_cycle();
+      guard++;
+    end
+    check(own_seen != seen, "own response held after the received XON");
+    own_xoff = 1'b0;
+    send_directed_words(2);
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+    drain();
+    $display("  %0d own starts checked against the received state at the forwarder input",
+             arrival_starts);
+  endtask
+
+  // A word that the RX buffer's XOFF splits closes the packet its S cuts
+  // with E and T after the columns ahead of the S. The S of an accepted cut
+  // in column 0 or 1 reaches the split when the word ahead has left. In
+  // columns 2 to 7 the forwarder closes the packet in place ahead of it, so
+  // those are driven once as a cut the forwarder passes and once as the
+  // framer gives them.
+  task automatic split_word_close();
+    int unsigned closes_before = split_closes;
+    $display("phase: split word closing the packet its S cuts");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    for (int k = 0; k < WORD_COLS; k++) begin
+      for (int framed = 0; framed < 2; framed++) begin
+        string ahead = "";
+        bit    in_place = framed && k >= 2;
+        if (!framed && k < 2) continue;
+        directed_start();
+
+        // Packet open on TX before the XOFF
+        push_cols("SDDDDDDDDDDDDDDD");
+        send_directed_words(2);
+        own_xoff = 1'b1;
+        repeat (4) drive_cycle();
+
+        // The cut word, then the rest of the new packet
+        repeat (k) ahead = {ahead, "D"};
+        push_cols({ahead, "S"});
+        repeat (WORD_COLS - 1 - k) push_col(COL_D);
+        push_cols("DDDTPPPPPPPPPPPP");
+        if (in_place) begin
+          // The forwarder puts E and T in the two columns ahead of the S
+          fsrc.cols[k-2].exp = make_col(COL_E, COL_DATA_E);
+          fsrc.cols[k-1].exp = make_col(COL_T, COL_DATA_T);
+        end else begin
+          close_at_split = 1;
+        end
+        abort_next = framed;
+        send_directed_words(1);
+        repeat (40) drive_cycle();
+        own_xoff = 1'b0;
+        send_directed_words(2);
+        drain();
+        check(!close_at_split, $sformatf("cut in column %0d never closed", k));
+        close_at_split = 0;
+      end
+    end
+    $display("  %0d packets closed in a split word", split_closes - closes_before);
+    check(split_closes - closes_before == 8, "too few split words closing a packet");
+
+    // A packet closed in the tail of its last word while that word waited
+    // behind another is not closed again when the next word splits at an S
+    // in column 0
+    begin
+      int unsigned fronts_before;
+      int unsigned ends_before;
+      int unsigned guard = 0;
+      directed_start();
+      own_xoff = 1'b1;
+      repeat (4) drive_cycle();
+      push_cols("SDDDDDDDDDDDDDDD");
+      send_directed_words(2);
+      check(fsrc.place_in_tail(0, 1), "no word ahead to take the close");
+      push_cols("SDDDDDDDDDDTPPPPPPPPPPPP");
+      abort_next = 1;
+      send_directed_words(1);
+      repeat (10) drive_cycle();
+      fronts_before = split_fronts;
+      ends_before   = tail_ends_taken;
+
+      // The first two words go, and the XOFF is back before the third
+      own_xoff      = 1'b0;
+      while (tail_ends_taken == ends_before && guard < 100) begin
+        drive_cycle();
+        guard++;
+      end
+      own_xoff = 1'b1;
+      repeat (40) drive_cycle();
+      check(split_fronts == fronts_before + 1, "word after a tail close not split");
+      own_xoff = 1'b0;
+      send_directed_words(2);
+      drain();
+    end
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+  endtask
+
+  // An S that a sender puts less than eight columns after the S of a packet
+  // open on TX is rejected, so under the RX buffer's XOFF with a response
+  // pending its word passes whole and the packet runs on to its T. Every pair
+  // of columns with the rejected S ahead of the packet's S is driven.
+  task automatic rejected_start_unsplit();
+    int unsigned fronts_before;
+    int unsigned rejected_before;
+    int unsigned seen;
+    $display("phase: rejected S inside an open forwarded packet");
+    set_mode(LANES_X4);
+    own_xoff            = 1'b0;
+    selected            = 1'b1;
+    model_on            = 0;
+    ate_follows_flow    = 0;
+    rsrc.write_permille = 1000;
+    rsrc.valid_permille = 1000;
+    rx.rejected_ok      = 1;
+    for (int k = 0; k < WORD_COLS; k++) begin
+      for (int c = k + 1; c < WORD_COLS; c++) begin
+        string ahead = "";
+        string behind = "";
+        directed_start();
+
+        // Packet open on TX from column c before the XOFF
+        repeat (c) ahead = {ahead, "P"};
+        repeat (WORD_COLS - 1 - c) behind = {behind, "D"};
+        push_cols({ahead, "S", behind});
+        send_directed_words(1);
+        own_xoff = 1'b1;
+        rsrc.add(rsrc.make(3, 1));
+        repeat (4) drive_cycle();
+
+        // The next word with a rejected S in column k. No block carries a D
+        // ahead of an S, so an S in the second column of a block follows E.
+        ahead  = "";
+        behind = "";
+        repeat (k) ahead = {ahead, "D"};
+        if (k % 2 == 1) ahead[k-1] = "E";
+        repeat (WORD_COLS - 1 - k) behind = {behind, "D"};
+        push_cols({ahead, "R", behind});
+        push_cols("DDTPPPPPPPPPPPPP");
+        fronts_before   = split_fronts;
+        rejected_before = rx.rejected_seen;
+        seen            = own_seen;
+        send_directed_words(1);
+        repeat (6) drive_cycle();
+        check(split_fronts == fronts_before, $sformatf(
+              "word with a rejected S in column %0d after an S in column %0d split", k, c));
+        send_directed_words(2);
+        repeat (60) drive_cycle();
+        check(own_seen == seen + 1, "own response not sent after the packet");
+        check(rx.rejected_seen == rejected_before + 1, $sformatf(
+              "rejected S in column %0d after an S in column %0d not passed in its packet", k, c));
+        own_xoff = 1'b0;
+        drain();
+      end
+    end
+    $display("  %0d rejected S columns passed in their packets", rx.rejected_seen);
+    check(rx.rejected_seen == WORD_COLS * (WORD_COLS - 1) / 2, "too few rejected S columns");
+    rx.rejected_ok      = 0;
+    selected            = 1'b0;
+    rsrc.valid_permille = 800;
+  endtask
+
   // After RAW mode the merged flow state goes out at the first gap
   task automatic raw_flow_resend();
     $display("phase: flow word after RAW mode");
@@ -1161,21 +1555,15 @@ module tb;
       selected_xoff(LANES_X4, 40000, 24);
       selected_xoff(LANES_X1, 40000, 96);
       xoff_rises_open();
+      received_flow_at_arrival();
+      split_word_close();
+      rejected_start_unsplit();
       raw_flow_resend();
     end
 
-    // Windows between a received XOFF and XON hold no own response start
-    foreach (own_starts[i]) begin
-      foreach (xoff_windows_start[w]) begin
-        check(!(own_starts[i] > xoff_windows_start[w] && own_starts[i] < xoff_windows_stop[w]),
-              $sformatf(
-              "own response started at %0d under a received XOFF (%0d..%0d)",
-              own_starts[i],
-              xoff_windows_start[w],
-              xoff_windows_stop[w]
-              ));
-      end
-    end
+    $display("tx: %0d own starts checked against the received state at the forwarder input",
+             arrival_starts);
+    check(arrival_starts > 100, "too few own starts checked against the received state");
 
     $display(
         "tx: %0d own responses, %0d forwarded packets, %0d ended without a T, %0d CLEAR and %0d BOND sets",
