@@ -170,6 +170,12 @@ class ppr_link_rx;
   longint unsigned         record_cols;
   link_e                   flow_state;
 
+  // Framed columns and their places in the word
+  bit                      log_cols;
+  col_t                    col_log           [        $];
+  int unsigned             col_slot          [        $];
+  int unsigned             word_cols;
+
   // Blocks other than IDLE of each lane, descrambled, while a device loops.
   // A looped random pattern is not decoded.
   bit                      raw_capture;
@@ -715,6 +721,7 @@ class ppr_link_rx;
     end
 
     if (!idle_in_word) close_error_run();
+    word_cols = 0;
     case (blk.link)
       LINK_IDLE: idle_set();
       LINK_XOFF, LINK_XON: begin
@@ -813,6 +820,12 @@ class ppr_link_rx;
       bond_cols = 1;
       return;
     end
+
+    if (log_cols) begin
+      col_log.push_back(col);
+      col_slot.push_back(word_cols % WORD_COLS);
+    end
+    word_cols++;
 
     // A word of E columns outside a packet passes a device as an ERROR word,
     // also inside a dropped run
