@@ -520,6 +520,22 @@ xoff_forwarded_open             the ATE stops on XOFF inside a TARGET that the  
                                 350 SCANRs waiting, x1 and x4: every SCANR once
                                 and in order, OVERFLOWS 0, XON within 60,000
                                 cycles
+xoff_received_hold              the ATE sends XOFF of its own and the first word  flow
+                                of a TARGET naming the selected device while its
+                                RX buffer asks for XOFF, then XON inside the
+                                TARGET and the T only after XON on TX, x1 and
+                                x4: no response starts under the received XOFF,
+                                the first within 64 cycles of the received XON
+                                and ahead of the forwarded TARGET, every SCANR in
+                                order, and a hang ends at the cycle watchdog
+xoff_split_close                under the RX buffer's XOFF a forwarded response   forwarding
+                                of 128 words (119 in x1, timed from a first
+                                round) starts on TX because a SCANR of 129 words
+                                lacks room, and an S in column 0 or 1 cuts it:
+                                at this device's TX the packet whole, E and T in
+                                the cut column and the next, P to the end of the
+                                word, only P and own responses up to the next S,
+                                which keeps its column, and that packet whole
 forward_rejected_s              an S rejected inside a forwarded packet passes    forwarding
                                 as a column of that packet, with no word added
 forward_cut_latency             forwarded packets cut by an accepted S, once,     forwarding

@@ -23,6 +23,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_scan_kinds.svh"
   `include "ppr_test_defects.svh"
   `include "ppr_test_lost_start.svh"
+  `include "ppr_test_xoff_wait.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection by name
@@ -346,7 +347,10 @@ package ppr_top_tests_pkg;
           raw_deselected = new(name);
           return raw_deselected;
         end
-        default: return ppr_defect_test(name);
+        default: begin
+          ppr_test test = ppr_defect_test(name);
+          return test != null ? test : ppr_xoff_wait_test(name);
+        end
       endcase
     endfunction
   endclass
