@@ -532,10 +532,21 @@ xoff_split_close                under the RX buffer's XOFF a forwarded response 
                                 of 128 words (119 in x1, timed from a first
                                 round) starts on TX because a SCANR of 129 words
                                 lacks room, and an S in column 0 or 1 cuts it:
-                                at this device's TX the packet whole, E and T in
-                                the cut column and the next, P to the end of the
-                                word, only P and own responses up to the next S,
-                                which keeps its column, and that packet whole
+                                at this device's TX no P inside the open packet,
+                                which ends by E and T in place of its last two
+                                columns, by E and T in the cut column and the
+                                next with P to the end of the word, or by the S
+                                right behind it, then only P and own responses
+                                up to the S, which keeps its column, and that
+                                packet whole
+xoff_split_close with           seeds 5 and 6 (x4) time the long SCANR from a     forwarding
+``+DRAIN=1``                    first round so that the packet drains on TX
+                                while the ATE sends IDLE, and the cut word
+                                follows once the word before it has left TX:
+                                the packet whole, then E and T at the cut
+                                (``E T P P P P P P`` or ``E E T P P P P P``) and
+                                the S in a later word, and the run fails when
+                                the word had not left in time
 forward_rejected_s              an S rejected inside a forwarded packet passes    forwarding
                                 as a column of that packet, with no word added
 forward_cut_latency             forwarded packets cut by an accepted S, once,     forwarding

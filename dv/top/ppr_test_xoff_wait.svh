@@ -241,23 +241,41 @@ endclass
 // send that much within its reaction after seeing XOFF, so a first round
 // counts the SCANs that bring XOFF and the second sends P1 right behind a few
 // fewer (LEAD cycles of them).
+//
+// With DRAIN set (x4 only), the long SCANR completes while P1 waits, so P1
+// leaves on TX before the cut word arrives. A first round times the long
+// SCANR from XOFF, and the second delays the short SCANs to match. The ATE
+// sends IDLE after P1 until the word before the cut has left on TX, so the
+// close in place of P1's last columns is no longer possible.
 class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
   localparam int unsigned LONG_CYCLES = 4096;
+
+  typedef enum {
+    CLOSE_NONE,
+    CLOSE_IN_PLACE,
+    CLOSE_AT_CUT,
+    CLOSE_BAD
+  } close_e;
 
   int unsigned cut;
   int unsigned p1_words;
   int unsigned lead_cycles;
+  bit          drain_p1;
+  int unsigned long_after;
 
   function new(string name);
     super.new(name);
     min_checks = 100;
-    max_cycles = 200_000;
+    max_cycles = 250_000;
   endfunction
 
   virtual function void configure();
     super.configure();
     cut = $urandom_range(1);
     void'($value$plusargs("CUT=%d", cut));
+    void'($value$plusargs("DRAIN=%d", drain_p1));
+    long_after = 360;
+    void'($value$plusargs("LONG_AFTER=%d", long_after));
   endfunction
 
   // P1 and the cut word fill 129 words of the forward FIFO where the ATE has
@@ -313,6 +331,57 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     quiet();
   endtask
 
+  // Cycles from XOFF at the ATE to the start of the long SCANR on TX, less
+  // LONG_AFTER, which the second round waits before its short SCANs
+  task calibrate_drain(ppr_item_tee tee, output int unsigned delay);
+    realtime t_x;
+    realtime t_long = -1.0;
+    real     cycles;
+    send(long_scan());
+    while (env.ate.busy()) @(posedge vif.ate_clk);
+    tee.items.delete();
+    while (env.ate.rx_flow != LINK_XOFF) begin
+      if (env.ate.queue.size() < 2) send(short_scan());
+      @(posedge vif.ate_clk);
+    end
+    t_x = env.ate.t_flow;
+    env.ate.flush();
+    quiet();
+    foreach (tee.items[i])
+      if (tee.items[i].kind == RX_PKT && tee.items[i].good && tee.items[i].code() == RSP_SCANR
+        && tee.items[i].cols.size() > 1000 && t_long < 0.0)
+        t_long = tee.items[i].t_start;
+    ppr_log::check(t_long > 0.0, "first round: the long SCANR never left on TX");
+    cycles = (t_long - t_x) / CORE_PERIOD;
+    delay  = cycles > long_after ? int'(cycles) - long_after : 0;
+    ppr_log::note($sformatf(
+                  "first round: the long SCANR left %0.0f cycles after XOFF, short SCANs wait %0d",
+                  cycles,
+                  delay
+                  ));
+    tee.items.delete();
+  endtask
+
+  // IDLE from the ATE until the word before the cut has left on TX, or up to
+  // the end of the reaction; returns whether it left in time
+  task wait_p1_out(ppr_link_rx mon, ref col_t p1[$], output bit left, output realtime t_left);
+    realtime     deadline = env.ate.t_flow + (ATE_REACTION_CYCLES - 8) * CORE_PERIOD;
+    int          from = 0;
+    int          at = -1;
+    int unsigned last = p1_words * WORD_COLS - 1;
+    left = 1'b0;
+    while (!left && $realtime < deadline) begin
+      for (; at < 0 && from < mon.col_log.size(); from ++)
+      if (mon.col_log[from] == p1[0]) at = from;
+      if (at >= 0)
+        for (; !left && from < mon.col_log.size(); from ++)
+        if (from >= at + last && mon.col_log[from] == p1[last]) left = 1'b1;
+      if (!left) @(posedge vif.ate_clk);
+    end
+    t_left = $realtime;
+    if (at < 0) ppr_log::note("P1 had not started on TX by the end of the ATE's reaction");
+  endtask
+
   virtual task body();
     ppr_item_tee            in_tee = new();
     ppr_item_tee            out_tee = new();
@@ -322,15 +391,24 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     col_t                   word              [$];
     ppr_pkt                 resp2;
     int unsigned            count;
+    int unsigned            delay;
     int unsigned            short_scans;
     int unsigned            extra;
     longint unsigned        waited;
     realtime                t_x;
     realtime                t_stop;
+    realtime                t_left;
+    bit                     left;
+    close_e                 close;
     bit              [63:0] earlier;
 
     if (!CFG_BUILD.has_forward) begin
       ppr_log::error("the build forwards nothing, so P1 and P2 cannot pass");
+      return;
+    end
+    if (drain_p1 && env.ate.lanes < 4) begin
+      ppr_log::error(
+          "DRAIN needs x4, in x1 and x2 P1 cannot fill the forward FIFO and drain within the reaction");
       return;
     end
     id = 16'($urandom_range(16'hFFFE, 1));
@@ -343,7 +421,11 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     in_tee.next = env;
     in_tee.link = 0;
     env.mons[0].sink = in_tee;
+    out_tee.next = env;
+    out_tee.link = 1;
+    mon.sink = out_tee;
     if (x1()) calibrate(in_tee, count);
+    else if (drain_p1) calibrate_drain(out_tee, delay);
     read_status(0, earlier);
     answered = responses(0);
 
@@ -359,14 +441,13 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     packet_columns(resp2, p2);
 
     // Long SCAN, then short ones up to XOFF
-    out_tee.next = env;
-    out_tee.link = 1;
-    mon.sink = out_tee;
+    out_tee.items.delete();
     mon.col_log.delete();
     mon.col_slot.delete();
     mon.log_cols = 1'b1;
     send(long_scan());
     while (env.ate.busy()) @(posedge vif.ate_clk);
+    if (drain_p1) env.wait_cycles(delay);
     env.ate.obey_xoff = 1'b0;
     if (x1()) begin
       repeat (count) send(short_scan());
@@ -391,6 +472,15 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
       script_word(word);
       if (w % 64 == 63) script_idle();
     end
+    play();
+    if (drain_p1) begin
+      wait_p1_out(mon, p1, left, t_left);
+      ppr_log::note($sformatf(
+                    "the word before the cut %s on TX %0.0f cycles after XOFF reached the ATE",
+                    left ? "left" : "had not left",
+                    (t_left - env.ate.t_flow) / CORE_PERIOD
+                    ));
+    end
     word.delete();
     if (cut == 1) word.push_back(p1[$]);
     for (int c = 0; word.size() < WORD_COLS; c++) word.push_back(p2[c]);
@@ -398,9 +488,13 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     play();
     drain();
     t_stop = $realtime;
-    ppr_log::note(
-        $sformatf(
-        "%0d short SCANs, P1 of %0d columns, cut in column %0d", short_scans, p1.size(), cut));
+    ppr_log::note($sformatf(
+                  "%0d short SCANs, P1 of %0d columns, cut in column %0d%s",
+                  short_scans,
+                  p1.size(),
+                  cut,
+                  drain_p1 ? ", P1 drained first" : ""
+                  ));
 
     // The ATE kept within its reaction to XOFF
     for (waited = 0; waited < 20000 && env.ate.rx_flow != LINK_XOFF; waited++)
@@ -451,8 +545,20 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
                    ) - answered,
                    short_scans + extra + 1
                    ));
-    check_order(out_tee, p1);
-    check_columns(mon, p1, p2);
+    check_order(out_tee, p1, t_x);
+    close = check_columns(mon, p1, p2);
+    ppr_log::measure("p1_close_at_cut", close == CLOSE_AT_CUT, "closes");
+    ppr_log::measure("p1_close_in_place", close == CLOSE_IN_PLACE, "closes");
+    if (drain_p1) begin
+      ppr_log::check(left,
+                     "case not reached: the word before the cut had not left TX when the ATE sent the cut word");
+      ppr_log::check(!left || close == CLOSE_AT_CUT, $sformatf(
+                     "the word before the cut had left TX, but P1 was %s, E and T at the cut expected",
+                     close_name(
+                         close
+                     )
+                     ));
+    end
     begin
       bit [63:0] status;
       read_status(0, status);
@@ -469,7 +575,7 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
   endtask
 
   // P1 left on TX under the XOFF and ahead of the long SCANR, which lacked room
-  function void check_order(ppr_item_tee tee, ref col_t p1[$]);
+  function void check_order(ppr_item_tee tee, ref col_t p1[$], input realtime t_x);
     realtime t_p1 = -1.0;
     realtime t_long = -1.0;
     realtime t_xoff = -1.0;
@@ -481,6 +587,11 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
           && t_long < 0.0)
         t_long = item.t_start;
     end
+    ppr_log::note($sformatf(
+                  "P1 left on TX %0.0f cycles after XOFF reached the ATE, the long SCANR %0.0f",
+                  (t_p1 - t_x) / CORE_PERIOD,
+                  (t_long - t_x) / CORE_PERIOD
+                  ));
     ppr_log::check(t_p1 > 0.0, "P1 never left on TX");
     ppr_log::check(t_long > 0.0, "the long SCANR never left on TX");
     ppr_log::check(t_xoff > 0.0 && t_xoff < t_p1, "P1 left on TX with the RX buffer's XOFF off");
@@ -490,55 +601,90 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
                    ));
   endfunction
 
-  // From P1's S on TX: P1 whole, E and T in the cut column and the next, P to
-  // the end of that word, then only P columns and whole own responses up to
-  // P2's S in the cut column behind P columns, and P2 whole
-  function void check_columns(ppr_link_rx mon, ref col_t p1[$], ref col_t p2[$]);
+  // From P1's S on TX, one of three ends of P1: E and T in place of its last
+  // two columns, P1 whole with E and T in the cut column and the next and P
+  // to the end of that word, or P1 whole and P2's S at once. After the close
+  // only P columns and whole own responses up to P2's S in the cut column,
+  // and P2 whole.
+  function close_e check_columns(ppr_link_rx mon, ref col_t p1[$], ref col_t p2[$]);
     int          at = -1;
+    int          n = p1.size();
+    int          same;
     int          k;
+    int          closed;
     int unsigned own = 0;
     bit          in_own = 1'b0;
+    close_e      close;
     foreach (mon.col_log[i])
     if (mon.col_log[i] == p1[0]) begin
       at = i;
       break;
     end
     ppr_log::check(at >= 0, "P1's S not found on TX");
-    if (at < 0) return;
-    for (k = 0; k < p1.size(); k++)
-    if (at + k >= mon.col_log.size() || mon.col_log[at+k] != p1[k]) break;
-    ppr_log::check(k == p1.size(), $sformatf("P1 on TX differs at column %0d of %0d", k, p1.size()
-                   ));
-    if (k != p1.size()) begin
-      show(mon, at + k - 4, 16);
-      return;
+    if (at < 0) return CLOSE_BAD;
+    if (at + n + 2 > mon.col_log.size()) begin
+      ppr_log::error("TX ends inside P1");
+      return CLOSE_BAD;
     end
-    k = at + p1.size();
-    if (k + WORD_COLS > mon.col_log.size()) begin
-      ppr_log::error("TX ends right after P1");
-      return;
+    for (same = 0; same < n && mon.col_log[at+same] == p1[same]; same++);
+
+    if (same == n && mon.col_log[at+n] == p2[0]) begin
+      close = CLOSE_NONE;
+      k     = at + n;
+    end else if (same == n && mon.col_log[at+n].kind == COL_E && mon.col_log[at+n+1].kind == COL_T) begin
+      close = CLOSE_AT_CUT;
+      k     = at + n + 2;
+      ppr_log::check(mon.col_slot[at+n] == cut, $sformatf(
+                     "E of the close at the cut in place %0d of its word, %0d expected",
+                     mon.col_slot[at+n],
+                     cut
+                     ));
+      for (; k < mon.col_log.size() && mon.col_slot[k] != 0; k++)
+      ppr_log::check(mon.col_log[k].kind == COL_P, $sformatf(
+                     "%s in place %0d of the closing word, P expected",
+                     col_name(
+                         mon.col_log[k]
+                     ),
+                     mon.col_slot[k]
+                     ));
+    end else if (same == n - 2 && mon.col_log[at+n-2].kind == COL_E
+                 && mon.col_log[at+n-1].kind == COL_T) begin
+      close = CLOSE_IN_PLACE;
+      k     = at + n;
+      ppr_log::check(mon.col_slot[at+n-2] == (cut + WORD_COLS - 2) % WORD_COLS, $sformatf(
+                     "E of the close in place in place %0d of its word, %0d expected",
+                     mon.col_slot[at+n-2],
+                     (cut + WORD_COLS - 2) % WORD_COLS
+                     ));
+    end else begin
+      show(mon, at + same - 4, 20);
+      if (same == n)
+        ppr_log::error($sformatf(
+                       "P1 whole, then %s and %s in places %0d and %0d, E and T or P2's S expected",
+                       col_name(
+                           mon.col_log[at+n]
+                       ),
+                       col_name(
+                           mon.col_log[at+n+1]
+                       ),
+                       mon.col_slot[at+n],
+                       mon.col_slot[at+n+1]
+                       ));
+      else if (mon.col_log[at+same].kind == COL_P)
+        ppr_log::error($sformatf("P column in the open P1 at its column %0d of %0d", same, n));
+      else
+        ppr_log::error($sformatf(
+                       "P1 on TX differs at its column %0d of %0d and has no E and T in place or at the cut",
+                       same,
+                       n
+                       ));
+      return CLOSE_BAD;
     end
-    ppr_log::check(
-        mon.col_slot[k] == cut, $sformatf(
-        "the column after P1 is in place %0d of its word, %0d expected", mon.col_slot[k], cut));
-    if (mon.col_log[k].kind != COL_E || mon.col_log[k+1].kind != COL_T) show(mon, k - 4, 16);
-    ppr_log::check(mon.col_log[k].kind == COL_E && mon.col_log[k+1].kind == COL_T, $sformatf(
-                   "P1 on TX followed by %s and %s, E and T expected",
-                   col_name(
-                       mon.col_log[k]
-                   ),
-                   col_name(
-                       mon.col_log[k+1]
-                   )
-                   ));
-    k += 2;
-    for (; k < mon.col_log.size() && mon.col_slot[k] != 0; k++)
-    ppr_log::check(
-        mon.col_log[k].kind == COL_P, $sformatf(
-        "%s in place %0d of the closing word, P expected", col_name(mon.col_log[k]), mon.col_slot[k]
-        ));
+    ppr_log::note($sformatf("P1 %s", close_name(close)));
+    if (close != CLOSE_NONE) show(mon, at + n - 4, 20);
 
     // Own responses and P columns up to P2's S
+    closed = k;
     for (; k < mon.col_log.size() && mon.col_log[k] != p2[0]; k++) begin
       col_t col = mon.col_log[k];
       if (in_own) begin
@@ -555,18 +701,28 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     end
     ppr_log::note($sformatf("%0d own responses between P1 and P2 on TX", own));
     ppr_log::check(k < mon.col_log.size(), "P2's S not found on TX");
-    if (k >= mon.col_log.size()) return;
+    if (k >= mon.col_log.size()) return close;
     ppr_log::check(mon.col_slot[k] == cut, $sformatf(
                    "P2's S in place %0d of its word, %0d expected", mon.col_slot[k], cut));
-    if (cut == 1)
-      ppr_log::check(k > 0 && mon.col_log[k-1].kind == COL_P && mon.col_slot[k-1] == 0,
+    if (cut == 1 && k > closed)
+      ppr_log::check(mon.col_log[k-1].kind == COL_P && mon.col_slot[k-1] == 0,
                      "no P ahead of P2's S in its word");
     for (int j = 0; j < p2.size(); j++)
     if (k + j >= mon.col_log.size() || mon.col_log[k+j] != p2[j]) begin
       ppr_log::error($sformatf("P2 on TX differs at column %0d of %0d", j, p2.size()));
-      return;
+      return close;
     end
     ppr_log::checks++;
+    return close;
+  endfunction
+
+  function string close_name(close_e close);
+    case (close)
+      CLOSE_NONE:     return "not closed, P2's S right behind it";
+      CLOSE_IN_PLACE: return "closed by E and T in place of its last two columns";
+      CLOSE_AT_CUT:   return "closed by E and T at the cut";
+      default:        return "not closed as specified";
+    endcase
   endfunction
 
   // TX columns around a mismatch, with their places in the word
