@@ -539,8 +539,8 @@ xoff_split_close                under the RX buffer's XOFF a forwarded response 
                                 right behind it, then only P and own responses
                                 up to the S, which keeps its column, and that
                                 packet whole
-xoff_split_close with           seeds 5 and 6 (x4) time the long SCANR from a     forwarding
-``+DRAIN=1``                    first round so that the packet drains on TX
+xoff_split_close with           seeds 5 and 6 (x4) time the long SCANR in two     forwarding
+``+DRAIN=1``                    rounds so that the packet drains on TX
                                 while the ATE sends IDLE, and the cut word
                                 follows once the word before it has left TX:
                                 the packet whole, then E and T at the cut

@@ -243,8 +243,8 @@ endclass
 // fewer (LEAD cycles of them).
 //
 // With DRAIN set (x4 only), the long SCANR completes while P1 waits, so P1
-// leaves on TX before the cut word arrives. A first round times the long
-// SCANR from XOFF, and the second delays the short SCANs to match. The ATE
+// leaves on TX before the cut word arrives. Two rounds time the long SCANR
+// from XOFF and set the delay of the short SCANs to match. The ATE
 // sends IDLE after P1 until the word before the cut has left on TX, so the
 // close in place of P1's last columns is no longer possible.
 class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
@@ -274,7 +274,7 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     cut = $urandom_range(1);
     void'($value$plusargs("CUT=%d", cut));
     void'($value$plusargs("DRAIN=%d", drain_p1));
-    long_after = 360;
+    long_after = 270;
     void'($value$plusargs("LONG_AFTER=%d", long_after));
   endfunction
 
@@ -331,15 +331,18 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     quiet();
   endtask
 
-  // Cycles from XOFF at the ATE to the start of the long SCANR on TX, less
-  // LONG_AFTER, which the second round waits before its short SCANs
-  task calibrate_drain(ppr_item_tee tee, output int unsigned delay);
+  // One round with the short SCANs DELAY cycles behind the long SCAN. The
+  // long SCANR starts on TX at once when complete, so the delay moves by its
+  // distance from LONG_AFTER cycles after XOFF at the ATE.
+  task calibrate_drain(ppr_item_tee tee, int round, inout int unsigned delay);
     realtime t_x;
     realtime t_long = -1.0;
-    real     cycles;
+    int      cycles;
+    int      next;
     send(long_scan());
     while (env.ate.busy()) @(posedge vif.ate_clk);
     tee.items.delete();
+    env.wait_cycles(delay);
     while (env.ate.rx_flow != LINK_XOFF) begin
       if (env.ate.queue.size() < 2) send(short_scan());
       @(posedge vif.ate_clk);
@@ -351,14 +354,16 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
       if (tee.items[i].kind == RX_PKT && tee.items[i].good && tee.items[i].code() == RSP_SCANR
         && tee.items[i].cols.size() > 1000 && t_long < 0.0)
         t_long = tee.items[i].t_start;
-    ppr_log::check(t_long > 0.0, "first round: the long SCANR never left on TX");
-    cycles = (t_long - t_x) / CORE_PERIOD;
-    delay  = cycles > long_after ? int'(cycles) - long_after : 0;
+    ppr_log::check(t_long > 0.0, $sformatf("round %0d: the long SCANR never left on TX", round));
+    cycles = int'((t_long - t_x) / CORE_PERIOD);
+    next   = int'(delay) + cycles - int'(long_after);
     ppr_log::note($sformatf(
-                  "first round: the long SCANR left %0.0f cycles after XOFF, short SCANs wait %0d",
-                  cycles,
-                  delay
+                  "round %0d: short SCANs %0d cycles late, the long SCANR %0d cycles after XOFF",
+                  round,
+                  delay,
+                  cycles
                   ));
+    delay = next > 0 ? next : 0;
     tee.items.delete();
   endtask
 
@@ -425,7 +430,12 @@ class ppr_test_xoff_split_close extends ppr_test_xoff_wait_base;
     out_tee.link = 1;
     mon.sink = out_tee;
     if (x1()) calibrate(in_tee, count);
-    else if (drain_p1) calibrate_drain(out_tee, delay);
+    else if (drain_p1) begin
+      delay = 0;
+      calibrate_drain(out_tee, 1, delay);
+      calibrate_drain(out_tee, 2, delay);
+      ppr_log::note($sformatf("last round: short SCANs %0d cycles late", delay));
+    end
     read_status(0, earlier);
     answered = responses(0);
 
