@@ -1030,12 +1030,15 @@ the link words received inside it. Both therefore need a packet of more than 121
 words, counting those link words, that has not ended when its first word reaches
 the head of the forward FIFO. Its first two words wait in the two output places
 ahead of the 256 words of the FIFO, and a complete response of at most 129 words
-needs 137 of the 256 free, so the FIFO must hold 120 words of the packet. A
-selected device forwards no packet that long from an ATE that keeps the TARGET
-rule of section 5.3 and configures every device of a chain before it sends a
-SCAN: only a response of another device or an over-length packet can be that
-long. If the ATE stops inside such a packet while the response buffer is full,
-the device keeps XOFF until the ATE sends the rest of the packet.
+needs 137 of the 256 free, so the FIFO must hold 120 words of the packet. The
+ATE can stop only inside a packet of its own, because every device sends each
+response whole. A device that holds responses therefore meets the limit only
+when the ATE itself sends a packet that long for it to forward: an over-length
+TARGET or CONFIG, a packet with a response code, or a command to another device
+while a deselected device still has responses pending, which breaks the TARGET
+rule of section 5.3. If the ATE then stops inside that packet while the
+response buffer is full, the device keeps XOFF until the ATE sends the rest of
+the packet.
 
 10 Performance
 ==============
