@@ -424,6 +424,30 @@ built block.
        packet in progress), top-level lost_start, lost_lock_x1,
        align_loss_idle and raw_deselected, and the random_traffic fault that
        damages the block carrying S.
+   * - DR-36
+     - A selected device could hold XOFF for good on legal input. Under a
+       received XOFF its own responses could not start, so a forwarded
+       packet such as a TARGET started on TX while the RX buffer asked for
+       XOFF. The ATE stopped inside it, the received XON then passed, but the
+       open packet blocked every response, the response buffer filled, the
+       executor stopped and the RX buffer never reached XON. Under the same
+       XOFF, a word whose S cut an open forwarded packet was split with P
+       columns inside that packet, a rejected S could split a word, and a
+       CLEAR set could follow a P word sent inside an open packet.
+     - high
+     - The received flow state decides the start of own responses where it
+       arrives at the forwarder, so a waiting packet never blocks a received
+       XON, and a packet waits behind own responses whatever the received
+       state. A split word splits only at an accepted S and closes a packet
+       that its S cuts with E and T. A CLEAR set passes ahead of the P word
+       that spaces the next start (specification sections 5.2 and 9.3). The
+       rule keeps one limit, which needs an ATE packet of more than 121 words
+       that the device forwards while it holds responses.
+     - tx unit test (received state at the forwarder input, the split close
+       at every column, rejected S columns in 28 places), forward unit test
+       (CLEAR ahead of the spacing P word), top-level xoff_received_hold (x1
+       and x4) and xoff_split_close (six variants, two of them draining the
+       cut packet on TX first).
 
 3 Changes from the second reading
 =================================

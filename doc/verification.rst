@@ -562,6 +562,19 @@ raw_flow_resend                 XON on TX within 400 cycles of the last looped  
                                 block after a RAW of COUNT 4 to 20
 =============================== ================================================= ============
 
+The top-level tests reach three cases of the XOFF split only in part. The close
+of a cut packet in column 7 of a split word cannot arise from the framer's
+output, because an accepted S in column 7 always leaves room for the close of
+section 5.2 in front of it, and the tx unit test reaches it only with the framer's
+abort held low. Of the three endings of the cut packet that xoff_split_close
+accepts, the S right behind the packet's last column with no close never
+occurred, because every run closed the packet in place or at the cut. The
+drain variant of xoff_split_close is reached only in x4, because in x1 and x2
+the packet cannot fill and then drain the forward FIFO within the ATE's
+reaction of 1.2 us, and its runs keep about 60 cycles of margin to that limit,
+so a change of the RX buffer or prefetch timing can make them fail as not
+reached.
+
 2.2 Self-tests
 --------------
 

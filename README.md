@@ -118,10 +118,16 @@ states each rule.
   verdict of the next packet and could stop the device for good.
 * A selected device whose ATE stops on XOFF inside a packet that the device
   forwards keeps sending its responses, or releases its XOFF until the packet
-  ends (section 9.3, with the limit under Known issues).
+  ends (section 9.3). The received flow state decides the start of own
+  responses where it arrives, so a packet that waits behind them never blocks
+  a received XON. The one limit of the rule is under Limits.
 * A forwarded packet passes unchanged: a rejected S stays one of its columns,
   an accepted S or a CLEAR that ends it adds no word, and the ERROR word of an
   upstream device passes on in its slot (sections 5.2, 6.3 and 8.2).
+* A word split under the RX buffer's XOFF splits only at an accepted S, and
+  closes with E and T a packet that its S cuts, so no P column is sent inside
+  an open packet. A CLEAR set passes ahead of the P word that spaces the next
+  start (sections 5.2 and 9.3).
 * The first packet after a core reset is received (section 12.2), and the
   flow state is sent at the first gap after RAW mode (section 6.3).
 * A TAP reset at any instant leaves the pin-write queue consistent (section
@@ -206,19 +212,6 @@ The features and checks below are not built or not run.
 
 The issues below are open. No test fails, and `dv/known_failures` lists none.
 
-* A selected device can still hold XOFF for good in one case of section 9.3.
-  A forwarded packet that starts on TX while the RX buffer asks for XOFF,
-  because the received state was XOFF, a response lacked room in the forward
-  FIFO or the forward FIFO ran low, does not release that XOFF. If the ATE
-  stops inside such a packet while the response buffer is full, the device
-  waits for the rest of the packet and the ATE waits for XON. No test reaches
-  this case.
-* Under the RX buffer's XOFF, a word in which an accepted S ends an open
-  forwarded packet is sent in two parts, and the first part fills the columns
-  from the S on with P. The cut packet is failed either way, but the S then
-  reaches the next device one word later than it was received, against the
-  rule that such a packet passes unchanged (section 5.2). No test reaches
-  this case.
 * The layout of the default build misses hold at BC by 0.4 ps on func_clk10
   and 0.2 ps on func_clk4, at the clock gating check of the tile clock switch,
   with 20 ps of hold uncertainty in the figure (`make pnr`, layout flow
@@ -239,7 +232,16 @@ The issues below are open. No test fails, and `dv/known_failures` lists none.
 ## Limits
 
 The block and its checks have the limits below. None of them is a known data
-corruption or hang.
+corruption, and the one hang needs an ATE that breaks the rules of the
+specification.
+
+* A device that holds responses under its RX buffer's XOFF keeps that XOFF for
+  good if the ATE stops inside a packet of more than 121 words that the device
+  forwards, and the response buffer is full. Only an over-length TARGET or
+  CONFIG, a packet with a response code, or a command to another device while
+  a deselected device still has responses pending (against the TARGET rule)
+  can be that long (interface specification, sections 5.3 and 9.3). No test
+  reaches this case.
 
 * A forwarded packet that a break of the device's own word stream ends (a
   loss of alignment or a split word) is closed with an E column and a T
