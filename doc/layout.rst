@@ -735,7 +735,66 @@ BC in the default build, and over 420.7 ps and 202.8 ps in the lean build.
 This was the second layout with a clock per channel, so the hold miss of the
 default build is listed with its figure and was not chased further.
 
-5.11 Not run
+5.11 Run of the XOFF corrections
+--------------------------------
+
+The RTL with the received flow state at the forwarder input, the close in a
+split word and the CLEAR set ahead of the spacing word of the forwarder was
+laid out with the constraints and settings of section 5.10, both builds side
+by side on four cores each. The lean build meets every check. The default
+build misses hold at BC at the same clock gating check of the tile clock
+switch as in section 5.10, now on five tiles: -6.9 ps (func_clk21), -6.2 ps
+(func_clk26), -3.8 ps (func_clk6), -0.6 ps (func_clk27) and -0.4 ps
+(func_clk8), with 20 ps of hold uncertainty in each figure. The hold repair
+of the flow leaves these checks near their natural slack, between -6.9 and
++24.1 ps over the 32 tiles, so the figure moves with each placement. This was
+the third layout with a clock per channel, and the miss is listed with its
+figure. The figures are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       358,408, 81,538.3 um2     341,320, 76,245.7 um2
+Standard cells after layout          465,535                   436,637
+Standard cell area                   60,060.7 um2              56,282.7 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               204,432.4 um2, 44.6 %     189,292.9 um2, 44.7 %
+Setup at WC, worst                   +549.4 ps (core_clk)      +329.8 ps (core_clk)
+TNS at WC, failing endpoints         0, 0                      0, 0
+Hold at BC, worst                    -6.9 ps (func_clk21)      +14.2 ps (core_clk)
+Hold at BC, core_clk                 +9.4 ps                   +14.2 ps
+Setup at BC, core_clk                +1,076.7 ps               +1,124.8 ps
+Hold at WC, core_clk                 +51.5 ps                  +37.2 ps
+Recovery at WC and BC                +938.4 ps, +1,105.6 ps    +329.8 ps, +1,304.9 ps
+Removal at WC and BC                 +68.2 ps, +19.0 ps        +71.3 ps, +20.9 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      294 s, 1,717 MB           153 s, 1,888 MB
+Layout run time, peak memory         508 s, 5,646 MB           507 s, 5,544 MB
+==================================== ========================= =========================
+
+The worst setup path of the lean build at WC is the recovery of the core
+reset synchronizer's output at the channel-select table of the scan
+distributor. The worst slack of each scan port bus is given below in ps, for
+the default build and then the lean build, each port timed on its own
+channel clocks.
+
+================== ============ ============ ============ ============
+Ports              Setup WC     Hold WC      Setup BC     Hold BC
+================== ============ ============ ============ ============
+chan_scan_in       +1,394.0     +1,917.0     +1,456.6     +2,182.7
+                   +1,458.7     +1,852.0     +1,484.2     +2,124.1
+chan_scan_out      +2,240.3     +419.6       +2,662.3     +318.2
+                   +2,262.4     +455.0       +2,641.8     +339.6
+tile_scan_en       +1,450.4     +1,935.9     +1,476.8     +2,186.3
+                   +1,529.5     +1,836.8     +1,511.4     +2,117.5
+tile_scan_update   +1,402.6     +1,968.7     +1,456.4     +2,197.5
+                   +1,493.5     +1,844.1     +1,495.4     +2,122.0
+================== ============ ============ ============ ============
+
+The latency of the channel clocks spread over 284.3 ps at WC and 120.1 ps at
+BC in the default build, and over 477.0 ps and 240.8 ps in the lean build.
+
+5.12 Not run
 ------------
 
 The last repair pass and any check of the GDS outside the router (DRC by

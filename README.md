@@ -162,9 +162,9 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 11 ps to spare, short of the 128 ps asked, and core_clk is at -247.1 ps before repair. 341,157 cells, 87,044 registers, 76,238 um2 | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -328.4 ps, scan_clk +1,288.7 ps, rx_clk -78.3 to +108.2 ps, func_clk +216.6 to +290.1 ps, tck +5,767.0 ps | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -247.1 ps, scan_clk +1,284.3 ps, rx_clk -65.6 to +284.2 ps, tck +5,763.0 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 0.4 ps (func_clk10) and 0.2 ps (func_clk4), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +502.9 ps, TNS 0, hold at BC +15.2 ps on core_clk, recovery +720.3 and +1,107.0 ps and removal +73.8 and +20.0 ps at WC and BC. 467,014 cells, 60,199 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 349 s of synthesis and 971 s of layout on 4 cores, peak 5,553 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +807.7 ps, TNS 0, hold at BC +13.0 ps, recovery +1,080.7 and +1,769.0 ps and removal +67.5 and +20.3 ps at WC and BC. 437,461 cells, 56,413 um2 of cells and 28,336 um2 of 32 macros, 44.8% of the core. 189 s of synthesis and 912 s of layout on 4 cores, peak 5,530 MB | `make pnr` |
-| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,426.2 ps, `chan_scan_out` hold +325.6 ps at BC and setup +2,300.1 ps, `tile_scan_en` setup +1,468.2 ps, `tile_scan_update` setup +1,447.3 ps. Lean build: +1,433.6, +367.4, +2,204.8, +1,589.8 and +1,546.7 ps | `make pnr` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 6.9 ps (func_clk21), 6.2 ps (func_clk26), 3.8 ps (func_clk6), 0.6 ps (func_clk27) and 0.4 ps (func_clk8), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in each figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +549.4 ps, TNS 0, hold at BC +9.4 ps on core_clk, recovery +938.4 and +1,105.6 ps and removal +68.2 and +19.0 ps at WC and BC. 465,535 cells, 60,061 um2 of cells and 31,145 um2 of 42 macros, 44.6% of the core. 294 s of synthesis and 508 s of layout on 4 cores, peak 5,646 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +329.8 ps, TNS 0, hold at BC +14.2 ps, recovery +329.8 and +1,304.9 ps and removal +71.3 and +20.9 ps at WC and BC. 436,637 cells, 56,283 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 153 s of synthesis and 507 s of layout on 4 cores, peak 5,544 MB | `make pnr` |
+| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,394.0 ps, `chan_scan_out` hold +318.2 ps at BC and setup +2,240.3 ps, `tile_scan_en` setup +1,450.4 ps, `tile_scan_update` setup +1,402.6 ps. Lean build: +1,458.7, +339.6, +2,262.4, +1,529.5 and +1,493.5 ps | `make pnr` |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 17 min 35 s. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 97 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.5 GB in each build) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,536 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,452 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,802 known at each of 12 and 110 checks, and on the routed netlist with all 18,342 known | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
@@ -212,11 +212,13 @@ The features and checks below are not built or not run.
 
 The issues below are open. No test fails, and `dv/known_failures` lists none.
 
-* The layout of the default build misses hold at BC by 0.4 ps on func_clk10
-  and 0.2 ps on func_clk4, at the clock gating check of the tile clock switch,
-  with 20 ps of hold uncertainty in the figure (`make pnr`, layout flow
-  section 5.10). This was the second layout with the present constraints, so
-  the miss is listed and not chased further.
+* The layout of the default build misses hold at BC on five tiles, by up to
+  6.9 ps (func_clk21), at the clock gating check of the tile clock switch, with
+  20 ps of hold uncertainty in each figure (`make pnr`, layout flow section
+  5.11). The hold repair of the flow leaves these checks at their natural
+  slack, so the figure moves with the placement (the previous layout missed
+  by 0.4 ps). This was the third layout with the present constraints, so the
+  miss is listed and not chased further.
 * `make synth` fails on both builds, because core_clk has negative slack
   before repair (-328.4 ps in the default build and -247.1 ps in the lean
   build). In the default build the layout estimate of synthesis also misses
