@@ -1390,6 +1390,52 @@ module tb;
       send_directed_words(2);
       drain();
     end
+
+    // A CLEAR received behind the last word of a waiting packet carries the
+    // close into that word's tail and passes as a link word alone. The next
+    // packet then meets no packet open on TX, so its first word waits whole
+    // behind the pending response and takes no second close.
+    begin
+      int unsigned fronts_before;
+      int unsigned ends_before;
+      int unsigned clears_before;
+      int unsigned seen;
+      int unsigned guard = 0;
+      directed_start();
+      own_xoff = 1'b1;
+      repeat (4) drive_cycle();
+      push_cols("SDDDDDDDDDDDDDDD");
+      send_directed_words(2);
+      clears_before = fsrc.clears_open;
+      fsrc.inject.push_back(LINK_CLEAR);
+      step_source();
+      check(fsrc.clears_open == clears_before + 1 && fsrc.tail_closes != 0,
+            "CLEAR did not close the packet in the tail of its last word");
+      repeat (3) drive_cycle();
+      push_cols("SDDDDDDDDDDTPPPPPPPPPPPP");
+      send_directed_words(1);
+      repeat (10) drive_cycle();
+      fronts_before = split_fronts;
+      ends_before   = tail_ends_taken;
+
+      // The closed words go, then the XOFF is back with a response pending
+      own_xoff      = 1'b0;
+      while (tail_ends_taken == ends_before && guard < 100) begin
+        drive_cycle();
+        guard++;
+      end
+      own_xoff = 1'b1;
+      seen     = own_seen;
+      rsrc.add(rsrc.make(3, 1));
+      repeat (120) drive_cycle();
+      check(tail_ends_taken == ends_before + 1, "tail close not taken from the forwarder");
+      check(split_fronts == fronts_before, "word after a CLEAR split");
+      check(own_seen == seen + 1 && !rx.in_packet,
+            "response not sent ahead of the packet that waits behind the CLEAR");
+      own_xoff = 1'b0;
+      send_directed_words(2);
+      drain();
+    end
     selected            = 1'b0;
     rsrc.valid_permille = 800;
   endtask
