@@ -158,10 +158,10 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -328.4 ps before repair and the layout estimate 25 ps short at the functional clocks (see Known issues). 357,905 cells, 91,281 registers, 81,474 um2 | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 11 ps to spare, short of the 128 ps asked, and core_clk is at -247.1 ps before repair. 341,157 cells, 87,044 registers, 76,238 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -328.4 ps, scan_clk +1,288.7 ps, rx_clk -78.3 to +108.2 ps, func_clk +216.6 to +290.1 ps, tck +5,767.0 ps | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -247.1 ps, scan_clk +1,284.3 ps, rx_clk -65.6 to +284.2 ps, tck +5,763.0 ps | `make synth` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -570.6 ps before repair and the layout estimate 30 ps short at the functional clocks (see Known issues). 358,408 cells, 91,291 registers, 81,538 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 27 ps to spare, short of the 128 ps asked, and core_clk is at -451.2 ps before repair. 341,320 cells, 87,052 registers, 76,246 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -570.6 ps, scan_clk +1,287.7 ps, rx_clk -161.1 to +196.7 ps, func_clk +140.1 to +375.4 ps, tck +5,767.0 ps | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -451.2 ps, scan_clk +1,288.9 ps, rx_clk -73.7 to +168.5 ps, tck +5,767.2 ps | `make synth` |
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 6.9 ps (func_clk21), 6.2 ps (func_clk26), 3.8 ps (func_clk6), 0.6 ps (func_clk27) and 0.4 ps (func_clk8), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in each figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +549.4 ps, TNS 0, hold at BC +9.4 ps on core_clk, recovery +938.4 and +1,105.6 ps and removal +68.2 and +19.0 ps at WC and BC. 465,535 cells, 60,061 um2 of cells and 31,145 um2 of 42 macros, 44.6% of the core. 294 s of synthesis and 508 s of layout on 4 cores, peak 5,646 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +329.8 ps, TNS 0, hold at BC +14.2 ps, recovery +329.8 and +1,304.9 ps and removal +71.3 and +20.9 ps at WC and BC. 436,637 cells, 56,283 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 153 s of synthesis and 507 s of layout on 4 cores, peak 5,544 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,394.0 ps, `chan_scan_out` hold +318.2 ps at BC and setup +2,240.3 ps, `tile_scan_en` setup +1,450.4 ps, `tile_scan_update` setup +1,402.6 ps. Lean build: +1,458.7, +339.6, +2,262.4, +1,529.5 and +1,493.5 ps | `make pnr` |
@@ -220,15 +220,15 @@ The issues below are open. No test fails, and `dv/known_failures` lists none.
   by 0.4 ps). This was the third layout with the present constraints, so the
   miss is listed and not chased further.
 * `make synth` fails on both builds, because core_clk has negative slack
-  before repair (-328.4 ps in the default build and -247.1 ps in the lean
+  before repair (-570.6 ps in the default build and -451.2 ps in the lean
   build). In the default build the layout estimate of synthesis also misses
-  the 1,667 ps functional clocks by 25 ps, on the crossing of a tile's clock
+  the 1,667 ps functional clocks by 30 ps, on the crossing of a tile's clock
   switch from the core clock, which the constraints declare asynchronous. The
-  lean build meets the estimate with 11 ps to spare, short of the 5% asked.
-  The worst paths before repair run from the command ingress forward
-  decision into the forward FIFO pointers (default build), from the
-  executor's record header into the response queue (lean build) and from
-  the lane alignment offset on the receive clocks. The layout times the block
+  lean build meets the estimate with 27 ps to spare, short of the 5% asked.
+  The worst paths before repair run from the occupancy count of one deskew
+  lane FIFO into the queue of another (default build), from the transmit
+  arbiter's lane mode into the encoder (lean build) and from the lane
+  alignment offset on the receive clocks. The layout times the block
   in full after repair and meets setup in both builds.
 
 ## Limits
