@@ -854,7 +854,10 @@ The jobs, their sizes and their results on the present revision are listed
 below. Times are wall seconds, with the engine given one core, from the
 four-slot CI run for the short jobs and from one call of ``make formal-long``
 beside equivalence and gate-level runs for the others (tap_reset run alone
-after its harness was mended).
+after its harness was mended). After the forwarder's spacing fill word took
+the link event of its item, forward_order was run again alone beside coverage
+and equivalence runs, with its harness expecting that event on the fill word,
+and the other jobs were not run again because their units did not change.
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
@@ -865,7 +868,7 @@ tap_fsm                         ``ppr_tap_fsm``              full               
 deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  175
 deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  883
 forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  2
-forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    378
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    487
 shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  4, 4
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
@@ -1149,7 +1152,9 @@ pass. A difference, a time-out or any other end fails the target.
 A unit with several instances is built where each instance stands and can be
 written in variants, which are proved one by one against the same RTL. In both
 builds the four lanes gave ``ppr_lane_rx`` to ``ppr_lane_rx$3``, and the six
-reset synchronizers of the top level three variants of ``ppr_reset_sync``.
+reset synchronizers of the top level gave three variants of
+``ppr_reset_sync`` on the release revision and in the lean build of the
+present one, and two in its default build.
 The pulse queue of the top level is written as
 ``ppr_pulse_queue__10481967$1``, because it is given parameters. The reset
 synchronizers and pulse queues inside other units are kept as modules too, and
@@ -1173,9 +1178,11 @@ the block the unit's reset is the synchronized core reset, so the claim for
 the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
-On the present revision one call of ``make eqcheck`` proved all 48 steps in
-both builds, each unit proof within 97 s and 1.1 GB and each routed netlist
-against its layout netlist in 9 s. The table below gives every proof of one
+On the present revision one call of ``make eqcheck`` proved all 47 steps in
+both builds in 19 min 19 s, with a peak of 3.1 GB, each unit proof within
+101 s and 1.1 GB and each routed netlist against its layout netlist in 19 s
+and 1.4 GB. It ran beside coverage, synthesis, gate-level runs and a formal
+job. The table below gives every proof of one
 call of ``make eqcheck`` on the release revision, with
 the cells of each module as synthesis reports them (without those of the
 modules below it), the wall time of the proof and the peak memory that the
@@ -1299,8 +1306,8 @@ lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
 On the present revision the same eight runs passed with every control flop
-known at every check: 21,536 control flops of the synthesized default netlist,
-21,452 of the routed one, 18,802 of the synthesized lean netlist and 18,342 of
+known at every check: 21,546 control flops of the synthesized default netlist,
+21,462 of the routed one, 18,810 of the synthesized lean netlist and 18,350 of
 the routed one. The table below gives every run of the release revision with
 its wall and processor time, on a machine shared with an equivalence run and a
 formal job. The runs of the default build

@@ -106,10 +106,11 @@ module forward_formal
     logic       open;
   } item_t;
 
-  function automatic fwd_out_t close_word(logic [1:0] close);
+  // A fill word that spaces a start carries the link event of its item
+  function automatic fwd_out_t close_word(logic [1:0] close, link_e evt);
     fwd_out_t result;
     result.valid = 1'b1;
-    result.evt   = LINK_NONE;
+    result.evt   = (close == 2'd3) ? evt : LINK_NONE;
     result.open  = 1'b0;
     for (int unsigned c = 0; c < WORD_COLS; c++) begin
       result.word[c] = '{kind: COL_P, data: COL_DATA_P};
@@ -152,6 +153,17 @@ module forward_formal
   logic    close_sent_q;
   number_t pushed_q;
   number_t popped_q;
+
+  // The link event of an item leaves with its spacing fill word
+  item_t   sent_item;
+
+  always_comb begin
+    sent_item = tracked_item_q;
+    if (tracked_item_q.close == 2'd3 && close_sent_q) begin
+      sent_item.evt = LINK_NONE;
+    end
+  end
+
   number_t level;
   logic    [1:0] wait_q;
   logic    entered;
@@ -219,13 +231,13 @@ module forward_formal
       assert (32'(wait_q) < WAIT_LIMIT);
       if (ORDER && at_head && out_valid) begin
         if (tracked_item_q.close != 2'd0 && !close_sent_q) begin
-          assert (out == close_word(tracked_item_q.close));
+          assert (out == close_word(tracked_item_q.close, tracked_item_q.evt));
           // A close with nothing behind it is the whole item
           if (out_ready) begin
             assert (u_forward.pop == !has_rest);
           end
         end else begin
-          assert (out == item_word(tracked_item_q, u_forward.next_tail));
+          assert (out == item_word(sent_item, u_forward.next_tail));
           assert (!out_ready || u_forward.pop);
         end
       end

@@ -165,8 +165,8 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 6.9 ps (func_clk21), 6.2 ps (func_clk26), 3.8 ps (func_clk6), 0.6 ps (func_clk27) and 0.4 ps (func_clk8), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in each figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +549.4 ps, TNS 0, hold at BC +9.4 ps on core_clk, recovery +938.4 and +1,105.6 ps and removal +68.2 and +19.0 ps at WC and BC. 465,535 cells, 60,061 um2 of cells and 31,145 um2 of 42 macros, 44.6% of the core. 294 s of synthesis and 508 s of layout on 4 cores, peak 5,646 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +329.8 ps, TNS 0, hold at BC +14.2 ps, recovery +329.8 and +1,304.9 ps and removal +71.3 and +20.9 ps at WC and BC. 436,637 cells, 56,283 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 153 s of synthesis and 507 s of layout on 4 cores, peak 5,544 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,394.0 ps, `chan_scan_out` hold +318.2 ps at BC and setup +2,240.3 ps, `tile_scan_en` setup +1,450.4 ps, `tile_scan_update` setup +1,402.6 ps. Lean build: +1,458.7, +339.6, +2,262.4, +1,529.5 and +1,493.5 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 17 min 35 s. Every unit module (22 with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 97 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (9 s and at most 1.5 GB in each build) | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,536 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,452 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,802 known at each of 12 and 110 checks, and on the routed netlist with all 18,342 known | `make gls`, `make gls GLS_BUILD=lean` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 47 proofs in 19 min 19 s. Every unit module (21 in the default build and 22 in the lean build, with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 101 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (19 s and at most 1.41 GB in each build) | `make eqcheck` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,546 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,462 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,810 known at each of 12 and 110 checks, and on the routed netlist with all 18,350 known | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions on the release 1.0 RTL, not measured again on this revision. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
