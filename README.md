@@ -329,13 +329,15 @@ while formal, equivalence and gate-level runs used the other cores, passed in
 24 min 44 s. Its `make test` took 1,225 s on the two slots and 38.0 minutes of
 processor time, with all 245 jobs passed and the same mutant results.
 
-`make formal-long` on this revision, on one core beside the other runs, gave:
-deskew lane FIFO 175 s, its order proved without a bound in 883 s, forwarder
-order bounded at 12 in 378 s, sequencer order bounded at 27 in 271 s and
-246 s, failed records never released bounded at 11 in 121 s and never firing
-Update or Capture bounded at 20 in 248 s, and the pin-write queue against a TAP
-reset bounded at 40 steps in 221 s. The last job was run alone, after its
-harness was brought to the present name of a flop of the asynchronous FIFO.
+`make formal-long`, on one core beside the other runs, gave: deskew lane FIFO
+175 s, its order proved without a bound in 883 s, forwarder order bounded at
+12 in 487 s, sequencer order bounded at 27 in 271 s and 246 s, failed records
+never released bounded at 11 in 121 s and never firing Update or Capture
+bounded at 20 in 248 s, and the pin-write queue against a TAP reset bounded at
+40 steps in 221 s. Only the forwarder order job was run on this revision,
+because only the forwarder of those units changed, and its harness now
+expects the link event that the forwarder's spacing fill word carries. The
+other jobs ran on the revision before it, on the same RTL of their units.
 
 The proofs of surviving mutants are kept while their inputs are unchanged
 (see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
@@ -349,9 +351,9 @@ took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision the layout of the two
-builds side by side took 22 minutes on eight cores, `make eqcheck` 17.6
-minutes and `make gls` of both builds about 9 minutes, more than the CI run
-on two cores.
+builds side by side took 13 minutes on eight cores, `make eqcheck` 19.3
+minutes and `make gls` of both builds about 8 minutes, each beside other
+runs, more than the CI run on two cores allows.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
