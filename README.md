@@ -371,11 +371,11 @@ random_traffic seeds 6 to 8, and the long seeds of the lean unit testbenches.
 idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
 there, and every other test keeps a seed in `make test`. The tx unit
 testbench in `make test` checks the IDLE spacing of the device's own
-responses, which idle_rate relies on. `make regress` on the release revision,
-with `JOBS=2` on two cores beside the layout and the two-core CI run, passed
-all 61 long runs in 522 s (17.3 processor minutes) and all 24 random_traffic
-runs of `dv/top/regress_seeds` in 680 s (22.6 processor minutes), 20 minutes
-in all. The `make regress` figures of the table come from its logs.
+responses, which idle_rate relies on. `make regress` on this revision, with
+`JOBS=2` beside the coverage run, passed all 61 long runs in 395 s (28.3
+processor minutes) and all 24 random_traffic runs of `dv/top/regress_seeds`
+in 489 s (37.1 processor minutes), 15 minutes in all. The `make regress`
+figures of the table come from its logs.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
