@@ -169,15 +169,15 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,546 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,462 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,810 known at each of 12 and 110 checks, and on the routed netlist with all 18,350 known | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions on the release 1.0 RTL, not measured again on this revision. Default 99.1% of lines and 97.8% of branches (90.0% and 96.8% before), lean 98.8% and 98.4% (86.8% and 94.5% before), over all 191 runs of the lists | `make coverage` |
-| Functional coverage bins | every bin hit or listed with its reason | on the release 1.0 RTL, not measured again: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions: default 99.0% of lines and 97.1% of branches (90.2% and 96.2% before), lean 98.5% and 95.2% (86.5% and 92.5% before), over the 188 runs of the lists that passed. The target fails, because the three seeds of the forward unit testbench fail under its simulator (see Known issues) | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (84 rows) | every one killed, proved equivalent or waived (at most two) | 70 killed, 12 proved equivalent, 2 waived (see Limits) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
-eqcheck` and `make gls` are of this revision. Those of `make regress`, `make
-coverage` and the planted gate-level fault are of the release 1.0 revision
-and were not measured again, and the `make formal-long` row is described
-under Running. The synthesis and equivalence
+eqcheck`, `make gls`, `make regress` and `make coverage` are of this
+revision. That of the planted gate-level fault is of the release 1.0 revision
+and was not measured again, and the `make formal-long` row is described under
+Running. The synthesis and equivalence
 figures are of the netlist that keeps the 17 units as modules, which `make
 synth` and `make pnr` write. Both layouts start from that netlist, and `make
 eqcheck` proves each routed netlist against it. The test and mutant figures
@@ -210,7 +210,7 @@ The features and checks below are not built or not run.
 
 ## Known issues
 
-The issues below are open. No test fails, and `dv/known_failures` lists none.
+The issues below are open. No test of `make test` fails, and `dv/known_failures` lists none.
 
 * The layout of the default build misses hold at BC on five tiles, by up to
   6.9 ps (func_clk21), at the clock gating check of the tile clock switch, with
@@ -219,6 +219,13 @@ The issues below are open. No test fails, and `dv/known_failures` lists none.
   slack, so the figure moves with the placement (the previous layout missed
   by 0.4 ps). This was the third layout with the present constraints, so the
   miss is listed and not chased further.
+* The forward unit testbench fails its directed checks of the close placed in
+  the transmitter slot under the coverage simulator (Verilator), on all three
+  seeds, so `make coverage` fails and counts none of their points. The same
+  seeds pass in `make test`, and they failed the same way on the revision
+  before this one. The cause is taken to be the order in which that testbench
+  and the Verilator model see the transmitter slot at a clock edge, and it was
+  not traced (verification plan, section 8.3).
 * `make synth` fails on both builds, because core_clk has negative slack
   before repair (-570.6 ps in the default build and -451.2 ps in the lean
   build). In the default build the layout estimate of synthesis also misses
@@ -348,6 +355,7 @@ Each ring and four-lane run holds about 2.2 GB.
 
 `make coverage` stays out of CI. A whole run of it on the release revision
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
+and on this revision 86.5 minutes on five processes beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision the layout of the two
