@@ -1087,19 +1087,21 @@ RTL, are given below.
 ==================== =====
 Outcome              Rows
 ==================== =====
-killed               70
-proved equivalent    12
+killed               74
+proved equivalent    13
 waived               2
 other survivors      0
-total                84
+total                89
 ==================== =====
 
 Rows m005, m010, m013, m018 and m019 left the table, because their mutants
 do not build or the lines they were drawn on are gone, and
 ``dv/mutants/removed`` gives the reason of each. Rows m084 to m089 were drawn
 on the lines of the framer and the command ingress that the lost-start rules
-changed (``draw_mutants --since``). In CI the mutants share the simulator
-slots with ``make test``.
+changed (``draw_mutants --since``), and rows m090 to m094 on the lines of the
+transmit arbiter and the forwarder that the received flow state and the close
+in a split word changed. In CI the mutants share the simulator slots with
+``make test``.
 
 A proof of a surviving row is a function of the files that it reads, so
 ``dv/mutants/proved`` records every proof of ``dv/mutants/equivalent`` with a

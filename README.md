@@ -171,7 +171,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | met in both builds after exclusions: default 99.0% of lines and 97.1% of branches (90.2% and 96.2% before), lean 98.5% and 95.2% (86.5% and 92.5% before), over the 188 runs of the lists that passed. The target fails, because the three seeds of the forward unit testbench fail under its simulator (see Known issues) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
-| Mutants of every unit (84 rows) | every one killed, proved equivalent or waived (at most two) | 70 killed, 12 proved equivalent, 2 waived (see Limits) | `make mutants` |
+| Mutants of every unit (89 rows) | every one killed, proved equivalent or waived (at most two) | 74 killed, 13 proved equivalent, 2 waived (see Limits) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
 eqcheck`, `make gls`, `make regress` and `make coverage` are of this
@@ -325,16 +325,17 @@ slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
 A run of `.ci/run` on this revision, from a fresh clone with an empty home
-folder and four slots (`JOBS=4`), passed in 12 min 13 s while the equivalence,
-synthesis and gate-level runs of the table shared the machine. `make test` and
-`make mutants` side by side ended after 648 s. `make test` took 615 s on the
-four slots and 56.3 minutes of processor time, and all 245 jobs passed, the
-longest (status_align_saturation seed 1) at 86 s of processor time. The
-mutants gave 70 killed, 12 proved equivalent from kept proofs and 2 waived.
-A second run from a fresh clone, held to two cores (`JOBS=2 taskset -c 0,1`)
-while formal, equivalence and gate-level runs used the other cores, passed in
-24 min 44 s. Its `make test` took 1,225 s on the two slots and 38.0 minutes of
-processor time, with all 245 jobs passed and the same mutant results.
+folder and four slots (`JOBS=4`), passed in 10 min 29 s with the machine
+otherwise idle. `make test` and `make mutants` side by side ended after
+544 s. `make test` took 518 s on the four slots and 61.7 minutes of processor
+time, and all 255 jobs passed, the longest (xoff_level_ring seed 2) at 92 s of
+processor time. The mutants gave 74 killed, 13 proved equivalent from kept
+proofs and 2 waived. A second run from a fresh clone, held to two cores
+(`JOBS=2 taskset -c 0,1`) while the coverage run used five processes on all
+eight cores, passed in 31 min 33 s. Its `make test` took 1,611 s on the two
+slots and 50.1 minutes of processor time, with all 255 jobs passed and the
+same mutant results. The commits after the four-slot run change only this
+README.
 
 `make formal-long`, on one core beside the other runs, gave: deskew lane FIFO
 175 s, its order proved without a bound in 883 s, forwarder order bounded at
