@@ -334,8 +334,8 @@ proofs and 2 waived. A second run from a fresh clone, held to two cores
 (`JOBS=2 taskset -c 0,1`) while the coverage run used five processes on all
 eight cores, passed in 31 min 33 s. Its `make test` took 1,611 s on the two
 slots and 50.1 minutes of processor time, with all 255 jobs passed and the
-same mutant results. The commits after the four-slot run change only this
-README.
+same mutant results. The commits after the four-slot run change only
+documents.
 
 `make formal-long`, on one core beside the other runs, gave: deskew lane FIFO
 175 s, its order proved without a bound in 883 s, forwarder order bounded at
