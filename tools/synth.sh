@@ -17,6 +17,9 @@ done
 mkdir -p "$out"
 report=$out/$build.report
 log=$out/$build.log
+floor_file=syn/synth_floor.txt
+floor=$(awk -v build="$build" '$1 == build { print $2, $3 }' "$floor_file" 2>/dev/null)
+[ -n "$floor" ] || { echo "synth $build: no release figures for the build in $floor_file"; exit 1; }
 TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$report" 2> "$log" \
   || { tail -20 "$log"; echo "synth $build: synthesis failed, see $log"; exit 2; }
 
@@ -29,7 +32,7 @@ TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$re
 # to standard output and the notes to standard error, which is the log. Every
 # line of the two report sections must be read, and both sections and the note
 # must be there.
-awk -v build="$build" -v logfile="$report, $log" '
+awk -v build="$build" -v floor="$floor" -v logfile="$report, $log" '
 function fail(text) { print "synth " build ": " text " (" logfile ")"; failed = 1; exit 1 }
 function signed(value) { return sprintf("%+.1f", value) }
 
@@ -48,7 +51,7 @@ section == "results" {
   if ($0 ~ /^registers [0-9]+$/)                { registers = $2; next }
   if ($0 ~ /^area [0-9.]+$/)                    { area = $2; next }
   if ($0 ~ /^worst slack (-?[0-9.]+|none)$/)    { next }
-  if ($0 ~ /^total negative slack -?[0-9.]+$/)  { next }
+  if ($0 ~ /^total negative slack -?[0-9.]+$/)  { total = $4; next }
   if ($0 ~ /^slacks are by ideal clocks and wires by fan-out alone, before any repair; FLOW-040 counts an estimate of the layout$/) { next }
   if ($0 ~ /^cpu [0-9.]+ s$/)                   { next }
   if ($0 ~ /^peak memory [0-9]+ MB$/)           { next }
@@ -155,6 +158,13 @@ END {
   if (trees != "") printf " with ideal clocks, slack %d ps with clock trees", trees
   printf "\n"
   if (missed != "") printf "synth %s: missed clocks:%s\n", build, missed
+
+  # core_clk against release 1.0, worst and total negative slack
+  split(floor, release_figures, " ")
+  if (!("core_clk" in before) || before["core_clk"] == "" || total == "") fail("no core_clk slack or total negative slack to compare with release 1.0")
+  worse = (before["core_clk"] < release_figures[1] || total < release_figures[2])
+  printf "synth %s: core_clk before repair %s ps, total negative slack %.1f ns, release 1.0 %s ps and %.1f ns: %s\n", build, signed(before["core_clk"]), total / 1000, signed(release_figures[1]), release_figures[2] / 1000, worse ? "worse" : "no worse"
+  if (worse) missed = missed " (worse than release 1.0)"
   if (unknown != "") printf "synth %s: %d clocks that the estimate does not name\n", build, split(unknown, list, " ")
   if (missed != "" || unknown != "" || state != "met") exit 1
   printf "synth %s: every clock met\n", build
