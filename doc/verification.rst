@@ -930,10 +930,13 @@ deskew_fifo_order      each write not flagged by ``overflow`` carries its      `
                        number among such writes, and head and next always
                        equal the count of entries popped and its successor, so
                        no entry is lost, repeated or reordered
-forward                the link sends nothing while ``fifo_free`` is 0: no     ``a_no_drop``
-                       queued item is dropped, the items held equal those
-                       pushed less those sent, at most 6 are held, and a held
-                       item is on the output within three cycles
+forward                the link sends nothing while ``fifo_free`` is 0: no     ``a_no_drop``,
+                       queued item is dropped, the items held equal those      ``a_open_word_pushed``
+                       pushed less those sent, at most 6 are held, a held item
+                       is on the output within three cycles, and every word
+                       inside an open forwarded packet is pushed as a word,
+                       with its own columns when all are forwarded and none is
+                       a T (P columns included)
 forward_order          the item numbered by a free constant is the next item   ``a_tracked_item_at_head``,
                        out once those ahead have left, its close word (if any) ``a_tracked_close``
                        goes out once ahead of it, and its own word goes out

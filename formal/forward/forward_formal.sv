@@ -205,6 +205,51 @@ module forward_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Words inside an open packet
+  // ---------------------------------------------------------------------------
+  // The items above are numbered only once pushed, so a word the forwarder
+  // leaves out must be caught at its input. The packet counts as open here
+  // from a forwarded S that the framer accepts through forwarded columns up to
+  // a T, and a restart, an unforwarded column or an ERROR word ends it. The
+  // forwarder never has the line closed while this model has it open.
+  logic open_q;
+  logic open_next;
+  logic restart_in;
+  logic error_word;
+  logic plain_word;
+
+  always_comb begin
+    restart_in = in_evt == LINK_CLEAR || in_abort;
+    error_word = 1'b1;
+    plain_word = 1'b1;
+    for (int unsigned c = 0; c < WORD_COLS; c++) begin
+      error_word = error_word && in_kind[c] == COL_E;
+      plain_word = plain_word && in_fwd[c] && in_kind[c] != COL_T;
+    end
+    open_next = open_q && !restart_in;
+    if (in_valid) begin
+      for (int unsigned c = 0; c < WORD_COLS; c++) begin
+        if (in_sop && in_sop_col == COL_IDX_BITS'(c) && in_fwd[c] && in_kind[c] == COL_S) begin
+          open_next = 1'b1;
+        end else if (!in_fwd[c] || in_kind[c] == COL_T) begin
+          open_next = 1'b0;
+        end
+      end
+      if (error_word) begin
+        open_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   // The link stops sending once the FIFO has no free word, as XOFF makes it
@@ -229,6 +274,14 @@ module forward_formal
               + 32'(u_forward.ram_count_q));
       // A held item reaches the output within a few cycles
       assert (32'(wait_q) < WAIT_LIMIT);
+      // A word inside an open packet is pushed, a word of P columns too, and
+      // one with every column forwarded and no T keeps them all
+      if (in_valid && open_q && !restart_in) begin
+        assert (entered && pushed_item.valid);
+        if (plain_word) begin
+          assert (pushed_item.word == fwd_in.frm.word);
+        end
+      end
       if (ORDER && at_head && out_valid) begin
         if (tracked_item_q.close != 2'd0 && !close_sent_q) begin
           assert (out == close_word(tracked_item_q.close, tracked_item_q.evt));

@@ -269,9 +269,9 @@ module ppr_forward
 
   // Words with columns
   // Every S that is forwarded passes whatever the line state, and an open line
-  // puts out a column in every cycle unless the whole word is forwarded fill.
-  // Both are decided without the column walk, which keeps the walk out of the
-  // FIFO control.
+  // puts out its word in every cycle, a word of forwarded fill included, so the
+  // packet keeps its length. Both are decided without the column walk, which
+  // keeps the walk out of the FIFO control.
   logic [WORD_COLS-1:0] fill_cols;
   logic                 line_first_open;
 
@@ -282,8 +282,8 @@ module ppr_forward
   end
 
   assign line_first_open = !restart && line_q != LINE_CLOSED;
-  assign any_col = fwd_in.frm.valid && ((line_first_open && !(line_q == LINE_OPEN && &fill_cols)) ||
-      sop_cols != '0 || error_in || keep_cols != '0);
+  assign any_col = fwd_in.frm.valid && (line_first_open || sop_cols != '0 || error_in
+      || keep_cols != '0);
 
   // Packet spacing
   // A word without forwarded columns is kept as fill while the last word sent
@@ -537,8 +537,16 @@ module ppr_forward
     end
   end
 
+  // A word of forwarded fill in an open packet is pushed, although the walk
+  // gives it nothing but P columns
   a_any_col_by_walk :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n) any_col == walk_any);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   any_col == (walk_any || fwd_in.frm.valid && line_first_open
+                               && line_q == LINE_OPEN && &fill_cols));
+
+  a_open_word_pushed :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   fwd_in.frm.valid && line_first_open |-> push && in_item.valid);
 
   // Every forwarded S column passes, the rejected ones inside a packet too,
   // unless a close word replaces the columns ahead of the cut

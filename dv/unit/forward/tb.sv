@@ -362,6 +362,8 @@ module tb;
   bit          dir_open = 0;
   bit          dir_sop_tail = 0;
   int unsigned dir_errors_at_start = 0;
+  col_t        dir_cols_in             [$];
+  int          dir_cut_col = -1;
 
   function automatic col_t dir_col(col_kind_e kind, logic [31:0] data = 32'h0);
     if (kind == COL_P) return fill_col();
@@ -386,6 +388,7 @@ module tb;
     bit          error_word = in.frm.pkt == '0;
     bit          any = 0;
     int unsigned cut = 0;
+    bit          in_packet = dir_open && !in.frm.abort && in.frm.evt != LINK_CLEAR;
     repeat (blocks - 1) begin
       @(posedge clk);
       #0.1;
@@ -419,7 +422,7 @@ module tb;
       end
     end
     foreach (it.word[c]) any |= it.word[c].kind != COL_P;
-    any |= dir_sop_tail;
+    any |= dir_sop_tail || in_packet;
     if (any) begin
       dir_sop_tail = 0;
       for (int c = 1; c < WORD_COLS; c++) if (it.word[c].kind == COL_S) dir_sop_tail = 1;
@@ -496,6 +499,33 @@ module tb;
     out_words++;
   endfunction
 
+  // Column stream of a case against its input columns, without the item
+  // model. Only the two columns ahead of the cut may change, to E and T.
+  function automatic void dir_check_columns(string name);
+    col_t sent[$];
+    foreach (dir_got[i]) begin
+      if (dir_got[i].valid) for (int c = 0; c < WORD_COLS; c++) sent.push_back(dir_got[i].word[c]);
+    end
+    check(sent.size() == dir_cols_in.size(), $sformatf(
+          "%s: %0d columns sent, %0d received", name, sent.size(), dir_cols_in.size()));
+    foreach (dir_cols_in[j]) begin
+      bit closed;
+      if (j >= sent.size()) break;
+      closed = dir_cut_col >= 2 && sent[dir_cut_col-2].kind == COL_E
+          && sent[dir_cut_col-1].kind == COL_T;
+      if (closed && (j == dir_cut_col - 2 || j == dir_cut_col - 1)) continue;
+      check(sent[j] == dir_cols_in[j], $sformatf(
+            "%s: column %0d sent as %s, received as %s",
+            name,
+            j,
+            sent[j].kind.name(),
+            dir_cols_in[j].kind.name()
+            ));
+    end
+    dir_cols_in.delete();
+    dir_cut_col = -1;
+  endfunction
+
   task automatic dir_settle(string name, int unsigned blocks);
     int unsigned guard = 0;
     bit          behind_added = 0;
@@ -546,6 +576,7 @@ module tb;
               "%s item %0d: latency %0d", name, i, dir_got[i].in_cycle - exp.in_cycle));
       end
     end
+    if (dir_cols_in.size() != 0) dir_check_columns(name);
     dir_got.delete();
     $display("directed %-28s %s", name, errors == dir_errors_at_start ? "pass" : "FAIL");
     dir_errors_at_start = errors;
@@ -604,6 +635,25 @@ module tb;
       dir_clear();
       dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
       dir_settle({"CLEAR close ", mode}, blocks);
+
+      // A packet without a T and its forwarded fill up to an accepted S in
+      // column 0 of a later word, with 1 to 14 D columns
+      for (int unsigned data = 1; data <= 14; data++) begin
+        string       kinds = "SDDDDDDDDDDDDDDDPPPPPPPPPPPPPPPPPPPPPPPP";
+        int unsigned words = data < 8 ? 2 : 3;
+        fwd_word_t   in;
+        for (int unsigned j = 1 + data; j < 16; j++) kinds[j] = "P";
+        for (int unsigned w = 0; w < words; w++) begin
+          in = dir_make(kinds.substr(8 * w, 8 * w + 7), 8'h83, w == 0 ? 0 : -1);
+          for (int c = 0; c < WORD_COLS; c++) dir_cols_in.push_back(in.frm.word[c]);
+          dir_word(in, blocks);
+        end
+        dir_cut_col = dir_cols_in.size();
+        in = dir_make("SDDTPPPP", 8'h84, 0, 1, "11110000");
+        for (int c = 0; c < WORD_COLS; c++) dir_cols_in.push_back(in.frm.word[c]);
+        dir_word(in, blocks);
+        dir_settle($sformatf("fill in a cut packet, %0d D %s", data, mode), blocks);
+      end
 
       // An upstream ERROR word between packets
       dir_word(dir_make("SDTPPPPP", 8'h81, 0, 0, "11100000"), blocks);
