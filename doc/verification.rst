@@ -555,6 +555,16 @@ forward_cut_latency             forwarded packets cut by an accepted S, once,   
                                 19 to 20 (x4) cycles
 forward_error_word              an ERROR word from upstream passes a deselected   forwarding
                                 device in its slot
+forward_fill_cut                a deselected device forwards a RESETR of 1 to 14  forwarding
+                                D columns and P to the end of its word, then one
+                                word of P (none with ``+FILL_WORDS=0``), cut by
+                                the accepted S of a RAWR, in x1, x2 and x4: every
+                                column up to the S as it came or with E and T in
+                                place of the last two, the S in column 0 and as
+                                many columns after the RESETR's S as were sent,
+                                the RAWR whole within 22 to 23 (x1) or 19 to 20
+                                (x2, x4) cycles, and one count in FORMAT_ERRORS
+                                and none in CRC_ERRORS for each cut
 reset_core_first_packet         a CH-SELECT whose S block arrives one or two      resets
                                 core cycles after ``core_rst_n`` rises, and a
                                 RESET behind it: both answered, FORMAT_ERRORS 0

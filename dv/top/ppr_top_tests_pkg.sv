@@ -22,6 +22,7 @@ package ppr_top_tests_pkg;
   `include "ppr_test_sample.svh"
   `include "ppr_test_scan_kinds.svh"
   `include "ppr_test_defects.svh"
+  `include "ppr_test_fill_cut.svh"
   `include "ppr_test_lost_start.svh"
   `include "ppr_test_xoff_wait.svh"
 
@@ -93,6 +94,7 @@ package ppr_top_tests_pkg;
       ppr_test_sample_edge           sample_edge;
       ppr_test_bridge_moves          bridge_moves;
       ppr_test_scan_kinds            scan_kinds;
+      ppr_test_forward_fill_cut      forward_fill_cut;
 
       case (name)
         "one_lane_e2e": begin
@@ -346,6 +348,10 @@ package ppr_top_tests_pkg;
         "raw_deselected": begin
           raw_deselected = new(name);
           return raw_deselected;
+        end
+        "forward_fill_cut": begin
+          forward_fill_cut = new(name);
+          return forward_fill_cut;
         end
         default: begin
           ppr_test test = ppr_defect_test(name);
