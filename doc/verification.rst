@@ -186,6 +186,15 @@ tile's ``tile_scan_en`` falls and checks the train and the settle times against
 it, so a later register write or TAP reset never changes the check of an earlier
 capture.
 
+A forwarded packet that an accepted S or a CLEAR set ends without a T is
+expected with every received column, either cut as it came or with E and T in
+place of its last two columns when neither is an S. In a word that the RX
+buffer's XOFF splits, E in the column of the S and T in the next are accepted
+as well, with the S in a later word. The model matches packets and not column positions, so the
+columns outside a packet, and with them the place of the next S in the stream,
+are checked only by the directed forwarding tests that read the column log of
+the monitors.
+
 RAW returns RAWR with the packet's COUNT and bytes 2 and 3, and every record
 behind it waits until the loop has ended. The test switches the model to the
 loop once RAWR has left the device, and ends it when the monitors have seen the

@@ -852,18 +852,24 @@ class ppr_ref_device;
     return exp.same_cols(item);
   endfunction
 
-  // Received columns from the S on, then one E column, or the same cut
+  // The same cut, or the received columns with E and T in place of the last
+  // two. Where the RX buffer's XOFF splits the word of an accepted S, the E
+  // takes the place of the S instead. A close anywhere else would hide a lost
+  // or added column.
   function bit early_match(ppr_rx_item exp, ppr_rx_item item);
     int unsigned kept = item.cols.size() - 1;
+    int unsigned sent = exp.cols.size() - (exp.reason == "cut by CLEAR");
+    bit          in_place = kept + 2 == sent;
     if (item.cut) begin
-      int unsigned sent = exp.cols.size() - (exp.reason == "cut by CLEAR");
       if (item.reason != exp.reason || item.cols.size() != sent) return 1'b0;
       foreach (item.cols[i]) if (item.cols[i] != exp.cols[i]) return 1'b0;
       return 1'b1;
     end
-    if (item.good || item.cut || item.cols.size() < 2 || kept > exp.cols.size()) return 1'b0;
+    if (item.good || item.cols.size() < 2) return 1'b0;
+    if (!in_place && !(kept == sent && exp.reason == "S inside packet")) return 1'b0;
     if (item.cols[kept].kind != COL_E) return 1'b0;
     for (int i = 0; i < kept; i++) if (item.cols[i] != exp.cols[i]) return 1'b0;
+    if (in_place) for (int i = kept; i < sent; i++) if (exp.cols[i].kind == COL_S) return 1'b0;
     return 1'b1;
   endfunction
 
