@@ -594,6 +594,12 @@ reaction of 1.2 us, and its runs keep about 60 cycles of margin to that limit,
 so a change of the RX buffer or prefetch timing can make them fail as not
 reached.
 
+random_traffic never places a whole word of P inside a forwarded packet that a
+bit error has left without its T. The ATE fills a word only up to its end after
+a T and sends IDLE when it has nothing to send, and a single bit error turns
+columns into E, never into P. The loss or addition of such a word is therefore
+caught by forward_fill_cut alone.
+
 2.2 Self-tests
 --------------
 
