@@ -186,6 +186,15 @@ tile's ``tile_scan_en`` falls and checks the train and the settle times against
 it, so a later register write or TAP reset never changes the check of an earlier
 capture.
 
+A forwarded packet that an accepted S or a CLEAR set ends without a T is
+expected with every received column, either cut as it came or with E and T in
+place of its last two columns when neither is an S. In a word that the RX
+buffer's XOFF splits, E in the column of the S and T in the next are accepted
+as well, with the S in a later word. The model matches packets and not column positions, so the
+columns outside a packet, and with them the place of the next S in the stream,
+are checked only by the directed forwarding tests that read the column log of
+the monitors.
+
 RAW returns RAWR with the packet's COUNT and bytes 2 and 3, and every record
 behind it waits until the loop has ended. The test switches the model to the
 loop once RAWR has left the device, and ends it when the monitors have seen the
@@ -555,6 +564,16 @@ forward_cut_latency             forwarded packets cut by an accepted S, once,   
                                 19 to 20 (x4) cycles
 forward_error_word              an ERROR word from upstream passes a deselected   forwarding
                                 device in its slot
+forward_fill_cut                a deselected device forwards a RESETR of 1 to 14  forwarding
+                                D columns and P to the end of its word, then one
+                                word of P (none with ``+FILL_WORDS=0``), cut by
+                                the accepted S of a RAWR, in x1, x2 and x4: every
+                                column up to the S as it came or with E and T in
+                                place of the last two, the S in column 0 and as
+                                many columns after the RESETR's S as were sent,
+                                the RAWR whole within 22 to 23 (x1) or 19 to 20
+                                (x2, x4) cycles, and one count in FORMAT_ERRORS
+                                and none in CRC_ERRORS for each cut
 reset_core_first_packet         a CH-SELECT whose S block arrives one or two      resets
                                 core cycles after ``core_rst_n`` rises, and a
                                 RESET behind it: both answered, FORMAT_ERRORS 0
@@ -574,6 +593,12 @@ the packet cannot fill and then drain the forward FIFO within the ATE's
 reaction of 1.2 us, and its runs keep about 60 cycles of margin to that limit,
 so a change of the RX buffer or prefetch timing can make them fail as not
 reached.
+
+random_traffic never places a whole word of P inside a forwarded packet that a
+bit error has left without its T. The ATE fills a word only up to its end after
+a T and sends IDLE when it has nothing to send, and a single bit error turns
+columns into E, never into P. The loss or addition of such a word is therefore
+caught by forward_fill_cut alone.
 
 2.2 Self-tests
 --------------
