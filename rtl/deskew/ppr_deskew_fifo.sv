@@ -58,6 +58,10 @@ module ppr_deskew_fifo #(
   queue_count_t             space_q;
   queue_count_t             space_left;
   queue_count_t [      3:0] space_popped;
+  logic         [      2:0] head_left;
+  logic         [      2:0] next_left;
+  logic                     head_valid_q;
+  logic                     next_valid_q;
   ptr_t                     wr_ptr_q;
   ptr_t                     rd_ptr_q;
   ptr_t                     rd_ptr_second;
@@ -122,6 +126,13 @@ module ppr_deskew_fifo #(
     assign space_popped[popped] = space_left + queue_count_t'(popped);
   end
 
+  // Visible entries for each pop. The flags are registered because every
+  // set decision of the reader starts from them.
+  for (genvar popped = 0; popped < 3; popped++) begin : g_left
+    assign head_left[popped] = 32'(queue_fill) > popped;
+    assign next_left[popped] = 32'(queue_fill) > popped + 1;
+  end
+
   // Landing entries first, then the held write, then this cycle's write
   always_comb begin
     append_data[0] = T'(bank_rd_data[land_bank_q]);
@@ -162,12 +173,9 @@ module ppr_deskew_fifo #(
         end
       end
     end
+    // A pop is never 3, so each bit selects alone
     for (int unsigned i = 0; i < QUEUE; i++) begin
-      unique case (pop)
-        2'd1:    queue_d[i] = list[i+1];
-        2'd2:    queue_d[i] = list[i+2];
-        default: queue_d[i] = list[i];
-      endcase
+      queue_d[i] = pop[1] ? list[i+2] : pop[0] ? list[i+1] : list[i];
     end
   end
 
@@ -186,6 +194,8 @@ module ppr_deskew_fifo #(
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       queue_count_q <= '0;
+      head_valid_q  <= 1'b0;
+      next_valid_q  <= 1'b0;
       space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
@@ -196,6 +206,8 @@ module ppr_deskew_fifo #(
       overflow      <= 1'b0;
     end else if (flush) begin
       queue_count_q <= '0;
+      head_valid_q  <= 1'b0;
+      next_valid_q  <= 1'b0;
       space_q       <= queue_count_t'(QUEUE);
       wr_ptr_q      <= '0;
       rd_ptr_q      <= '0;
@@ -206,6 +218,8 @@ module ppr_deskew_fifo #(
       overflow      <= 1'b0;
     end else begin
       queue_count_q <= queue_fill - queue_count_t'(pop);
+      head_valid_q  <= pop[1] ? head_left[2] : pop[0] ? head_left[1] : head_left[0];
+      next_valid_q  <= pop[1] ? next_left[2] : pop[0] ? next_left[1] : next_left[0];
       space_q       <= space_popped[pop];
       inflight_q    <= reads;
       land_bank_q   <= rd_ptr_q[0];
@@ -260,9 +274,9 @@ module ppr_deskew_fifo #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign head_valid = queue_count_q != '0;
+  assign head_valid = head_valid_q;
   assign head       = queue_q[0];
-  assign next_valid = queue_count_q > queue_count_t'(1);
+  assign next_valid = next_valid_q;
   assign next       = queue_q[1];
 
   // ---------------------------------------------------------------------------
@@ -274,6 +288,11 @@ module ppr_deskew_fifo #(
   a_pop_available :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    queue_count_t'(pop) <= queue_count_q);
+
+  a_valid_flags :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   head_valid_q == (queue_count_q != '0)
+                   && next_valid_q == (queue_count_q > queue_count_t'(1)));
 
   a_ram_bound :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
