@@ -126,13 +126,12 @@ module ppr_deskew_set_reader
   // ---------------------------------------------------------------------------
   // Only the BOND tail flag of the second entry is read
   // verilator lint_off UNUSEDSIGNAL
-  entry_t                 first_head;
-  entry_t                 first_next;
+  entry_t first_head;
+  entry_t first_next;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   first_head_valid;
-  logic                   first_next_valid;
-  logic                   use_pos1;
-  entry_t [NUM_LANES-1:0] data;
+  logic   first_head_valid;
+  logic   first_next_valid;
+  logic   use_pos1;
 
   assign first_head       = head[first_lane];
   assign first_next       = next[first_lane];
@@ -163,12 +162,67 @@ module ppr_deskew_set_reader
   assign use_pos1    = bonded_read && set0_idle && !set0_mixed && set1_ready && !set1_mixed
                        && (set1_idle || !set1_bond);
 
-  // The entry of each lane that the data set uses
+  // ---------------------------------------------------------------------------
+  // Link words of both sets
+  // ---------------------------------------------------------------------------
+  // Both sets are checked in parallel, so that the choice of position 1 only
+  // selects between finished verdicts.
+  link_e [1:0][NUM_LANES-1:0] set_link;
+  logic  [1:0]                set_plain;
+  logic  [1:0]                set_linked;
+  logic  [1:0]                set_split;
+
   always_comb begin
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
-      data[l] = (use_pos1 && !virt[l]) ? next[l] : head[l];
+      set_link[0][l] = head[l].link;
+      set_link[1][l] = virt[l] ? head[l].link : next[l].link;
+    end
+    for (int unsigned s = 0; s < 2; s++) begin
+      automatic logic [NUM_LANES-1:0] link_lanes = '0;
+      automatic logic [NUM_LANES-1:0] same_link = '0;
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        if (lane_active[l]) begin
+          link_lanes[l] = set_link[s][l] != LINK_NONE;
+          same_link[l]  = set_link[s][l] == set_link[s][0];
+        end
+      end
+      set_plain[s] = link_lanes == '0;
+      set_linked[s] = !set_plain[s] && link_lanes == lane_active
+                      && (same_link | ~lane_active) == '1;
+      set_split[s] = !set_plain[s] && !set_linked[s];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Bonded read decisions
+  // ---------------------------------------------------------------------------
+  logic [NUM_LANES-1:0] pos1_single;
+  logic                 bond_waiting;
+  logic                 bond_seen;
+  logic                 bond_all;
+  logic                 head_set;
+  logic                 pos1_data;
+  logic                 pos1_read;
+  logic                 idle_skip;
+  logic                 bond_read;
+  logic                 head_read;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      pos1_single[l] = virt[l] || next[l].idle_before;
+    end
+  end
+
+  assign bond_waiting = (bond_wait & lane_active) != '0;
+  assign bond_seen = (is_bond & lane_active) != '0;
+  assign bond_all = (is_bond | ~lane_active) == '1;
+  assign head_set = bonded_read && !set0_idle && !bond_waiting && !bond_seen;
+  assign pos1_data = use_pos1 && !set1_idle;
+  assign pos1_read = use_pos1 && (set1_idle || !set_split[1]);
+  assign idle_skip = bonded_read && set0_idle && !set0_mixed && !use_pos1;
+  assign bond_read    = bonded_read && !set0_idle && !bond_waiting && bond_seen && bond_all
+                        && bond_set_good;
+  assign head_read = head_set && !set_split[0];
 
   // ---------------------------------------------------------------------------
   // Read
@@ -176,9 +230,6 @@ module ppr_deskew_set_reader
   logic [NUM_LANES-1:0] popping;
 
   always_comb begin
-    automatic logic [NUM_LANES-1:0] link_lanes = '0;
-    automatic logic [NUM_LANES-1:0] same_link = '0;
-    automatic logic                 data_set = 1'b0;
     pop         = '0;
     take        = 1'b0;
     split       = 1'b0;
@@ -218,7 +269,7 @@ module ppr_deskew_set_reader
       // drains and no lane reaches its BOND packet late. A packet whose set
       // missed a lane is held until its FIFO overflows and is emptied, which
       // the spacing of BOND sets lets happen before the next set arrives.
-      if ((is_bond | ~lane_active) == '1 && (locked | ~lane_active) == '1) begin
+      if (bond_all && (locked | ~lane_active) == '1) begin
         for (int unsigned l = 0; l < NUM_LANES; l++) begin
           pop[l] = lane_active[l] ? 2'd2 : 2'd0;
         end
@@ -234,70 +285,34 @@ module ppr_deskew_set_reader
         end
       end
       virt_used_d = '0;
-    end else if (bonded_read) begin
-      // Bonded and aligned
-      if (set0_mixed) begin
-        set_loss = 1'b1;
-      end else if (set0_idle) begin
-        if (use_pos1) begin
-          data_set = !set1_idle;
-          for (int unsigned l = 0; l < NUM_LANES; l++) begin
-            if (lane_active[l]) begin
-              pop[l] = (virt[l] || next[l].idle_before) ? 2'd1 : 2'd2;
-              virt_used_d[l] = !virt[l] && next[l].idle_before;
-            end
+    end else begin
+      // Bonded and aligned. Each pop bit is an OR of the read decisions, so
+      // the late choice of position 1 passes two gates to the FIFOs.
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        if (lane_active[l]) begin
+          pop[l][0] = pos1_read && pos1_single[l] || idle_skip && !virt[l] || head_read;
+          pop[l][1] = pos1_read && !pos1_single[l] || bond_read;
+          if (pos1_read) begin
+            virt_used_d[l] = !virt[l] && next[l].idle_before;
+          end else if (idle_skip) begin
+            virt_used_d[l] = virt[l];
+          end else if (bond_read || head_read) begin
+            virt_used_d[l] = 1'b0;
           end
-        end else begin
-          for (int unsigned l = 0; l < NUM_LANES; l++) begin
-            if (lane_active[l]) begin
-              pop[l] = virt[l] ? 2'd0 : 2'd1;
-              virt_used_d[l] = virt[l];
-            end
-          end
-        end
-      end else if ((bond_wait & lane_active) != '0) begin
-        // A BOND packet waits for its second block
-      end else if ((is_bond & lane_active) != '0) begin
-        if ((is_bond | ~lane_active) == '1 && bond_set_good) begin
-          for (int unsigned l = 0; l < NUM_LANES; l++) begin
-            pop[l] = lane_active[l] ? 2'd2 : 2'd0;
-          end
-          virt_used_d = '0;
-          evt         = LINK_BOND;
-          split       = blocks_q != '0;
-        end else begin
-          set_loss = 1'b1;
-        end
-      end else begin
-        data_set = 1'b1;
-      end
-
-      // Column blocks or a link-word set
-      if (data_set) begin
-        for (int unsigned l = 0; l < NUM_LANES; l++) begin
-          if (lane_active[l]) begin
-            link_lanes[l] = data[l].link != LINK_NONE;
-            same_link[l]  = data[l].link == data[0].link;
-          end
-        end
-        if (link_lanes == '0) begin
-          take = 1'b1;
-        end else if (link_lanes == lane_active && (same_link | ~lane_active) == '1) begin
-          evt   = data[0].link;
-          split = blocks_q != '0;
-        end else begin
-          set_loss = 1'b1;
-        end
-        if (set_loss) begin
-          pop         = '0;
-          virt_used_d = virt_used_q;
-        end else if (!use_pos1) begin
-          for (int unsigned l = 0; l < NUM_LANES; l++) begin
-            pop[l] = lane_active[l] ? 2'd1 : 2'd0;
-          end
-          virt_used_d = '0;
         end
       end
+      set_loss = bonded_read && set0_mixed
+                 || bonded_read && !set0_idle && !bond_waiting && bond_seen && !bond_read
+                 || head_set && set_split[0] || pos1_data && set_split[1];
+      take = head_set && set_plain[0] || pos1_data && set_plain[1];
+      if (bond_read) begin
+        evt = LINK_BOND;
+      end else if (head_set && set_linked[0]) begin
+        evt = set_link[0][0];
+      end else if (pos1_data && set_linked[1]) begin
+        evt = set_link[1][0];
+      end
+      split = blocks_q != '0 && evt != LINK_NONE;
     end
 
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
@@ -322,12 +337,12 @@ module ppr_deskew_set_reader
   // ---------------------------------------------------------------------------
   // Word slots
   // ---------------------------------------------------------------------------
+  // The lane map selects first and position 1 last. x1 reads the head of the
+  // first lane, which is slot 0 there because position 1 is never used.
   always_comb begin
     for (int unsigned b = 0; b < WORD_BLOCKS; b++) begin
-      in_blocks[b] = data[lane_map_q[b]].col;
-    end
-    if (mode_x1) begin
-      in_blocks[0] = first_head.col;
+      in_blocks[b] = (use_pos1 && !virt[lane_map_q[b]]) ? next[lane_map_q[b]].col
+                                                          : head[lane_map_q[b]].col;
     end
   end
 
