@@ -90,47 +90,57 @@ module ppr_tx
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
-  word_t         slot_word;
-  link_e         slot_link;
-  logic   [ 1:0] slot_blk;
-  lanes_e        slot_lanes;
-  logic          rawr_sent;
-  logic   [31:0] rawr_count;
+  word_t                                   slot_word;
+  link_e                                   slot_link;
+  logic   [          1:0]                  slot_blk;
+  lanes_e                                  slot_lanes;
+  logic   [NUM_LANES-1:0][WORD_COLS/2-1:0] slot_pick;
+  logic   [NUM_LANES-1:0]                  slot_char;
+  logic   [NUM_LANES-1:0]                  slot_bond_head;
+  logic   [NUM_LANES-1:0]                  slot_bond_tail;
+  logic   [NUM_LANES-1:0]                  slot_quiet;
+  logic                                    rawr_sent;
+  logic   [         31:0]                  rawr_count;
 
   ppr_tx_arb #(
       .CFG  (CFG),
       .fwd_t(fwd_t)
   ) u_arb (
-      .core_clk     (core_clk),
-      .core_rst_n   (core_rst_n),
-      .lanes        (lanes),
-      .fwd_valid    (fwd_valid),
-      .fwd          (fwd),
-      .fwd_ready    (fwd_ready),
-      .fwd_fifo_free(fwd_fifo_free),
-      .fwd_close    (fwd_close),
-      .fwd_close_ok (fwd_close_ok),
-      .fwd_in_evt   (fwd_in_evt),
-      .frame_ready  (frame_ready),
-      .frame_words  (frame_words),
-      .frame_start  (frame_start),
-      .frame_valid  (frame_valid),
-      .frame_word   (frame_word),
-      .frame_last   (frame_last),
-      .frame_pop    (frame_pop),
-      .own_xoff     (own_xoff),
-      .selected     (selected),
-      .desel_pending(desel_pending),
-      .error_word   (error_word),
-      .align_lost   (align_lost),
-      .flow_xoff    (flow_xoff),
-      .raw_active   (raw_active),
-      .rawr_sent    (rawr_sent),
-      .rawr_count   (rawr_count),
-      .slot_word    (slot_word),
-      .slot_link    (slot_link),
-      .slot_blk     (slot_blk),
-      .slot_lanes   (slot_lanes)
+      .core_clk      (core_clk),
+      .core_rst_n    (core_rst_n),
+      .lanes         (lanes),
+      .fwd_valid     (fwd_valid),
+      .fwd           (fwd),
+      .fwd_ready     (fwd_ready),
+      .fwd_fifo_free (fwd_fifo_free),
+      .fwd_close     (fwd_close),
+      .fwd_close_ok  (fwd_close_ok),
+      .fwd_in_evt    (fwd_in_evt),
+      .frame_ready   (frame_ready),
+      .frame_words   (frame_words),
+      .frame_start   (frame_start),
+      .frame_valid   (frame_valid),
+      .frame_word    (frame_word),
+      .frame_last    (frame_last),
+      .frame_pop     (frame_pop),
+      .own_xoff      (own_xoff),
+      .selected      (selected),
+      .desel_pending (desel_pending),
+      .error_word    (error_word),
+      .align_lost    (align_lost),
+      .flow_xoff     (flow_xoff),
+      .raw_active    (raw_active),
+      .rawr_sent     (rawr_sent),
+      .rawr_count    (rawr_count),
+      .slot_word     (slot_word),
+      .slot_link     (slot_link),
+      .slot_blk      (slot_blk),
+      .slot_lanes    (slot_lanes),
+      .slot_pick     (slot_pick),
+      .slot_char     (slot_char),
+      .slot_bond_head(slot_bond_head),
+      .slot_bond_tail(slot_bond_tail),
+      .slot_quiet    (slot_quiet)
   );
 
   // ---------------------------------------------------------------------------
@@ -170,16 +180,21 @@ module ppr_tx
   // Encode
   // ---------------------------------------------------------------------------
   ppr_tx_encode u_encode (
-      .core_clk   (core_clk),
-      .core_rst_n (core_rst_n),
-      .slot_word  (slot_word),
-      .slot_link  (slot_link),
-      .slot_blk   (slot_blk),
-      .slot_lanes (slot_lanes),
-      .loop_active(loop_active),
-      .loop_send  (loop_send),
-      .loop_plain (loop_plain),
-      .tx_data    (tx_data)
+      .core_clk      (core_clk),
+      .core_rst_n    (core_rst_n),
+      .slot_word     (slot_word),
+      .slot_link     (slot_link),
+      .slot_blk      (slot_blk),
+      .slot_lanes    (slot_lanes),
+      .slot_pick     (slot_pick),
+      .slot_char     (slot_char),
+      .slot_bond_head(slot_bond_head),
+      .slot_bond_tail(slot_bond_tail),
+      .slot_quiet    (slot_quiet),
+      .loop_active   (loop_active),
+      .loop_send     (loop_send),
+      .loop_plain    (loop_plain),
+      .tx_data       (tx_data)
   );
 
   // ---------------------------------------------------------------------------

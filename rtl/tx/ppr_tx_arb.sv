@@ -48,7 +48,14 @@ module ppr_tx_arb
     output word_t        slot_word,
     output link_e        slot_link,
     output logic   [1:0] slot_blk,
-    output lanes_e       slot_lanes
+    output lanes_e       slot_lanes,
+
+    // Lane plan of the slot, one-hot per lane
+    output logic [NUM_LANES-1:0][WORD_COLS/2-1:0] slot_pick,
+    output logic [NUM_LANES-1:0]                  slot_char,
+    output logic [NUM_LANES-1:0]                  slot_bond_head,
+    output logic [NUM_LANES-1:0]                  slot_bond_tail,
+    output logic [NUM_LANES-1:0]                  slot_quiet
 );
 
   // ---------------------------------------------------------------------------
@@ -120,11 +127,18 @@ module ppr_tx_arb
   // A word takes four cycles on lane 0 in x1 and two on lanes 0 and 1 in x2,
   // a link word one cycle and a BOND set two, so a new item is taken only in
   // the last cycle of the current one.
+  //
+  // The last cycle is kept in a register of its own, because the ready to the
+  // forwarder and the close of its slot word start from it. The slot registers
+  // load on the compare, which keeps that wide enable off the register.
   logic [1:0] slot_last_q;
+  logic       slot_done_q;
   logic       slot_done;
+  logic       slot_load;
   logic       alive_q;
 
-  assign slot_done = slot_blk == slot_last_q;
+  assign slot_done = slot_done_q;
+  assign slot_load = slot_blk == slot_last_q;
 
   function automatic logic [1:0] item_blocks(link_e link, lanes_e mode);
     if (link == LINK_BOND) begin
@@ -481,6 +495,60 @@ module ppr_tx_arb
                      && (load_link == LINK_XOFF) == flow_sent_q;
 
   // ---------------------------------------------------------------------------
+  // Lane plan
+  // ---------------------------------------------------------------------------
+  // Block k of a word goes to lane k mod n in cycle k / n. The plan is worked
+  // out from the state the slot takes next, so the encoder reads registered
+  // selects instead of decoding the lane mode and block on its own path.
+  link_e                                   plan_link;
+  lanes_e                                  plan_lanes;
+  logic   [          1:0]                  plan_blk;
+  logic   [NUM_LANES-1:0][WORD_COLS/2-1:0] plan_pick;
+  logic   [NUM_LANES-1:0]                  plan_char;
+  logic   [NUM_LANES-1:0]                  plan_bond_head;
+  logic   [NUM_LANES-1:0]                  plan_bond_tail;
+  logic   [NUM_LANES-1:0]                  plan_quiet;
+
+  always_comb begin
+    plan_link  = slot_load ? load_link : slot_link;
+    plan_lanes = slot_load ? lanes : slot_lanes;
+    plan_blk   = slot_load ? 2'd0 : slot_blk + 1'b1;
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      automatic logic       active;
+      automatic logic [1:0] index;
+      unique case (plan_lanes)
+        LANES_X4: begin
+          active = 1'b1;
+          index  = 2'(lane);
+        end
+        LANES_X2: begin
+          active = lane < 2;
+          index  = {plan_blk[0], 1'(lane)};
+        end
+        default: begin
+          active = lane == 0;
+          index  = plan_blk;
+        end
+      endcase
+      plan_pick[lane]      = '0;
+      plan_char[lane]      = 1'b0;
+      plan_bond_head[lane] = 1'b0;
+      plan_bond_tail[lane] = 1'b0;
+      plan_quiet[lane]     = !active;
+      if (active) begin
+        if (plan_link == LINK_NONE) begin
+          plan_pick[lane][index] = 1'b1;
+        end else if (plan_link == LINK_BOND) begin
+          plan_bond_head[lane] = !plan_blk[0];
+          plan_bond_tail[lane] = plan_blk[0];
+        end else begin
+          plan_char[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // RAWR
   // ---------------------------------------------------------------------------
   // A RAWR is one word (S, COUNT, CRC, T). The loop starts after its last
@@ -524,7 +592,13 @@ module ppr_tx_arb
       slot_link        <= LINK_IDLE;
       slot_blk         <= '0;
       slot_last_q      <= '0;
+      slot_done_q      <= 1'b1;
       slot_lanes       <= LANES_X1;
+      slot_pick        <= '0;
+      slot_char        <= NUM_LANES'(1);
+      slot_bond_head   <= '0;
+      slot_bond_tail   <= '0;
+      slot_quiet       <= ~NUM_LANES'(1);
       slot_fwd_q       <= 1'b0;
       queue_q          <= '0;
       queue_rd_q       <= '0;
@@ -552,10 +626,20 @@ module ppr_tx_arb
       sop_tail_q       <= 1'b0;
       spacer_q         <= 1'b0;
     end else begin
-      alive_q <= 1'b1;
+      alive_q        <= 1'b1;
 
       // Slot
-      if (slot_done) begin
+      slot_pick      <= plan_pick;
+      slot_char      <= plan_char;
+      slot_bond_head <= plan_bond_head;
+      slot_bond_tail <= plan_bond_tail;
+      slot_quiet     <= plan_quiet;
+      if (slot_load) begin
+        slot_done_q <= item_blocks(load_link, lanes) == 2'd0;
+      end else begin
+        slot_done_q <= slot_blk + 1'b1 == slot_last_q;
+      end
+      if (slot_load) begin
         slot_word   <= load_word;
         slot_link   <= load_link;
         slot_blk    <= '0;
@@ -722,6 +806,9 @@ module ppr_tx_arb
 
   a_slot_index :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) slot_blk <= slot_last_q);
+
+  a_slot_done_of_index :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) slot_done == slot_load);
 
   a_rawr_alone :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) rawr_start |-> frame_last);

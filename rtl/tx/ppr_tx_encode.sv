@@ -13,6 +13,13 @@ module ppr_tx_encode
     input logic   [1:0] slot_blk,
     input lanes_e       slot_lanes,
 
+    // Lane plan of the slot, one-hot per lane
+    input logic [NUM_LANES-1:0][WORD_COLS/2-1:0] slot_pick,
+    input logic [NUM_LANES-1:0]                  slot_char,
+    input logic [NUM_LANES-1:0]                  slot_bond_head,
+    input logic [NUM_LANES-1:0]                  slot_bond_tail,
+    input logic [NUM_LANES-1:0]                  slot_quiet,
+
     // RAW loop
     input logic                                 loop_active,
     input logic [NUM_LANES-1:0]                 loop_send,
@@ -117,48 +124,35 @@ module ppr_tx_encode
   // ---------------------------------------------------------------------------
   // Striping
   // ---------------------------------------------------------------------------
-  // Block k of a word (columns 2k and 2k+1) goes to lane k mod n in cycle
-  // k / n, so x4 sends one block per lane, x2 two per lane, x1 four on lane 0.
-  // The four blocks of the word are encoded ahead of the lane select, which
-  // keeps the select out of the encoder.
+  // The four blocks of the word are encoded ahead of the lane select, and the
+  // select is an AND-OR of the plan that the arbiter registers with the slot,
+  // so the lane mode and block index stay off this path.
+  function automatic plain_t bond_head(int unsigned lane);
+    plain_t b;
+    b.ctrl    = 1'b1;
+    b.payload = {BOND_CRC[lane], 8'(lane), 8'h00, CMD_BOND, BT_S_D};
+    return b;
+  endfunction
+
+  localparam plain_t BOND_TAIL = '{ctrl: 1'b1, payload: {{4{CHAR_IDLE}}, {3{CHAR_EOP}}, BT_C_C}};
+  localparam plain_t IDLE_BLOCK = '{ctrl: 1'b1, payload: {8{CHAR_IDLE}}};
+
   plain_t [WORD_COLS/2-1:0] word_block;
+  plain_t                   link_line;
   plain_t [  NUM_LANES-1:0] plain;
 
   always_comb begin
     for (int unsigned block = 0; block < WORD_COLS / 2; block++) begin
       word_block[block] = encode_pair(slot_word[2*block], slot_word[2*block+1]);
     end
+    link_line = link_block(link_char(slot_link));
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-      automatic logic       active;
-      automatic logic [1:0] index;
-      unique case (slot_lanes)
-        LANES_X4: begin
-          active = 1'b1;
-          index  = 2'(lane);
-        end
-        LANES_X2: begin
-          active = lane < 2;
-          index  = {slot_blk[0], 1'(lane)};
-        end
-        default: begin
-          active = lane == 0;
-          index  = slot_blk;
-        end
-      endcase
-
-      if (!active) begin
-        plain[lane] = link_block(CHAR_IDLE);
-      end else if (slot_link == LINK_NONE) begin
-        plain[lane] = word_block[index];
-      end else if (slot_link == LINK_BOND) begin
-        plain[lane].ctrl = 1'b1;
-        if (slot_blk[0] == 1'b0) begin
-          plain[lane].payload = {BOND_CRC[lane], 8'(lane), 8'h00, CMD_BOND, BT_S_D};
-        end else begin
-          plain[lane].payload = {{4{CHAR_IDLE}}, {3{CHAR_EOP}}, BT_C_C};
-        end
-      end else begin
-        plain[lane] = link_block(link_char(slot_link));
+      plain[lane] = ({$bits(plain_t) {slot_char[lane]}} & link_line) |
+          ({$bits(plain_t) {slot_bond_head[lane]}} & bond_head(lane)) |
+          ({$bits(plain_t) {slot_bond_tail[lane]}} & BOND_TAIL) |
+          ({$bits(plain_t) {slot_quiet[lane]}} & IDLE_BLOCK);
+      for (int unsigned block = 0; block < WORD_COLS / 2; block++) begin
+        plain[lane] = plain[lane] | ({$bits(plain_t) {slot_pick[lane][block]}} & word_block[block]);
       end
     end
   end
@@ -246,6 +240,61 @@ module ppr_tx_encode
   a_bond_blocks :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    slot_link == LINK_BOND |-> slot_blk <= 2'd1);
+
+  // The plan sends what the lane mode, block and link of the slot select
+  plain_t [NUM_LANES-1:0] plain_by_slot;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      automatic logic       active;
+      automatic logic [1:0] index;
+      unique case (slot_lanes)
+        LANES_X4: begin
+          active = 1'b1;
+          index  = 2'(lane);
+        end
+        LANES_X2: begin
+          active = lane < 2;
+          index  = {slot_blk[0], 1'(lane)};
+        end
+        default: begin
+          active = lane == 0;
+          index  = slot_blk;
+        end
+      endcase
+      if (!active) begin
+        plain_by_slot[lane] = IDLE_BLOCK;
+      end else if (slot_link == LINK_NONE) begin
+        plain_by_slot[lane] = word_block[index];
+      end else if (slot_link == LINK_BOND) begin
+        plain_by_slot[lane] = slot_blk[0] ? BOND_TAIL : bond_head(lane);
+      end else begin
+        plain_by_slot[lane] = link_line;
+      end
+    end
+  end
+
+  a_plan_of_slot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) plain == plain_by_slot);
+
+  logic [NUM_LANES-1:0] plan_single;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+      plan_single[lane] = $onehot(
+          {
+            slot_pick[lane],
+            slot_char[lane],
+            slot_bond_head[lane],
+            slot_bond_tail[lane],
+            slot_quiet[lane]
+          }
+      );
+    end
+  end
+
+  a_plan_one_hot :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) &plan_single);
 
   a_slot_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
