@@ -328,9 +328,15 @@ module ppr_tx_frame
   // Stage 1: running CRC
   // ---------------------------------------------------------------------------
   // Columns past the end are taken as zero here and taken back in stage 2.
+  //
+  // The register of a last word is kept twice, the copy loading on last words
+  // only, so that the running update and the take-back in stage 2 each read
+  // a register of their own. One register read by both fans out to all nine
+  // maps, and synthesis then shares terms between them into long chains.
   part_t        s1_q;
   logic         s1_valid_q;
   logic  [31:0] crc_q;
+  logic  [31:0] crc_last_q;
   logic         s2_take;
   cols_t        crc_cols;
   logic  [31:0] crc_next;
@@ -350,6 +356,7 @@ module ppr_tx_frame
       s1_valid_q <= 1'b0;
       s1_q       <= '0;
       crc_q      <= CRC_INIT;
+      crc_last_q <= CRC_INIT;
     end else begin
       if (s2_take) begin
         s1_valid_q <= 1'b0;
@@ -358,6 +365,9 @@ module ppr_tx_frame
         s1_valid_q <= 1'b1;
         s1_q       <= s0_q;
         crc_q      <= crc_next;
+      end
+      if (s1_take && s0_q.last) begin
+        crc_last_q <= crc_next;
       end
     end
   end
@@ -376,14 +386,14 @@ module ppr_tx_frame
 
   always_comb begin
     unique case (s1_q.count)
-      count_t'(1): crc_final = ~apply_reg(UNSHIFT_7, crc_q);
-      count_t'(2): crc_final = ~apply_reg(UNSHIFT_6, crc_q);
-      count_t'(3): crc_final = ~apply_reg(UNSHIFT_5, crc_q);
-      count_t'(4): crc_final = ~apply_reg(UNSHIFT_4, crc_q);
-      count_t'(5): crc_final = ~apply_reg(UNSHIFT_3, crc_q);
-      count_t'(6): crc_final = ~apply_reg(UNSHIFT_2, crc_q);
-      count_t'(7): crc_final = ~apply_reg(UNSHIFT_1, crc_q);
-      default:     crc_final = ~crc_q;
+      count_t'(1): crc_final = ~apply_reg(UNSHIFT_7, crc_last_q);
+      count_t'(2): crc_final = ~apply_reg(UNSHIFT_6, crc_last_q);
+      count_t'(3): crc_final = ~apply_reg(UNSHIFT_5, crc_last_q);
+      count_t'(4): crc_final = ~apply_reg(UNSHIFT_4, crc_last_q);
+      count_t'(5): crc_final = ~apply_reg(UNSHIFT_3, crc_last_q);
+      count_t'(6): crc_final = ~apply_reg(UNSHIFT_2, crc_last_q);
+      count_t'(7): crc_final = ~apply_reg(UNSHIFT_1, crc_last_q);
+      default:     crc_final = ~crc_last_q;
     endcase
   end
 
@@ -527,6 +537,10 @@ module ppr_tx_frame
 
   a_pop_valid :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) frame_pop |-> frame_valid);
+
+  a_crc_last_copy :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   s1_valid_q && s1_q.last |-> crc_last_q == crc_q);
 
   a_stage_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
