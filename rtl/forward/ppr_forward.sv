@@ -352,17 +352,19 @@ module ppr_forward
   // ---------------------------------------------------------------------------
   // Two output entries sit behind the RAM. While the RAM is empty an item goes
   // straight into them, which is the fixed one-cycle pass-through.
-  item_t       head;
-  logic        head_rest;
-  logic        take;
-  logic        pop;
-  logic        close_done;
-  logic  [1:0] held;
-  logic        bypass;
-  logic        ram_full;
-  logic        write;
-  logic        read;
-  logic        drop;
+  item_t head;
+  logic  head_rest;
+  logic  head_close;
+  logic  take;
+  logic  pop;
+  logic  close_done;
+  logic  buf_space;
+  logic  ram_empty;
+  logic  bypass;
+  logic  ram_full;
+  logic  write;
+  logic  read;
+  logic  drop;
 
   assign head       = buf_q[0];
   assign head_rest  = head.valid || head.evt != LINK_NONE;
@@ -370,10 +372,13 @@ module ppr_forward
   assign take       = out_valid && out_ready;
 
   // A close goes out as a word of its own ahead of the rest of its item
-  assign close_done = take && head.close != CLOSE_NONE && head_rest;
-  assign pop        = take && !close_done;
+  assign head_close = head.close != CLOSE_NONE && head_rest;
+  assign close_done = take && head_close;
+  assign pop        = take && !head_close;
 
-  // The item behind the head, which carries the close of the head's packet
+  // The item behind the head, which carries the close of the head's packet.
+  // Only an item that is pushed has a tail close, so the push itself is left
+  // out of the select, which keeps it off the ready of the arbiter.
   tail_e next_tail;
 
   always_comb begin
@@ -382,7 +387,7 @@ module ppr_forward
       next_tail = buf_q[1].tail;
     end else if (read_pending_q) begin
       next_tail = ram_rd_data.tail;
-    end else if (push) begin
+    end else begin
       next_tail = in_item.tail;
     end
   end
@@ -416,12 +421,82 @@ module ppr_forward
     end
   end
 
-  assign held     = buf_count_q - 2'(pop);
-  assign ram_full = ram_count_q == (AW + 1)'(FIFO_WORDS);
-  assign bypass   = push && ram_count_q == '0 && (held + 2'(read_pending_q)) < 2'd2;
-  assign drop     = push && !bypass && ram_full;
-  assign write    = push && !bypass && !ram_full;
-  assign read     = ram_count_q != '0 && (held + 2'(read_pending_q)) < 2'd2;
+  // A pop always leaves an entry free, so the ready only joins the buffer
+  // space at the last gate of the bypass and the read
+  assign buf_space = 32'(buf_count_q) + 32'(read_pending_q) < 2;
+  assign ram_empty = ram_count_q == '0;
+  assign ram_full  = ram_count_q == (AW + 1)'(FIFO_WORDS);
+  assign bypass    = push && ram_empty && (buf_space || pop);
+  assign drop      = push && !bypass && ram_full;
+  assign write     = push && !bypass && !ram_full;
+  assign read      = !ram_empty && (buf_space || pop);
+
+  // Next buffer
+  // The buffer is worked out for a cycle without a take, one that sends the
+  // close word of the head and one that pops the head, and the take selects
+  // last, because the ready arrives late from the arbiter.
+  typedef item_t [1:0] buffer_t;
+
+  function automatic buffer_t buffer_load(buffer_t entries, logic [1:0] count, logic from_ram,
+                                          item_t ram_item, logic from_in, item_t new_item);
+    buffer_t    b;
+    logic [1:0] n;
+    b = entries;
+    n = count;
+    if (from_ram) begin
+      b[n[0]] = ram_item;
+      n       = n + 1'b1;
+    end
+    if (from_in) begin
+      b[n[0]] = new_item;
+    end
+    return b;
+  endfunction
+
+  buffer_t       buf_stay;
+  buffer_t       buf_closed;
+  buffer_t       buf_shifted;
+  buffer_t       buf_popped;
+  buffer_t       buf_next;
+  logic    [1:0] count_stay;
+  logic    [1:0] count_popped;
+  logic    [1:0] count_next;
+  logic          bypass_stay;
+  logic          bypass_popped;
+
+  assign bypass_stay   = push && ram_empty && buf_space;
+  assign bypass_popped = push && ram_empty;
+
+  always_comb begin
+    // No take
+    buf_stay = buffer_load(buf_q, buf_count_q, read_pending_q, ram_rd_data, bypass_stay, in_item);
+    count_stay = buf_count_q + 2'(read_pending_q) + 2'(bypass_stay);
+
+    // Close word of the head sent
+    buf_closed = buf_stay;
+    buf_closed[0].close = CLOSE_NONE;
+    if (buf_q[0].close == CLOSE_FILL) begin
+      buf_closed[0].evt = LINK_NONE;
+    end
+
+    // Head sent
+    buf_shifted = buf_q;
+    buf_shifted[0] = buf_q[1];
+    buf_popped = buffer_load(buf_shifted, buf_count_q - 2'd1, read_pending_q, ram_rd_data,
+                             bypass_popped, in_item);
+    count_popped = buf_count_q - 2'd1 + 2'(read_pending_q) + 2'(bypass_popped);
+
+    if (!take) begin
+      buf_next   = buf_stay;
+      count_next = count_stay;
+    end else if (head_close) begin
+      buf_next   = buf_closed;
+      count_next = count_stay;
+    end else begin
+      buf_next   = buf_popped;
+      count_next = count_popped;
+    end
+  end
 
   function automatic logic [AW-1:0] next_ptr(logic [AW-1:0] ptr);
     return (ptr == AW'(FIFO_WORDS - 1)) ? '0 : ptr + 1'b1;
@@ -437,30 +512,9 @@ module ppr_forward
       wr_ptr_q       <= '0;
       rd_ptr_q       <= '0;
     end else begin
-      automatic item_t [1:0] next_buf = buf_q;
-      automatic logic  [1:0] count = buf_count_q;
-
-      if (close_done) begin
-        next_buf[0].close = CLOSE_NONE;
-        if (buf_q[0].close == CLOSE_FILL) begin
-          next_buf[0].evt = LINK_NONE;
-        end
-      end
-      if (pop) begin
-        next_buf[0] = buf_q[1];
-        count       = count - 1'b1;
-      end
-      if (read_pending_q) begin
-        next_buf[count[0]] = ram_rd_data;
-        count              = count + 1'b1;
-      end
-      if (bypass) begin
-        next_buf[count[0]] = in_item;
-        count              = count + 1'b1;
-      end
       head_waited_q  <= out_valid && !out_ready && head.close == CLOSE_NONE;
-      buf_q          <= next_buf;
-      buf_count_q    <= count;
+      buf_q          <= buf_next;
+      buf_count_q    <= count_next;
       read_pending_q <= read;
       ram_count_q    <= ram_count_next;
       if (write) begin
@@ -623,6 +677,40 @@ module ppr_forward
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
                    close inside {CLOSE_E_T, CLOSE_T}
                    |-> fwd_in.frm.evt != LINK_CLEAR && (sop_cols == '0 || !fwd_cols[0]));
+
+  a_tail_pushed :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) in_item.tail != TAIL_KEEP |-> push);
+
+  // The buffer update in the order of its steps
+  buffer_t       buf_by_steps;
+  logic    [1:0] count_by_steps;
+
+  always_comb begin
+    buf_by_steps   = buf_q;
+    count_by_steps = buf_count_q;
+    if (close_done) begin
+      buf_by_steps[0].close = CLOSE_NONE;
+      if (buf_q[0].close == CLOSE_FILL) begin
+        buf_by_steps[0].evt = LINK_NONE;
+      end
+    end
+    if (pop) begin
+      buf_by_steps[0] = buf_q[1];
+      count_by_steps  = count_by_steps - 1'b1;
+    end
+    if (read_pending_q) begin
+      buf_by_steps[count_by_steps[0]] = ram_rd_data;
+      count_by_steps                  = count_by_steps + 1'b1;
+    end
+    if (bypass) begin
+      buf_by_steps[count_by_steps[0]] = in_item;
+      count_by_steps                  = count_by_steps + 1'b1;
+    end
+  end
+
+  a_buffer_by_steps :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+                   buf_next == buf_by_steps && count_next == count_by_steps);
 
   a_bypass_in_order :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
