@@ -35,6 +35,7 @@ module ppr_rx_buffer_write
   // marker written is a FAIL, because the executor already holds from there to
   // the next CLEAR.
   localparam int unsigned RESERVE_COLS = 2;
+  localparam int unsigned AHEAD_MAX = RESERVE_COLS + 2;
   localparam int unsigned LIST_COLS = WORD_COLS + 1;
   localparam int unsigned CAT_COLS = 2 * WORD_COLS;
   localparam int unsigned COUNT_W = $clog2(LIST_COLS + 1);
@@ -43,6 +44,7 @@ module ppr_rx_buffer_write
 
   typedef logic [WORD_COLS-1:0][COL_BITS-1:0] cols_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef count_t [AHEAD_MAX:1] ahead_t;
 
   // ---------------------------------------------------------------------------
   // Stage 1: split at the S column and compact
@@ -99,6 +101,9 @@ module ppr_rx_buffer_write
   count_t   s1_old_count;
   count_t   s1_new_count;
   count_t   s1_both_count;
+  ahead_t   s1_old_ahead;
+  ahead_t   s1_new_ahead;
+  ahead_t   s1_both_ahead;
   verdict_t s1_verdict;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -109,7 +114,12 @@ module ppr_rx_buffer_write
       s1_old_count  <= '0;
       s1_new_count  <= '0;
       s1_both_count <= '0;
-      s1_verdict    <= '0;
+      for (int k = 1; k <= AHEAD_MAX; k++) begin
+        s1_old_ahead[k]  <= count_t'(k);
+        s1_new_ahead[k]  <= count_t'(k);
+        s1_both_ahead[k] <= count_t'(k);
+      end
+      s1_verdict <= '0;
     end else begin
       s1_has_first  <= has_first;
       s1_clear      <= rec_wr_valid && rec_wr.clear_mark;
@@ -117,7 +127,12 @@ module ppr_rx_buffer_write
       s1_old_count  <= old_count;
       s1_new_count  <= new_count;
       s1_both_count <= old_count + new_count;
-      s1_verdict    <= verdict;
+      for (int k = 1; k <= AHEAD_MAX; k++) begin
+        s1_old_ahead[k]  <= old_count + count_t'(k);
+        s1_new_ahead[k]  <= new_count + count_t'(k);
+        s1_both_ahead[k] <= old_count + new_count + count_t'(k);
+      end
+      s1_verdict <= verdict;
     end
   end
 
@@ -173,12 +188,15 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Space
   // ---------------------------------------------------------------------------
-  // No request in a cycle exceeds the range of count_t, so the space is cut to
-  // one more than that before the checks, which then compare a few bits.
-  localparam int unsigned ROOM_W = COUNT_W + 1;
+  // No request in a cycle exceeds the range of count_t, so the space is kept
+  // as its low bits and a flag for anything more, and the checks compare a
+  // few bits and take the flag last.
   localparam int unsigned ROOM_MAX = 1 << COUNT_W;
 
-  typedef logic [ROOM_W-1:0] room_t;
+  typedef struct packed {
+    logic               big;
+    logic [COUNT_W-1:0] low;
+  } room_t;
 
   // The writer may not touch the word that holds the oldest unread column, so
   // the limit is one buffer length past the start of that word. The free
@@ -199,7 +217,7 @@ module ppr_rx_buffer_write
   room_t                          space_start;
 
   function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big);
-    return big ? room_t'(ROOM_MAX) : room_t'(free_low);
+    return '{big: big, low: free_low};
   endfunction
 
   assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
@@ -261,8 +279,17 @@ module ppr_rx_buffer_write
   logic                 fail_marked_next;
 
   function automatic logic fits(count_t cols, room_t space);
-    return ROOM_W'(cols) <= space;
+    return space.big || cols <= space.low;
   endfunction
+
+  // Column counts with the markers and reserve ahead of them
+  count_t [AHEAD_MAX:0] old_sums;
+  count_t [AHEAD_MAX:0] new_sums;
+  count_t [AHEAD_MAX:0] both_sums;
+
+  assign old_sums  = {s1_old_ahead, s1_old_count};
+  assign new_sums  = {s1_new_ahead, s1_new_count};
+  assign both_sums = {s1_both_ahead, s1_both_count};
 
   // A dropped old record leaves no columns, so each of the two outcomes of the
   // old record has its own space and its own fixed columns ahead of the
@@ -277,8 +304,7 @@ module ppr_rx_buffer_write
 
     // Old record
     old_keep_try = open_q && !open_fail_q && !(old_close && old_kind != VERDICT_GOOD);
-    old_overflow = old_keep_try && s1_old_count != '0 &&
-        !fits(s1_old_count + count_t'(RESERVE_COLS), space_wr);
+    old_overflow = old_keep_try && s1_old_count != '0 && !fits(old_sums[RESERVE_COLS], space_wr);
     old_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow);
     keep_old = old_keep_try && !old_overflow;
     old_mark_want = old_kind != VERDICT_DROP && !fail_marked_q;
@@ -286,15 +312,15 @@ module ppr_rx_buffer_write
 
     // Old record kept, no FAIL marker ahead of the CLEAR marker
     w_old_len = keep_old ? s1_old_count : '0;
-    w_clear_fit = keep_old ? fits(s1_old_count + 1'b1, space_wr) : fits(count_t'(1), space_wr);
+    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : fits(count_t'(1), space_wr);
     w_clear = s1_clear && w_clear_fit;
     unique case ({
       keep_old, w_clear
     })
-      2'b00:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS), space_wr);
-      2'b01:   w_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 1), space_wr);
-      2'b10:   w_new_fit = fits(s1_both_count + count_t'(RESERVE_COLS), space_wr);
-      default: w_new_fit = fits(s1_both_count + count_t'(RESERVE_COLS + 1), space_wr);
+      2'b00:   w_new_fit = fits(new_sums[RESERVE_COLS], space_wr);
+      2'b01:   w_new_fit = fits(new_sums[RESERVE_COLS+1], space_wr);
+      2'b10:   w_new_fit = fits(both_sums[RESERVE_COLS], space_wr);
+      default: w_new_fit = fits(both_sums[RESERVE_COLS+1], space_wr);
     endcase
     w_new_overflow = new_keep_try && !w_new_fit;
     w_new_len = (new_keep_try && w_new_fit) ? s1_new_count : '0;
@@ -305,8 +331,8 @@ module ppr_rx_buffer_write
     })
       2'b00:   w_mark_fit = fits(count_t'(1), space_wr);
       2'b01:   w_mark_fit = fits(count_t'(2), space_wr);
-      2'b10:   w_mark_fit = fits(s1_old_count + 1'b1, space_wr);
-      default: w_mark_fit = fits(s1_old_count + count_t'(2), space_wr);
+      2'b10:   w_mark_fit = fits(old_sums[1], space_wr);
+      default: w_mark_fit = fits(old_sums[2], space_wr);
     endcase
     w_new_mark = w_new_mark_want && w_mark_fit;
     w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
@@ -320,9 +346,9 @@ module ppr_rx_buffer_write
     unique case ({
       s_old_mark, s_clear
     })
-      2'b00:   s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS), space_start);
-      2'b11:   s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 2), space_start);
-      default: s_new_fit = fits(s1_new_count + count_t'(RESERVE_COLS + 1), space_start);
+      2'b00:   s_new_fit = fits(new_sums[RESERVE_COLS], space_start);
+      2'b11:   s_new_fit = fits(new_sums[RESERVE_COLS+2], space_start);
+      default: s_new_fit = fits(new_sums[RESERVE_COLS+1], space_start);
     endcase
     s_new_overflow = new_keep_try && !s_new_fit;
     s_new_len = (new_keep_try && s_new_fit) ? s1_new_count : '0;
@@ -454,11 +480,6 @@ module ppr_rx_buffer_write
   assign s_cat_end = END_W'(open_start_q[COL_IDX_BITS-1:0]) + END_W'(s_list_len);
   assign low_full = old_bad ? s_cat_end >= END_W'(WORD_COLS) : w_cat_end >= END_W'(WORD_COLS);
   assign high_full = old_bad ? s_cat_end >= END_W'(CAT_COLS) : w_cat_end >= END_W'(CAT_COLS);
-  assign wr_next = old_bad ? add_count(
-      open_start_q, open_up, s_list_len
-  ) : add_count(
-      wr_q, wr_up, w_list_len
-  );
   assign new_start = old_bad ? add_count(
       open_start_q, open_up, s_mid_len
   ) : add_count(
@@ -496,13 +517,103 @@ module ppr_rx_buffer_write
   assign free_wr_uppers    = uppers(free_wr_q[PTR_W-1:COUNT_W]);
   assign free_start_uppers = uppers(free_start_q[PTR_W-1:COUNT_W]);
 
+  // ---------------------------------------------------------------------------
+  // Write pointer and free columns by outcome
+  // ---------------------------------------------------------------------------
+  // The list length is a sum of late decisions, so the write pointer and the
+  // free columns are formed ahead for every length that the registers allow.
+  // Each outcome of the old record and of the markers ahead of the new record
+  // decides the new record and its marker by its own space check, and picks
+  // one of them. The old record then picks one outcome.
+  localparam int unsigned MARKS_MAX = 3;
+
+  typedef count_t [MARKS_MAX:0] lens_t;
+
+  lens_t  [1:0][        1:0]                         list_lens;
+  taken_t [1:0][        1:0][MARKS_MAX:0]            kept_free_options;
+  logic   [1:0][        1:0][MARKS_MAX:0][PTR_W-1:0] kept_wr_options;
+  taken_t [1:0][MARKS_MAX:0]                         back_free_options;
+  logic   [1:0][MARKS_MAX:0][  PTR_W-1:0]            back_wr_options;
+  taken_t [1:0][        1:0]                         kept_free_picks;
+  logic   [1:0][        1:0][  PTR_W-1:0]            kept_wr_picks;
+  taken_t [1:0][        1:0]                         back_free_picks;
+  logic   [1:0][        1:0][  PTR_W-1:0]            back_wr_picks;
+
+  // Lengths by old record kept and new record kept, and markers
   always_comb begin
-    if (old_bad) begin
-      free_wr_next = take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_list_len);
-    end else begin
-      free_wr_next = take(free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len);
+    for (int marks = 0; marks <= MARKS_MAX; marks++) begin
+      list_lens[0][0][marks] = count_t'(marks);
+      list_lens[0][1][marks] = new_sums[marks];
+      list_lens[1][0][marks] = old_sums[marks];
+      list_lens[1][1][marks] = both_sums[marks];
     end
   end
+
+  always_comb begin
+    for (int old_kept = 0; old_kept < 2; old_kept++) begin
+      for (int new_kept = 0; new_kept < 2; new_kept++) begin
+        for (int marks = 0; marks <= MARKS_MAX; marks++) begin
+          kept_free_options[old_kept][new_kept][marks] = take(
+            free_wr_q[COUNT_W-1:0],
+            free_wr_uppers,
+            read_advance,
+            list_lens[old_kept][new_kept][marks]
+          );
+          kept_wr_options[old_kept][new_kept][marks] =
+              add_count(wr_q, wr_up, list_lens[old_kept][new_kept][marks]);
+        end
+      end
+    end
+    for (int new_kept = 0; new_kept < 2; new_kept++) begin
+      for (int marks = 0; marks <= MARKS_MAX; marks++) begin
+        back_free_options[new_kept][marks] = take(free_start_q[COUNT_W-1:0], free_start_uppers,
+                                                  read_advance, list_lens[0][new_kept][marks]);
+        back_wr_options[new_kept][marks] =
+            add_count(open_start_q, open_up, list_lens[0][new_kept][marks]);
+      end
+    end
+  end
+
+  // Old record kept, with or without the CLEAR marker
+  always_comb begin
+    for (int old_kept = 0; old_kept < 2; old_kept++) begin
+      for (int clear = 0; clear < 2; clear++) begin
+        logic fit;
+        logic kept;
+        logic mark;
+        fit = fits(old_kept != 0 ? both_sums[RESERVE_COLS+clear] : new_sums[RESERVE_COLS+clear],
+                   space_wr);
+        kept = new_keep_try && fit;
+        mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
+            new_kind != VERDICT_DROP && (clear != 0 || !fail_marked_q) &&
+            fits(old_kept != 0 ? old_sums[1+clear] : count_t'(1 + clear), space_wr);
+        kept_free_picks[old_kept][clear] = kept_free_options[old_kept][kept][clear+32'(mark)];
+        kept_wr_picks[old_kept][clear] = kept_wr_options[old_kept][kept][clear+32'(mark)];
+      end
+    end
+  end
+
+  // Old record taken back, with or without its FAIL marker and the CLEAR marker
+  always_comb begin
+    for (int old_mark = 0; old_mark < 2; old_mark++) begin
+      for (int clear = 0; clear < 2; clear++) begin
+        logic fit;
+        logic kept;
+        logic mark;
+        fit = fits(new_sums[RESERVE_COLS+old_mark+clear], space_start);
+        kept = new_keep_try && fit;
+        mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
+            new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || old_mark != 0)) &&
+            fits(count_t'(1 + old_mark + clear), space_start);
+        back_free_picks[old_mark][clear] = back_free_options[kept][old_mark+clear+32'(mark)];
+        back_wr_picks[old_mark][clear] = back_wr_options[kept][old_mark+clear+32'(mark)];
+      end
+    end
+  end
+
+  assign wr_next = old_bad ? back_wr_picks[s_old_mark][s_clear] : kept_wr_picks[keep_old][w_clear];
+  assign free_wr_next = old_bad ? back_free_picks[s_old_mark][s_clear] :
+      kept_free_picks[keep_old][w_clear];
 
   always_comb begin
     free_start_next = take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0);
@@ -747,6 +858,17 @@ module ppr_rx_buffer_write
   assert property (free_start_q == PTR_W'(limit_col - open_start_q));
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
+  // The outcomes formed ahead match the list lengths
+  assert property (wr_next == (old_bad ? add_count(
+      open_start_q, open_up, s_list_len
+  ) : add_count(
+      wr_q, wr_up, w_list_len
+  )));
+  assert property (free_wr_next == (old_bad ? take(
+      free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_list_len
+  ) : take(
+      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len
+  )));
   // The verdicts sorted ahead match the open state they meet
   assert property (s1_old_close == (open_q && s1_verdict.valid[0]));
   assert property (s1_new_close ==
