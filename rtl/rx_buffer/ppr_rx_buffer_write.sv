@@ -480,11 +480,6 @@ module ppr_rx_buffer_write
   assign s_cat_end = END_W'(open_start_q[COL_IDX_BITS-1:0]) + END_W'(s_list_len);
   assign low_full = old_bad ? s_cat_end >= END_W'(WORD_COLS) : w_cat_end >= END_W'(WORD_COLS);
   assign high_full = old_bad ? s_cat_end >= END_W'(CAT_COLS) : w_cat_end >= END_W'(CAT_COLS);
-  assign new_start = old_bad ? add_count(
-      open_start_q, open_up, s_mid_len
-  ) : add_count(
-      wr_q, wr_up, w_start_len
-  );
   assign new_start_high = old_bad ?
       32'(open_start_q[COL_IDX_BITS-1:0]) + 32'(s_mid_len) >= WORD_COLS :
       32'(wr_q[COL_IDX_BITS-1:0]) + 32'(w_start_len) >= WORD_COLS;
@@ -615,14 +610,16 @@ module ppr_rx_buffer_write
   assign free_wr_next = old_bad ? back_free_picks[s_old_mark][s_clear] :
       kept_free_picks[keep_old][w_clear];
 
+  // The start of a new record follows the markers ahead of it alone
+  assign new_start = old_bad ? back_wr_options[0][s_mid_len] : kept_wr_options[keep_old][0][w_clear];
+
   always_comb begin
-    free_start_next = take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0);
+    free_start_next = back_free_options[0][0];
     if (s1_has_first && !new_close) begin
       if (old_bad) begin
-        free_start_next =
-            take(free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_mid_len);
+        free_start_next = back_free_options[0][s_mid_len];
       end else begin
-        free_start_next = take(free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_start_len);
+        free_start_next = kept_free_options[keep_old][0][w_clear];
       end
     end
   end
@@ -859,6 +856,18 @@ module ppr_rx_buffer_write
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
   // The outcomes formed ahead match the list lengths
+  assert property (new_start == (old_bad ? add_count(
+      open_start_q, open_up, s_mid_len
+  ) : add_count(
+      wr_q, wr_up, w_start_len
+  )));
+  assert property (free_start_next == ((s1_has_first && !new_close) ? (old_bad ? take(
+      free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_mid_len
+  ) : take(
+      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_start_len
+  )) : take(
+      free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0
+  )));
   assert property (wr_next == (old_bad ? add_count(
       open_start_q, open_up, s_list_len
   ) : add_count(
