@@ -125,6 +125,7 @@ module ppr_cmd_ingress
   logic                     start;
   logic  [COL_IDX_BITS-1:0] start_col;
   mask_t                    before_start;
+  mask_t                    ahead_body;
   mask_t                    old_body;
   mask_t                    new_body;
   logic                     over;
@@ -151,7 +152,8 @@ module ppr_cmd_ingress
   assign start        = frm.valid && frm.sop;
   assign start_col    = frm.sop_col;
   assign before_start = start ? mask_t'((1 << start_col) - 1) : '1;
-  assign old_body     = (frm.valid && open_q) ? frm.body & before_start : '0;
+  assign ahead_body   = frm.body & before_start;
+  assign old_body     = (frm.valid && open_q) ? ahead_body : '0;
   assign new_body     = start ? frm.body & ~before_start : '0;
 
   // The framer marks the 1,033rd column of the open packet and leaves the
@@ -175,7 +177,7 @@ module ppr_cmd_ingress
   // is formed from the register ahead, and the column count picks one. The
   // running length of an open packet is picked from the same sums.
   len_t [WORD_COLS+1:0] body_lens;
-  logic                 end_first;
+  logic                 ahead_end_first;
 
   always_comb begin
     for (int k = 0; k <= WORD_COLS + 1; k++) begin
@@ -183,16 +185,19 @@ module ppr_cmd_ingress
     end
   end
 
-  assign end_first = end_old && frm.eop_col[0] == '0;
-  assign old_len   = body_lens[ones(old_body)+COUNT_W'(!end_first)];
-  assign new_len   = len_t'(ones(new_body));
+  // The field columns and the length of the old packet are read only where it
+  // ends in the word, so they are formed without the open and valid gates,
+  // which fan out over every column.
+  assign ahead_end_first = frm.eop[0] && frm.eop_col[0] == '0 && (!start || frm.eop_col[0] < start_col);
+  assign old_len = body_lens[ones(ahead_body)+COUNT_W'(!ahead_end_first)];
+  assign new_len = len_t'(ones(new_body));
 
   always_comb begin
     old_col1 = col1_q;
     old_col2 = col2_q;
     for (int c = 0; c < WORD_COLS; c++) begin
-      if (old_body[c] && 32'(body_q) + 32'(c) == 1) old_col1 = in_cols[c];
-      if (old_body[c] && 32'(body_q) + 32'(c) == 2) old_col2 = in_cols[c];
+      if (ahead_body[c] && 32'(body_q) + 32'(c) == 1) old_col1 = in_cols[c];
+      if (ahead_body[c] && 32'(body_q) + 32'(c) == 2) old_col2 = in_cols[c];
     end
     new_s_col = in_cols[start_col][COL_BITS-1:8];
     new_col1  = in_cols[start_col+1'b1];
@@ -215,7 +220,7 @@ module ppr_cmd_ingress
       end else if (end_old || drop_old) begin
         open_q <= 1'b0;
       end else if (open_q && frm.valid) begin
-        body_q <= body_lens[ones(old_body)+1'b1];
+        body_q <= body_lens[ones(ahead_body)+1'b1];
       end
 
       // The first columns are read only while a packet is open, so they load
@@ -322,6 +327,18 @@ module ppr_cmd_ingress
   // ---------------------------------------------------------------------------
   // The checks take a cycle of their own, because the field columns and the
   // length come late in stage 1. Everything else waits here alongside them.
+  // The ends that pass their checks and the command codes are kept as flags,
+  // so the selection of stage 3 starts from registers.
+  logic        ok_old;
+  logic        ok_new;
+  logic [ 7:0] s1_new_code;
+  logic [15:0] s1_new_id;
+
+  assign ok_old      = fields_ok(s1_old_s_col, s1_old_col1, s1_old_col2, s1_old_len);
+  assign ok_new      = fields_ok(s1_new_s_col, s1_new_col1, s1_new_col2, s1_new_len);
+  assign s1_new_code = s1_new_s_col[15:8];
+  assign s1_new_id   = {s1_new_s_col[23:16], s1_new_s_col[31:24]};
+
   frm_t                     s2_frm;
   logic                     s2_restart;
   logic                     s2_start;
@@ -332,8 +349,14 @@ module ppr_cmd_ingress
   logic                     s2_end_old;
   logic                     s2_end_old_first;
   logic                     s2_ok_old;
+  logic                     s2_done_old;
   logic                     s2_end_new;
   logic                     s2_ok_new;
+  logic                     s2_done_new;
+  logic                     s2_new_target;
+  logic                     s2_new_config;
+  logic                     s2_new_answer;
+  logic                     s2_new_zero;
   logic                     s2_good_old;
   logic                     s2_good_new;
   logic                     s2_drop_old;
@@ -355,8 +378,14 @@ module ppr_cmd_ingress
       s2_end_old       <= 1'b0;
       s2_end_old_first <= 1'b0;
       s2_ok_old        <= 1'b0;
+      s2_done_old      <= 1'b0;
       s2_end_new       <= 1'b0;
       s2_ok_new        <= 1'b0;
+      s2_done_new      <= 1'b0;
+      s2_new_target    <= 1'b0;
+      s2_new_config    <= 1'b0;
+      s2_new_answer    <= 1'b0;
+      s2_new_zero      <= 1'b1;
       s2_good_old      <= 1'b0;
       s2_good_new      <= 1'b0;
       s2_drop_old      <= 1'b0;
@@ -375,9 +404,15 @@ module ppr_cmd_ingress
       s2_new_body      <= s1_new_body;
       s2_end_old       <= s1_end_old;
       s2_end_old_first <= s1_end_old_first;
-      s2_ok_old        <= fields_ok(s1_old_s_col, s1_old_col1, s1_old_col2, s1_old_len);
+      s2_ok_old        <= ok_old;
+      s2_done_old      <= s1_end_old && s1_good_old && ok_old;
       s2_end_new       <= s1_end_new;
-      s2_ok_new        <= fields_ok(s1_new_s_col, s1_new_col1, s1_new_col2, s1_new_len);
+      s2_ok_new        <= ok_new;
+      s2_done_new      <= s1_end_new && s1_good_new && ok_new;
+      s2_new_target    <= s1_new_code == CMD_TARGET;
+      s2_new_config    <= s1_new_code == CMD_CONFIG;
+      s2_new_answer    <= s1_new_code >= RSP_CONFIGR && s1_new_code <= RSP_BONDR;
+      s2_new_zero      <= s1_new_id == 16'h0000;
       s2_good_old      <= s1_good_old;
       s2_good_new      <= s1_good_new;
       s2_drop_old      <= s1_drop_old;
@@ -400,55 +435,66 @@ module ppr_cmd_ingress
   logic                cur_write_q;
   logic                cur_selected_q;
   logic                cur_forward_q;
-  logic [         7:0] cur_code_q;
+  logic                cur_target_q;
+  logic                cur_config_q;
   logic [        15:0] cur_id_q;
   logic                hold_q;
   logic                carry_valid_q;
   logic                carry_first_q;
   logic [COL_BITS-1:0] carry_data_q;
 
-  logic [         7:0] new_code;
+  // The ID compares are kept as flags, formed from the next values of the
+  // IDs, so the selection takes no wide compare after the registers
+  logic                target_zero_q;
+  logic                cur_zero_q;
+  logic                cur_is_target_q;
+  logic                s2_new_is_target;
+  logic                s2_new_is_cur;
+
   logic [        15:0] new_id;
-  logic [        15:0] target_mid;
+  logic                old_config;
   logic                match_mid;
+  logic                zero_mid;
+  logic                new_is_mid;
   logic                selected_mid;
   logic                new_record;
   logic                new_forward;
   logic                new_quiet;
+  logic                new_config;
   logic [        15:0] target_next;
   logic                match_next;
+  logic                zero_next;
   logic                selected_next;
 
-  assign new_code = s2_new_s_col[15:8];
-  assign new_id   = {s2_new_s_col[23:16], s2_new_s_col[31:24]};
+  assign new_id = {s2_new_s_col[23:16], s2_new_s_col[31:24]};
 
   always_comb begin
     // Old packet end
-    target_mid = target_id_q;
-    match_mid  = match_q;
-    if (s2_end_old && s2_good_old && s2_ok_old) begin
-      if (cur_code_q == CMD_TARGET) begin
-        match_mid = cur_id_q == target_id_q;
-      end else if (cur_code_q == CMD_CONFIG && cur_record_q) begin
-        target_mid = cur_id_q;
-        match_mid  = 1'b0;
-      end
+    old_config = s2_done_old && cur_config_q && cur_record_q;
+    zero_mid   = old_config ? cur_zero_q : target_zero_q;
+    new_is_mid = old_config ? s2_new_is_cur : s2_new_is_target;
+    if (old_config) begin
+      match_mid = 1'b0;
+    end else if (s2_done_old && cur_target_q) begin
+      match_mid = cur_is_target_q;
+    end else begin
+      match_mid = match_q;
     end
-    selected_mid = target_mid == 16'h0000 || match_mid;
+    selected_mid = zero_mid || match_mid;
 
     // New packet decision
     new_record = 1'b0;
     new_forward = 1'b0;
     new_quiet = 1'b0;
     if (s2_start) begin
-      if (new_code == CMD_TARGET) begin
+      if (s2_new_target) begin
         new_forward = 1'b1;
-        new_record  = selected_mid || new_id == target_mid;
-        new_quiet   = new_id != target_mid;
-      end else if (new_code == CMD_CONFIG) begin
-        new_record  = target_mid == 16'h0000;
-        new_forward = target_mid != 16'h0000;
-      end else if (new_code >= RSP_CONFIGR && new_code <= RSP_BONDR) begin
+        new_record  = selected_mid || new_is_mid;
+        new_quiet   = !new_is_mid;
+      end else if (s2_new_config) begin
+        new_record  = zero_mid;
+        new_forward = !zero_mid;
+      end else if (s2_new_answer) begin
         new_forward = 1'b1;
       end else begin
         new_record  = selected_mid;
@@ -457,17 +503,59 @@ module ppr_cmd_ingress
     end
 
     // New packet end in the same word
-    target_next = target_mid;
-    match_next  = match_mid;
-    if (s2_end_new && s2_good_new && s2_ok_new) begin
-      if (new_code == CMD_TARGET) begin
-        match_next = new_id == target_mid;
-      end else if (new_code == CMD_CONFIG && new_record) begin
-        target_next = new_id;
-        match_next  = 1'b0;
-      end
+    new_config  = s2_done_new && s2_new_config && s2_start && zero_mid;
+    target_next = new_config ? new_id : old_config ? cur_id_q : target_id_q;
+    zero_next   = new_config ? s2_new_zero : zero_mid;
+    if (new_config) begin
+      match_next = 1'b0;
+    end else if (s2_done_new && s2_new_target) begin
+      match_next = new_is_mid;
+    end else begin
+      match_next = match_mid;
     end
-    selected_next = target_next == 16'h0000 || match_next;
+    selected_next = zero_next || match_next;
+  end
+
+  // Next values of the ID compares, from the compares of the registers
+  logic s1_new_is_new;
+  logic s1_new_is_cur;
+  logic s1_new_is_target;
+  logic cur_is_target_next;
+  logic s1_new_is_target_next;
+  logic s1_new_is_cur_next;
+
+  assign s1_new_is_new    = s1_new_id == new_id;
+  assign s1_new_is_cur    = s1_new_id == cur_id_q;
+  assign s1_new_is_target = s1_new_id == target_id_q;
+
+  always_comb begin
+    if (new_config) begin
+      cur_is_target_next    = s2_start || s2_new_is_cur;
+      s1_new_is_target_next = s1_new_is_new;
+    end else if (old_config) begin
+      cur_is_target_next    = s2_start ? s2_new_is_cur : 1'b1;
+      s1_new_is_target_next = s1_new_is_cur;
+    end else begin
+      cur_is_target_next    = s2_start ? s2_new_is_target : cur_is_target_q;
+      s1_new_is_target_next = s1_new_is_target;
+    end
+    s1_new_is_cur_next = s2_start ? s1_new_is_new : s1_new_is_cur;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      target_zero_q    <= 1'b1;
+      cur_zero_q       <= 1'b1;
+      cur_is_target_q  <= 1'b1;
+      s2_new_is_target <= 1'b1;
+      s2_new_is_cur    <= 1'b1;
+    end else begin
+      target_zero_q    <= zero_next;
+      cur_zero_q       <= s2_start ? s2_new_zero : cur_zero_q;
+      cur_is_target_q  <= cur_is_target_next;
+      s2_new_is_target <= s1_new_is_target_next;
+      s2_new_is_cur    <= s1_new_is_cur_next;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -569,7 +657,7 @@ module ppr_cmd_ingress
     // leaves the carry keep out the new record. An S inside a record that
     // leaves the carry is in column 7, so its record is carried and written.
     loss_lone = s2_loss && selected_mid && !hold_mid && !abort_fail;
-    pre_fail = s2_stray[0] && selected_mid && !hold_mid && !abort_fail && !loss_lone;
+    pre_fail = s2_stray[0] && !s2_loss && selected_mid && !hold_mid && !abort_fail;
     pre_append = pre_fail && cur_write_q && s2_end_old;
     pre_lone = pre_fail && !pre_append;
     suppress_new = (flush_first && s2_start_col != COL_IDX_BITS'(WORD_COLS - 1)) ||
@@ -578,7 +666,8 @@ module ppr_cmd_ingress
     new_verdict = new_write && s2_end_new;
     new_kind = (s2_good_new && s2_ok_new) ? VERDICT_GOOD : VERDICT_FAIL;
     if (new_kind == VERDICT_FAIL && !selected_mid) new_kind = VERDICT_DROP;
-    post_fail = s2_stray[1] && selected_next && !hold_mid && !abort_fail && !loss_lone && !pre_fail;
+    post_fail = s2_stray[1] && selected_next && !hold_mid && !abort_fail &&
+        !(selected_mid && (s2_loss || s2_stray[0]));
     post_append = post_fail && new_verdict;
     lone = loss_lone || pre_lone || (post_fail && !post_append);
 
@@ -675,7 +764,8 @@ module ppr_cmd_ingress
       cur_write_q    <= 1'b0;
       cur_selected_q <= 1'b0;
       cur_forward_q  <= 1'b0;
-      cur_code_q     <= '0;
+      cur_target_q   <= 1'b0;
+      cur_config_q   <= 1'b0;
       cur_id_q       <= '0;
       hold_q         <= 1'b0;
       restart_1_q    <= 1'b0;
@@ -700,7 +790,8 @@ module ppr_cmd_ingress
         cur_write_q    <= new_write;
         cur_selected_q <= selected_mid;
         cur_forward_q  <= new_forward;
-        cur_code_q     <= new_code;
+        cur_target_q   <= s2_new_target;
+        cur_config_q   <= s2_new_config;
         cur_id_q       <= new_id;
       end else if (s2_over) begin
         cur_record_q <= 1'b0;
@@ -734,7 +825,7 @@ module ppr_cmd_ingress
   end
 
   assign clear_seen = s2_restart;
-  assign selected   = target_id_q == 16'h0000 || match_q;
+  assign selected   = target_zero_q || match_q;
   assign target_id  = target_id_q;
 
   // ---------------------------------------------------------------------------
@@ -763,6 +854,17 @@ module ppr_cmd_ingress
   // Back-to-back ERROR words only across a CLEAR
   assert property (error_words != '0 && !s2_restart && !restart_1_q && !restart_2_q |=> error_words == '0);
   assert property (hold_set |-> !s2_restart);
+  // The flags kept for the selection match what they stand for
+  assert property (target_zero_q == (target_id_q == 16'h0000));
+  assert property (cur_zero_q == (cur_id_q == 16'h0000));
+  assert property (cur_is_target_q == (cur_id_q == target_id_q));
+  assert property (s2_new_is_target == (new_id == target_id_q));
+  assert property (s2_new_is_cur == (new_id == cur_id_q));
+  assert property (s2_new_zero == (new_id == 16'h0000));
+  assert property (s2_new_target == (s2_new_s_col[15:8] == CMD_TARGET));
+  assert property (s2_new_config == (s2_new_s_col[15:8] == CMD_CONFIG));
+  assert property (s2_done_old == (s2_end_old && s2_good_old && s2_ok_old));
+  assert property (s2_done_new == (s2_end_new && s2_good_new && s2_ok_new));
 
   // A framing error behind the new packet comes only once that packet has
   // closed in the word
