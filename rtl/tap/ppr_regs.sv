@@ -413,39 +413,40 @@ module ppr_regs
   // Master copy
   // ---------------------------------------------------------------------------
   // In one cycle a TAP reset applies first, then the pin write, then the
-  // bridge write, so the bridge value stays.
+  // bridge write, so the bridge value stays. The bridge write comes late, so
+  // each word takes it in the last select, and the selects are decoded per
+  // word rather than indexed.
   reg_words_t                 words_q;
   reg_words_t                 words_next;
   logic       [NUM_WREGS-1:0] written;
   seqs_t                      applied_seq_q;
   seqs_t                      applied_seq_next;
   logic                       reset_apply;
+  logic       [NUM_WREGS-1:0] pin_take;
+  logic       [NUM_WREGS-1:0] bridge_take;
 
   assign reset_apply = (tap_reset_pending_q || trst_request_q || trst_request) && reg_apply_grant;
 
-  always_comb begin
-    words_next       = words_q;
-    applied_seq_next = applied_seq_q;
-    written          = '0;
-    if (reset_apply) begin
-      for (int index = 1; index < NUM_WREGS; index++) begin
-        words_next[index] = REG_WORDS_RESET[index];
-        written[index]    = 1'b1;
+  for (genvar index = 0; index < NUM_WREGS; index++) begin : g_write
+    logic [REG_WORD_BITS-1:0] held_next;
+
+    assign pin_take[index]    = pin_apply && pin_stage_q.sel == reg_sel_e'(index);
+    assign bridge_take[index] = bridge_wr_valid && bridge_wr.sel == reg_sel_e'(index);
+
+    always_comb begin
+      held_next = words_q[index];
+      if (reset_apply && index != 0) begin
+        held_next = REG_WORDS_RESET[index];
+      end
+      if (pin_take[index]) begin
+        held_next = pin_stage_q.value & REG_WRITE_MASK[index];
       end
     end
-    if (pin_apply) begin
-      if (writable(pin_stage_q.sel)) begin
-        words_next[pin_stage_q.sel]       = pin_stage_q.value & REG_WRITE_MASK[pin_stage_q.sel];
-        applied_seq_next[pin_stage_q.sel] = pin_stage_q.seq;
-        written[pin_stage_q.sel]          = 1'b1;
-      end
-    end
-    if (bridge_wr_valid) begin
-      if (writable(bridge_wr.sel)) begin
-        words_next[bridge_wr.sel] = bridge_wr.value & REG_WRITE_MASK[bridge_wr.sel];
-        written[bridge_wr.sel]    = 1'b1;
-      end
-    end
+
+    assign words_next[index] = bridge_take[index] ? bridge_wr.value & REG_WRITE_MASK[index] :
+        held_next;
+    assign applied_seq_next[index] = pin_take[index] ? pin_stage_q.seq : applied_seq_q[index];
+    assign written[index] = (reset_apply && index != 0) || pin_take[index] || bridge_take[index];
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
