@@ -519,20 +519,24 @@ module ppr_rx_buffer_write
   // free columns are formed ahead for every length that the registers allow.
   // Each outcome of the old record and of the markers ahead of the new record
   // decides the new record and its marker by its own space check, and picks
-  // one of them. The old record then picks one outcome.
+  // one of them. The old record then picks one outcome. The reader's step
+  // comes late too, so the free columns are formed both with and without it,
+  // and it picks last.
   localparam int unsigned MARKS_MAX = 3;
 
   typedef count_t [MARKS_MAX:0] lens_t;
 
-  lens_t  [1:0][        1:0]                         list_lens;
-  taken_t [1:0][        1:0][MARKS_MAX:0]            kept_free_options;
-  logic   [1:0][        1:0][MARKS_MAX:0][PTR_W-1:0] kept_wr_options;
-  taken_t [1:0][MARKS_MAX:0]                         back_free_options;
-  logic   [1:0][MARKS_MAX:0][  PTR_W-1:0]            back_wr_options;
-  taken_t [1:0][        1:0]                         kept_free_picks;
-  logic   [1:0][        1:0][  PTR_W-1:0]            kept_wr_picks;
-  taken_t [1:0][        1:0]                         back_free_picks;
-  logic   [1:0][        1:0][  PTR_W-1:0]            back_wr_picks;
+  lens_t  [1:0][        1:0]                           list_lens;
+  taken_t [1:0][        1:0][        1:0][MARKS_MAX:0] kept_free_options;
+  logic   [1:0][        1:0][MARKS_MAX:0][  PTR_W-1:0] kept_wr_options;
+  taken_t [1:0][        1:0][MARKS_MAX:0]              back_free_options;
+  logic   [1:0][MARKS_MAX:0][  PTR_W-1:0]              back_wr_options;
+  taken_t [1:0][        1:0][        1:0]              kept_free_picks;
+  logic   [1:0][        1:0][  PTR_W-1:0]              kept_wr_picks;
+  taken_t [1:0][        1:0][        1:0]              back_free_picks;
+  taken_t [1:0]                                        free_wr_steps;
+  taken_t [1:0]                                        free_start_steps;
+  logic   [1:0][        1:0][  PTR_W-1:0]              back_wr_picks;
 
   // Lengths by old record kept and new record kept, and markers
   always_comb begin
@@ -548,12 +552,14 @@ module ppr_rx_buffer_write
     for (int old_kept = 0; old_kept < 2; old_kept++) begin
       for (int new_kept = 0; new_kept < 2; new_kept++) begin
         for (int marks = 0; marks <= MARKS_MAX; marks++) begin
-          kept_free_options[old_kept][new_kept][marks] = take(
-            free_wr_q[COUNT_W-1:0],
-            free_wr_uppers,
-            read_advance,
-            list_lens[old_kept][new_kept][marks]
-          );
+          for (int advance = 0; advance < 2; advance++) begin
+            kept_free_options[advance][old_kept][new_kept][marks] = take(
+              free_wr_q[COUNT_W-1:0],
+              free_wr_uppers,
+              advance != 0,
+              list_lens[old_kept][new_kept][marks]
+            );
+          end
           kept_wr_options[old_kept][new_kept][marks] =
               add_count(wr_q, wr_up, list_lens[old_kept][new_kept][marks]);
         end
@@ -561,8 +567,14 @@ module ppr_rx_buffer_write
     end
     for (int new_kept = 0; new_kept < 2; new_kept++) begin
       for (int marks = 0; marks <= MARKS_MAX; marks++) begin
-        back_free_options[new_kept][marks] = take(free_start_q[COUNT_W-1:0], free_start_uppers,
-                                                  read_advance, list_lens[0][new_kept][marks]);
+        for (int advance = 0; advance < 2; advance++) begin
+          back_free_options[advance][new_kept][marks] = take(
+            free_start_q[COUNT_W-1:0],
+            free_start_uppers,
+            advance != 0,
+            list_lens[0][new_kept][marks]
+          );
+        end
         back_wr_options[new_kept][marks] =
             add_count(open_start_q, open_up, list_lens[0][new_kept][marks]);
       end
@@ -582,7 +594,10 @@ module ppr_rx_buffer_write
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !fail_marked_q) &&
             fits(old_kept != 0 ? old_sums[1+clear] : count_t'(1 + clear), space_wr);
-        kept_free_picks[old_kept][clear] = kept_free_options[old_kept][kept][clear+32'(mark)];
+        for (int advance = 0; advance < 2; advance++) begin
+          kept_free_picks[advance][old_kept][clear] =
+              kept_free_options[advance][old_kept][kept][clear+32'(mark)];
+        end
         kept_wr_picks[old_kept][clear] = kept_wr_options[old_kept][kept][clear+32'(mark)];
       end
     end
@@ -600,29 +615,43 @@ module ppr_rx_buffer_write
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || old_mark != 0)) &&
             fits(count_t'(1 + old_mark + clear), space_start);
-        back_free_picks[old_mark][clear] = back_free_options[kept][old_mark+clear+32'(mark)];
+        for (int advance = 0; advance < 2; advance++) begin
+          back_free_picks[advance][old_mark][clear] =
+              back_free_options[advance][kept][old_mark+clear+32'(mark)];
+        end
         back_wr_picks[old_mark][clear] = back_wr_options[kept][old_mark+clear+32'(mark)];
       end
     end
   end
 
   assign wr_next = old_bad ? back_wr_picks[s_old_mark][s_clear] : kept_wr_picks[keep_old][w_clear];
-  assign free_wr_next = old_bad ? back_free_picks[s_old_mark][s_clear] :
-      kept_free_picks[keep_old][w_clear];
+
+  always_comb begin
+    for (int advance = 0; advance < 2; advance++) begin
+      free_wr_steps[advance] = old_bad ? back_free_picks[advance][s_old_mark][s_clear] :
+          kept_free_picks[advance][keep_old][w_clear];
+    end
+  end
+
+  assign free_wr_next = free_wr_steps[read_advance];
 
   // The start of a new record follows the markers ahead of it alone
   assign new_start = old_bad ? back_wr_options[0][s_mid_len] : kept_wr_options[keep_old][0][w_clear];
 
   always_comb begin
-    free_start_next = back_free_options[0][0];
-    if (s1_has_first && !new_close) begin
-      if (old_bad) begin
-        free_start_next = back_free_options[0][s_mid_len];
-      end else begin
-        free_start_next = kept_free_options[keep_old][0][w_clear];
+    for (int advance = 0; advance < 2; advance++) begin
+      free_start_steps[advance] = back_free_options[advance][0][0];
+      if (s1_has_first && !new_close) begin
+        if (old_bad) begin
+          free_start_steps[advance] = back_free_options[advance][0][s_mid_len];
+        end else begin
+          free_start_steps[advance] = kept_free_options[advance][keep_old][0][w_clear];
+        end
       end
     end
   end
+
+  assign free_start_next = free_start_steps[read_advance];
 
   logic [1:0] overflow_pending_q;
   logic [1:0] overflow_events;
