@@ -139,7 +139,8 @@ module ppr_rx_buffer_read
   record_cols_t                                  beat_len;
   logic                                          emit;
   logic                                          emit_marker;
-  window_count_t                                 consumed;
+  window_count_t                                 step;
+  logic                                          beat_take;
 
   assign mark = window_q[0][7:0];
   assign code = window_q[0][15:8];
@@ -194,26 +195,42 @@ module ppr_rx_buffer_read
     end
   end
 
-  assign consumed = !(emit && beat_ready) ? '0 : emit_marker ? window_count_t'(1) : window_count_t'(beat_len);
+  assign step      = emit_marker ? window_count_t'(1) : window_count_t'(beat_len);
+  assign beat_take = emit && beat_ready;
 
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
-  window_count_t                                 kept;
-  logic          [WINDOW_COLS-1:0][COL_BITS-1:0] window_next;
-
-  assign kept       = count_q - consumed;
-  assign chunk_take = chunk_valid && 32'(kept) + 32'(chunk_cols) <= WINDOW_COLS;
+  // The window after a taken beat and the window after none are both formed,
+  // and the take, which waits on the consumer, picks one
+  logic          [WINDOW_COLS-1:0][   COL_BITS-1:0]               window_next;
+  window_count_t [            1:0]                                kept_by_take;
+  window_count_t [            1:0]                                count_by_take;
+  logic          [            1:0]                                chunk_take_by_take;
+  logic          [            1:0][WINDOW_COLS-1:0][COL_BITS-1:0] window_by_take;
 
   always_comb begin
-    for (int p = 0; p < WINDOW_COLS; p++) begin
-      if (32'(p) < 32'(kept)) begin
-        window_next[p] = window_q[(p+32'(consumed))%WINDOW_COLS];
-      end else begin
-        window_next[p] = chunk.cols[(p-32'(kept)+32'(chunk.lo))%WORD_COLS];
+    for (int taken = 0; taken < 2; taken++) begin
+      window_count_t consumed;
+      consumed = taken != 0 ? step : '0;
+      kept_by_take[taken] = count_q - consumed;
+      chunk_take_by_take[taken] = chunk_valid &&
+          32'(kept_by_take[taken]) + 32'(chunk_cols) <= WINDOW_COLS;
+      count_by_take[taken] = kept_by_take[taken] +
+          (chunk_take_by_take[taken] ? window_count_t'(chunk_cols) : '0);
+      for (int p = 0; p < WINDOW_COLS; p++) begin
+        if (32'(p) < 32'(kept_by_take[taken])) begin
+          window_by_take[taken][p] = window_q[(p+32'(consumed))%WINDOW_COLS];
+        end else begin
+          window_by_take[taken][p] =
+              chunk.cols[(p-32'(kept_by_take[taken])+32'(chunk.lo))%WORD_COLS];
+        end
       end
     end
   end
+
+  assign chunk_take  = chunk_take_by_take[beat_take];
+  assign window_next = window_by_take[beat_take];
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -223,7 +240,7 @@ module ppr_rx_buffer_read
       remaining_q <= '0;
     end else begin
       window_q <= window_next;
-      count_q  <= kept + (chunk_take ? window_count_t'(chunk_cols) : '0);
+      count_q  <= count_by_take[beat_take];
       if (emit && beat_ready && !emit_marker) begin
         if (in_record_q) begin
           remaining_q <= remaining_q - beat_len;
