@@ -190,12 +190,17 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // No request in a cycle exceeds the range of count_t, so the space is kept
   // as its low bits and a flag for anything more, and the checks compare a
-  // few bits and take the flag last.
+  // few bits and take the flag last. The checks for one to three columns are
+  // kept in registers of their own, which are formed with the free columns.
   localparam int unsigned ROOM_MAX = 1 << COUNT_W;
+  localparam int unsigned ROOM_KNOWN = 3;
+
+  typedef logic [ROOM_KNOWN:1] known_t;
 
   typedef struct packed {
     logic               big;
     logic [COUNT_W-1:0] low;
+    known_t             known;
   } room_t;
 
   // The writer may not touch the word that holds the oldest unread column, so
@@ -207,22 +212,24 @@ module ppr_rx_buffer_write
   // and can only make the space look smaller. Whether the free columns reach
   // past the range of a request is kept in a flag of its own, so the space
   // needs no wide compare either.
-  logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
-  logic                           read_advance;
-  logic  [             PTR_W-1:0] free_wr_q;
-  logic  [             PTR_W-1:0] free_start_q;
-  logic                           free_wr_big_q;
-  logic                           free_start_big_q;
-  room_t                          space_wr;
-  room_t                          space_start;
+  logic   [PTR_W-COL_IDX_BITS-1:0] read_word_q;
+  logic                            read_advance;
+  logic   [             PTR_W-1:0] free_wr_q;
+  logic   [             PTR_W-1:0] free_start_q;
+  logic                            free_wr_big_q;
+  logic                            free_start_big_q;
+  known_t                          free_wr_known_q;
+  known_t                          free_start_known_q;
+  room_t                           space_wr;
+  room_t                           space_start;
 
-  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big);
-    return '{big: big, low: free_low};
+  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big, known_t known);
+    return '{big: big, low: free_low, known: known};
   endfunction
 
   assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
-  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q);
-  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q);
+  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q, free_wr_known_q);
+  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q, free_start_known_q);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -312,7 +319,7 @@ module ppr_rx_buffer_write
 
     // Old record kept, no FAIL marker ahead of the CLEAR marker
     w_old_len = keep_old ? s1_old_count : '0;
-    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : fits(count_t'(1), space_wr);
+    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : space_wr.known[1];
     w_clear = s1_clear && w_clear_fit;
     unique case ({
       keep_old, w_clear
@@ -329,8 +336,8 @@ module ppr_rx_buffer_write
     unique case ({
       keep_old, w_clear
     })
-      2'b00:   w_mark_fit = fits(count_t'(1), space_wr);
-      2'b01:   w_mark_fit = fits(count_t'(2), space_wr);
+      2'b00:   w_mark_fit = space_wr.known[1];
+      2'b01:   w_mark_fit = space_wr.known[2];
       2'b10:   w_mark_fit = fits(old_sums[1], space_wr);
       default: w_mark_fit = fits(old_sums[2], space_wr);
     endcase
@@ -338,9 +345,9 @@ module ppr_rx_buffer_write
     w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
 
     // Old record taken back, from the space at its start
-    s_old_mark_fit = fits(count_t'(1), space_start);
+    s_old_mark_fit = space_start.known[1];
     s_old_mark = old_mark_want && s_old_mark_fit;
-    s_clear_fit = s_old_mark ? fits(count_t'(2), space_start) : fits(count_t'(1), space_start);
+    s_clear_fit = s_old_mark ? space_start.known[2] : space_start.known[1];
     s_clear = s1_clear && s_clear_fit;
     s_mid_len = count_t'(s_old_mark) + count_t'(s_clear);
     unique case ({
@@ -357,9 +364,9 @@ module ppr_rx_buffer_write
     unique case ({
       s_old_mark, s_clear
     })
-      2'b00:   s_mark_fit = fits(count_t'(1), space_start);
-      2'b11:   s_mark_fit = fits(count_t'(3), space_start);
-      default: s_mark_fit = fits(count_t'(2), space_start);
+      2'b00:   s_mark_fit = space_start.known[1];
+      2'b11:   s_mark_fit = space_start.known[3];
+      default: s_mark_fit = space_start.known[2];
     endcase
     s_new_mark = s_new_mark_want && s_mark_fit;
     s_list_len = s_mid_len + s_new_len + count_t'(s_new_mark);
@@ -426,6 +433,7 @@ module ppr_rx_buffer_write
 
   typedef struct packed {
     logic             big;
+    known_t           known;
     logic [PTR_W-1:0] free;
   } taken_t;
 
@@ -454,6 +462,9 @@ module ppr_rx_buffer_write
     end else begin
       result.big  = upper.same_big;
       result.free = {upper.same, low[COUNT_W-1:0]};
+    end
+    for (int cols = 1; cols <= ROOM_KNOWN; cols++) begin
+      result.known[cols] = result.big || low[COUNT_W-1:0] >= COUNT_W'(cols);
     end
     return result;
   endfunction
@@ -593,7 +604,7 @@ module ppr_rx_buffer_write
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !fail_marked_q) &&
-            fits(old_kept != 0 ? old_sums[1+clear] : count_t'(1 + clear), space_wr);
+            (old_kept != 0 ? fits(old_sums[1+clear], space_wr) : space_wr.known[1+clear]);
         for (int advance = 0; advance < 2; advance++) begin
           kept_free_picks[advance][old_kept][clear] =
               kept_free_options[advance][old_kept][kept][clear+32'(mark)];
@@ -614,7 +625,7 @@ module ppr_rx_buffer_write
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || old_mark != 0)) &&
-            fits(count_t'(1 + old_mark + clear), space_start);
+            space_start.known[1+old_mark+clear];
         for (int advance = 0; advance < 2; advance++) begin
           back_free_picks[advance][old_mark][clear] =
               back_free_options[advance][kept][old_mark+clear+32'(mark)];
@@ -666,6 +677,8 @@ module ppr_rx_buffer_write
       free_start_q       <= PTR_W'(BUFFER_COLS);
       free_wr_big_q      <= BUFFER_COLS >= ROOM_MAX;
       free_start_big_q   <= BUFFER_COLS >= ROOM_MAX;
+      free_wr_known_q    <= '1;
+      free_start_known_q <= '1;
       open_q             <= 1'b0;
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
@@ -674,19 +687,21 @@ module ppr_rx_buffer_write
       overflow           <= 1'b0;
       record_overflow    <= 1'b0;
     end else begin
-      wr_q             <= wr_next;
-      read_word_q      <= read_col[PTR_W-1:COL_IDX_BITS];
-      free_wr_q        <= free_wr_next.free;
-      free_start_q     <= free_start_next.free;
-      free_wr_big_q    <= free_wr_next.big;
-      free_start_big_q <= free_start_next.big;
-      open_q           <= open_next;
-      open_fail_q      <= open_fail_next;
-      fail_marked_q    <= fail_marked_next;
-      open_start_q     <= open_start_next;
+      wr_q               <= wr_next;
+      read_word_q        <= read_col[PTR_W-1:COL_IDX_BITS];
+      free_wr_q          <= free_wr_next.free;
+      free_start_q       <= free_start_next.free;
+      free_wr_big_q      <= free_wr_next.big;
+      free_start_big_q   <= free_start_next.big;
+      free_wr_known_q    <= free_wr_next.known;
+      free_start_known_q <= free_start_next.known;
+      open_q             <= open_next;
+      open_fail_q        <= open_fail_next;
+      fail_marked_q      <= fail_marked_next;
+      open_start_q       <= open_start_next;
 
       // Dropped columns, two cycles after their record write
-      record_overflow  <= overflow_events != '0;
+      record_overflow    <= overflow_events != '0;
 
       // Overflow pulses, one per failed record
       if (overflow_pending_q + overflow_events != '0) begin
@@ -884,6 +899,10 @@ module ppr_rx_buffer_write
   assert property (free_start_q == PTR_W'(limit_col - open_start_q));
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
+  for (genvar cols = 1; cols <= ROOM_KNOWN; cols++) begin : g_known_checks
+    assert property (free_wr_known_q[cols] == (free_wr_q >= PTR_W'(cols)));
+    assert property (free_start_known_q[cols] == (free_start_q >= PTR_W'(cols)));
+  end
   // The outcomes formed ahead match the list lengths
   assert property (new_start == (old_bad ? add_count(
       open_start_q, open_up, s_mid_len
