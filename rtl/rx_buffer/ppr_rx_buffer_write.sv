@@ -715,7 +715,9 @@ module ppr_rx_buffer_write
 
   // The column list and word assembly run one cycle behind the record state,
   // which keeps the space checks and the column steering in separate cycles.
-  // Both pointers leave with the words that they cover.
+  // Both pointers leave with the words that they cover. The list lengths and
+  // the shift of the new record's columns are summed here, so the steering
+  // starts from registers.
   logic                      s2_old_bad;
   logic                      s2_has_first;
   logic                      s2_old_mark;
@@ -725,10 +727,10 @@ module ppr_rx_buffer_write
   logic                      s2_new_start_high;
   logic   [COL_IDX_BITS-1:0] s2_base_offset;
   logic   [     WORD_AW-1:0] s2_base_word;
-  count_t                    s2_old_count;
+  logic   [COL_IDX_BITS-1:0] s2_new_shift;
   count_t                    s2_old_len;
-  count_t                    s2_mid_len;
-  count_t                    s2_new_len;
+  count_t                    s2_old_mid_len;
+  count_t                    s2_kept_len;
   cols_t                     s2_cols;
   logic   [       PTR_W-1:0] write_col_q;
   logic   [       PTR_W-1:0] commit_col_q;
@@ -744,10 +746,10 @@ module ppr_rx_buffer_write
       s2_new_start_high <= 1'b0;
       s2_base_offset    <= '0;
       s2_base_word      <= '0;
-      s2_old_count      <= '0;
+      s2_new_shift      <= '0;
       s2_old_len        <= '0;
-      s2_mid_len        <= '0;
-      s2_new_len        <= '0;
+      s2_old_mid_len    <= '0;
+      s2_kept_len       <= '0;
       s2_cols           <= '0;
       write_col_q       <= '0;
       commit_col_q      <= '0;
@@ -761,10 +763,10 @@ module ppr_rx_buffer_write
       s2_new_start_high <= new_start_high;
       s2_base_offset    <= base_offset;
       s2_base_word      <= base[PTR_W-2:COL_IDX_BITS];
-      s2_old_count      <= s1_old_count;
+      s2_new_shift      <= COL_IDX_BITS'(s1_old_count - old_len - mid_len);
       s2_old_len        <= old_len;
-      s2_mid_len        <= mid_len;
-      s2_new_len        <= new_len;
+      s2_old_mid_len    <= old_len + mid_len;
+      s2_kept_len       <= old_len + mid_len + new_len;
       s2_cols           <= s1_cols;
       write_col_q       <= wr_q;
       commit_col_q      <= commit_now;
@@ -781,13 +783,13 @@ module ppr_rx_buffer_write
   count_t                               old_mid_len;
   count_t                               kept_len;
 
-  assign old_mid_len = s2_old_len + s2_mid_len;
-  assign kept_len    = old_mid_len + s2_new_len;
+  assign old_mid_len = s2_old_mid_len;
+  assign kept_len    = s2_kept_len;
 
   always_comb begin
     for (int j = 0; j < LIST_COLS; j++) begin
       logic [COL_IDX_BITS-1:0] new_index;
-      new_index    = COL_IDX_BITS'(count_t'(j) - old_mid_len + s2_old_count);
+      new_index    = COL_IDX_BITS'(j) + s2_new_shift;
       list_cols[j] = '0;
       if (count_t'(j) < s2_old_len) begin
         list_cols[j] = s2_cols[j%WORD_COLS];
