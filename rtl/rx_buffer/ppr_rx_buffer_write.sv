@@ -200,7 +200,6 @@ module ppr_rx_buffer_write
   typedef struct packed {
     logic               big;
     logic [COUNT_W-1:0] low;
-    known_t             known;
   } room_t;
 
   // The writer may not touch the word that holds the oldest unread column, so
@@ -223,13 +222,13 @@ module ppr_rx_buffer_write
   room_t                           space_wr;
   room_t                           space_start;
 
-  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big, known_t known);
-    return '{big: big, low: free_low, known: known};
+  function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big);
+    return '{big: big, low: free_low};
   endfunction
 
   assign read_advance = read_col[PTR_W-1:COL_IDX_BITS] != read_word_q;
-  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q, free_wr_known_q);
-  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q, free_start_known_q);
+  assign space_wr     = room(free_wr_q[COUNT_W-1:0], free_wr_big_q);
+  assign space_start  = room(free_start_q[COUNT_W-1:0], free_start_big_q);
 
   // ---------------------------------------------------------------------------
   // Verdicts and keep decisions
@@ -319,7 +318,7 @@ module ppr_rx_buffer_write
 
     // Old record kept, no FAIL marker ahead of the CLEAR marker
     w_old_len = keep_old ? s1_old_count : '0;
-    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : space_wr.known[1];
+    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : free_wr_known_q[1];
     w_clear = s1_clear && w_clear_fit;
     unique case ({
       keep_old, w_clear
@@ -336,8 +335,8 @@ module ppr_rx_buffer_write
     unique case ({
       keep_old, w_clear
     })
-      2'b00:   w_mark_fit = space_wr.known[1];
-      2'b01:   w_mark_fit = space_wr.known[2];
+      2'b00:   w_mark_fit = free_wr_known_q[1];
+      2'b01:   w_mark_fit = free_wr_known_q[2];
       2'b10:   w_mark_fit = fits(old_sums[1], space_wr);
       default: w_mark_fit = fits(old_sums[2], space_wr);
     endcase
@@ -345,9 +344,9 @@ module ppr_rx_buffer_write
     w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
 
     // Old record taken back, from the space at its start
-    s_old_mark_fit = space_start.known[1];
+    s_old_mark_fit = free_start_known_q[1];
     s_old_mark = old_mark_want && s_old_mark_fit;
-    s_clear_fit = s_old_mark ? space_start.known[2] : space_start.known[1];
+    s_clear_fit = s_old_mark ? free_start_known_q[2] : free_start_known_q[1];
     s_clear = s1_clear && s_clear_fit;
     s_mid_len = count_t'(s_old_mark) + count_t'(s_clear);
     unique case ({
@@ -364,9 +363,9 @@ module ppr_rx_buffer_write
     unique case ({
       s_old_mark, s_clear
     })
-      2'b00:   s_mark_fit = space_start.known[1];
-      2'b11:   s_mark_fit = space_start.known[3];
-      default: s_mark_fit = space_start.known[2];
+      2'b00:   s_mark_fit = free_start_known_q[1];
+      2'b11:   s_mark_fit = free_start_known_q[3];
+      default: s_mark_fit = free_start_known_q[2];
     endcase
     s_new_mark = s_new_mark_want && s_mark_fit;
     s_list_len = s_mid_len + s_new_len + count_t'(s_new_mark);
@@ -604,7 +603,7 @@ module ppr_rx_buffer_write
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !fail_marked_q) &&
-            (old_kept != 0 ? fits(old_sums[1+clear], space_wr) : space_wr.known[1+clear]);
+            (old_kept != 0 ? fits(old_sums[1+clear], space_wr) : free_wr_known_q[1+clear]);
         for (int advance = 0; advance < 2; advance++) begin
           kept_free_picks[advance][old_kept][clear] =
               kept_free_options[advance][old_kept][kept][clear+32'(mark)];
@@ -616,21 +615,21 @@ module ppr_rx_buffer_write
 
   // Old record taken back, with or without its FAIL marker and the CLEAR marker
   always_comb begin
-    for (int old_mark = 0; old_mark < 2; old_mark++) begin
+    for (int marked = 0; marked < 2; marked++) begin
       for (int clear = 0; clear < 2; clear++) begin
         logic fit;
         logic kept;
         logic mark;
-        fit = fits(new_sums[RESERVE_COLS+old_mark+clear], space_start);
+        fit = fits(new_sums[RESERVE_COLS+marked+clear], space_start);
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
-            new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || old_mark != 0)) &&
-            space_start.known[1+old_mark+clear];
+            new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || marked != 0)) &&
+            free_start_known_q[1+marked+clear];
         for (int advance = 0; advance < 2; advance++) begin
-          back_free_picks[advance][old_mark][clear] =
-              back_free_options[advance][kept][old_mark+clear+32'(mark)];
+          back_free_picks[advance][marked][clear] =
+              back_free_options[advance][kept][marked+clear+32'(mark)];
         end
-        back_wr_picks[old_mark][clear] = back_wr_options[kept][old_mark+clear+32'(mark)];
+        back_wr_picks[marked][clear] = back_wr_options[kept][marked+clear+32'(mark)];
       end
     end
   end
