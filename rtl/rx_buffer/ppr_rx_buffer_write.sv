@@ -190,12 +190,8 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // No request in a cycle exceeds the range of count_t, so the space is kept
   // as its low bits and a flag for anything more, and the checks compare a
-  // few bits and take the flag last. The checks for one to three columns are
-  // kept in registers of their own, which are formed with the free columns.
+  // few bits and take the flag last.
   localparam int unsigned ROOM_MAX = 1 << COUNT_W;
-  localparam int unsigned ROOM_KNOWN = 3;
-
-  typedef logic [ROOM_KNOWN:1] known_t;
 
   typedef struct packed {
     logic               big;
@@ -211,16 +207,14 @@ module ppr_rx_buffer_write
   // and can only make the space look smaller. Whether the free columns reach
   // past the range of a request is kept in a flag of its own, so the space
   // needs no wide compare either.
-  logic   [PTR_W-COL_IDX_BITS-1:0] read_word_q;
-  logic                            read_advance;
-  logic   [             PTR_W-1:0] free_wr_q;
-  logic   [             PTR_W-1:0] free_start_q;
-  logic                            free_wr_big_q;
-  logic                            free_start_big_q;
-  known_t                          free_wr_known_q;
-  known_t                          free_start_known_q;
-  room_t                           space_wr;
-  room_t                           space_start;
+  logic  [PTR_W-COL_IDX_BITS-1:0] read_word_q;
+  logic                           read_advance;
+  logic  [             PTR_W-1:0] free_wr_q;
+  logic  [             PTR_W-1:0] free_start_q;
+  logic                           free_wr_big_q;
+  logic                           free_start_big_q;
+  room_t                          space_wr;
+  room_t                          space_start;
 
   function automatic room_t room(logic [COUNT_W-1:0] free_low, logic big);
     return '{big: big, low: free_low};
@@ -318,7 +312,7 @@ module ppr_rx_buffer_write
 
     // Old record kept, no FAIL marker ahead of the CLEAR marker
     w_old_len = keep_old ? s1_old_count : '0;
-    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : free_wr_known_q[1];
+    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : fits(count_t'(1), space_wr);
     w_clear = s1_clear && w_clear_fit;
     unique case ({
       keep_old, w_clear
@@ -335,8 +329,8 @@ module ppr_rx_buffer_write
     unique case ({
       keep_old, w_clear
     })
-      2'b00:   w_mark_fit = free_wr_known_q[1];
-      2'b01:   w_mark_fit = free_wr_known_q[2];
+      2'b00:   w_mark_fit = fits(count_t'(1), space_wr);
+      2'b01:   w_mark_fit = fits(count_t'(2), space_wr);
       2'b10:   w_mark_fit = fits(old_sums[1], space_wr);
       default: w_mark_fit = fits(old_sums[2], space_wr);
     endcase
@@ -344,9 +338,9 @@ module ppr_rx_buffer_write
     w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
 
     // Old record taken back, from the space at its start
-    s_old_mark_fit = free_start_known_q[1];
+    s_old_mark_fit = fits(count_t'(1), space_start);
     s_old_mark = old_mark_want && s_old_mark_fit;
-    s_clear_fit = s_old_mark ? free_start_known_q[2] : free_start_known_q[1];
+    s_clear_fit = s_old_mark ? fits(count_t'(2), space_start) : fits(count_t'(1), space_start);
     s_clear = s1_clear && s_clear_fit;
     s_mid_len = count_t'(s_old_mark) + count_t'(s_clear);
     unique case ({
@@ -363,9 +357,9 @@ module ppr_rx_buffer_write
     unique case ({
       s_old_mark, s_clear
     })
-      2'b00:   s_mark_fit = free_start_known_q[1];
-      2'b11:   s_mark_fit = free_start_known_q[3];
-      default: s_mark_fit = free_start_known_q[2];
+      2'b00:   s_mark_fit = fits(count_t'(1), space_start);
+      2'b11:   s_mark_fit = fits(count_t'(3), space_start);
+      default: s_mark_fit = fits(count_t'(2), space_start);
     endcase
     s_new_mark = s_new_mark_want && s_mark_fit;
     s_list_len = s_mid_len + s_new_len + count_t'(s_new_mark);
@@ -432,7 +426,6 @@ module ppr_rx_buffer_write
 
   typedef struct packed {
     logic             big;
-    known_t           known;
     logic [PTR_W-1:0] free;
   } taken_t;
 
@@ -447,11 +440,8 @@ module ppr_rx_buffer_write
     return result;
   endfunction
 
-  function automatic taken_t take(logic [COUNT_W-1:0] free_low, uppers_t upper, logic advance,
-                                  count_t count);
-    logic   [STEP_W-1:0] low;
-    taken_t              result;
-    low = STEP_W'(free_low) + (advance ? STEP_W'(WORD_COLS) : '0) - STEP_W'(count);
+  function automatic taken_t settle(logic [STEP_W-1:0] low, uppers_t upper);
+    taken_t result;
     if (low[STEP_W-1]) begin
       result.big  = upper.dec_big;
       result.free = {upper.dec, low[COUNT_W-1:0]};
@@ -462,10 +452,12 @@ module ppr_rx_buffer_write
       result.big  = upper.same_big;
       result.free = {upper.same, low[COUNT_W-1:0]};
     end
-    for (int cols = 1; cols <= ROOM_KNOWN; cols++) begin
-      result.known[cols] = result.big || low[COUNT_W-1:0] >= COUNT_W'(cols);
-    end
     return result;
+  endfunction
+
+  function automatic taken_t take(logic [COUNT_W-1:0] free_low, uppers_t upper, logic advance,
+                                  count_t count);
+    return settle(STEP_W'(free_low) + (advance ? STEP_W'(WORD_COLS) : '0) - STEP_W'(count), upper);
   endfunction
 
   localparam int unsigned END_W = COL_IDX_BITS + 2;
@@ -525,28 +517,45 @@ module ppr_rx_buffer_write
   // ---------------------------------------------------------------------------
   // Write pointer and free columns by outcome
   // ---------------------------------------------------------------------------
-  // The list length is a sum of late decisions, so the write pointer and the
-  // free columns are formed ahead for every length that the registers allow.
-  // Each outcome of the old record and of the markers ahead of the new record
-  // decides the new record and its marker by its own space check, and picks
-  // one of them. The old record then picks one outcome. The reader's step
-  // comes late too, so the free columns are formed both with and without it,
-  // and it picks last.
+  // The list length is a sum of late decisions, so the low bits of the write
+  // pointer and of the free columns are formed ahead for every length that
+  // the registers allow. Each outcome of the old record and of the markers
+  // ahead of the new record decides the new record and its marker by its own
+  // space check, and picks one of them. The old record then picks one
+  // outcome, and the low bits pick the upper part last. Only the low bits are
+  // picked, which keeps the load on the late selects small.
   localparam int unsigned MARKS_MAX = 3;
 
   typedef count_t [MARKS_MAX:0] lens_t;
+  typedef logic [STEP_W-1:0] step_t;
+  typedef logic [COUNT_W:0] sum_t;
 
-  lens_t  [1:0][        1:0]                           list_lens;
-  taken_t [1:0][        1:0][        1:0][MARKS_MAX:0] kept_free_options;
-  logic   [1:0][        1:0][MARKS_MAX:0][  PTR_W-1:0] kept_wr_options;
-  taken_t [1:0][        1:0][MARKS_MAX:0]              back_free_options;
-  logic   [1:0][MARKS_MAX:0][  PTR_W-1:0]              back_wr_options;
-  taken_t [1:0][        1:0][        1:0]              kept_free_picks;
-  logic   [1:0][        1:0][  PTR_W-1:0]              kept_wr_picks;
-  taken_t [1:0][        1:0][        1:0]              back_free_picks;
-  taken_t [1:0]                                        free_wr_steps;
-  taken_t [1:0]                                        free_start_steps;
-  logic   [1:0][        1:0][  PTR_W-1:0]              back_wr_picks;
+  lens_t [1:0][        1:0]              list_lens;
+  step_t [1:0][        1:0][MARKS_MAX:0] kept_free_options;
+  sum_t  [1:0][        1:0][MARKS_MAX:0] kept_wr_options;
+  step_t [1:0][MARKS_MAX:0]              back_free_options;
+  sum_t  [1:0][MARKS_MAX:0]              back_wr_options;
+  step_t [1:0][        1:0]              kept_free_picks;
+  sum_t  [1:0][        1:0]              kept_wr_picks;
+  step_t [1:0][        1:0]              back_free_picks;
+  sum_t  [1:0][        1:0]              back_wr_picks;
+
+  function automatic step_t less(logic [COUNT_W-1:0] free_low, count_t count);
+    return STEP_W'(free_low) - STEP_W'(count);
+  endfunction
+
+  function automatic sum_t more(logic [COUNT_W-1:0] ptr_low, count_t count);
+    return {1'b0, ptr_low} + {1'b0, count};
+  endfunction
+
+  function automatic logic [PTR_W-1:0] place(upper_t ptr_upper, upper_t ptr_up, sum_t low);
+    return {low[COUNT_W] ? ptr_up : ptr_upper, low[COUNT_W-1:0]};
+  endfunction
+
+  // The reader's step adds a word to the low bits after the pick
+  function automatic step_t stepped(step_t low, logic advance);
+    return low + (advance ? STEP_W'(WORD_COLS) : '0);
+  endfunction
 
   // Lengths by old record kept and new record kept, and markers
   always_comb begin
@@ -562,31 +571,19 @@ module ppr_rx_buffer_write
     for (int old_kept = 0; old_kept < 2; old_kept++) begin
       for (int new_kept = 0; new_kept < 2; new_kept++) begin
         for (int marks = 0; marks <= MARKS_MAX; marks++) begin
-          for (int advance = 0; advance < 2; advance++) begin
-            kept_free_options[advance][old_kept][new_kept][marks] = take(
-              free_wr_q[COUNT_W-1:0],
-              free_wr_uppers,
-              advance != 0,
-              list_lens[old_kept][new_kept][marks]
-            );
-          end
+          kept_free_options[old_kept][new_kept][marks] =
+              less(free_wr_q[COUNT_W-1:0], list_lens[old_kept][new_kept][marks]);
           kept_wr_options[old_kept][new_kept][marks] =
-              add_count(wr_q, wr_up, list_lens[old_kept][new_kept][marks]);
+              more(wr_q[COUNT_W-1:0], list_lens[old_kept][new_kept][marks]);
         end
       end
     end
     for (int new_kept = 0; new_kept < 2; new_kept++) begin
       for (int marks = 0; marks <= MARKS_MAX; marks++) begin
-        for (int advance = 0; advance < 2; advance++) begin
-          back_free_options[advance][new_kept][marks] = take(
-            free_start_q[COUNT_W-1:0],
-            free_start_uppers,
-            advance != 0,
-            list_lens[0][new_kept][marks]
-          );
-        end
+        back_free_options[new_kept][marks] =
+            less(free_start_q[COUNT_W-1:0], list_lens[0][new_kept][marks]);
         back_wr_options[new_kept][marks] =
-            add_count(open_start_q, open_up, list_lens[0][new_kept][marks]);
+            more(open_start_q[COUNT_W-1:0], list_lens[0][new_kept][marks]);
       end
     end
   end
@@ -603,11 +600,8 @@ module ppr_rx_buffer_write
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !fail_marked_q) &&
-            (old_kept != 0 ? fits(old_sums[1+clear], space_wr) : free_wr_known_q[1+clear]);
-        for (int advance = 0; advance < 2; advance++) begin
-          kept_free_picks[advance][old_kept][clear] =
-              kept_free_options[advance][old_kept][kept][clear+32'(mark)];
-        end
+            fits(old_kept != 0 ? old_sums[1+clear] : count_t'(1 + clear), space_wr);
+        kept_free_picks[old_kept][clear] = kept_free_options[old_kept][kept][clear+32'(mark)];
         kept_wr_picks[old_kept][clear] = kept_wr_options[old_kept][kept][clear+32'(mark)];
       end
     end
@@ -624,44 +618,43 @@ module ppr_rx_buffer_write
         kept = new_keep_try && fit;
         mark = new_close && (new_kind != VERDICT_GOOD || (new_keep_try && !fit)) &&
             new_kind != VERDICT_DROP && (clear != 0 || !(fail_marked_q || marked != 0)) &&
-            free_start_known_q[1+marked+clear];
-        for (int advance = 0; advance < 2; advance++) begin
-          back_free_picks[advance][marked][clear] =
-              back_free_options[advance][kept][marked+clear+32'(mark)];
-        end
+            fits(count_t'(1 + marked + clear), space_start);
+        back_free_picks[marked][clear] = back_free_options[kept][marked+clear+32'(mark)];
         back_wr_picks[marked][clear] = back_wr_options[kept][marked+clear+32'(mark)];
       end
     end
   end
 
-  assign wr_next = old_bad ? back_wr_picks[s_old_mark][s_clear] : kept_wr_picks[keep_old][w_clear];
-
-  always_comb begin
-    for (int advance = 0; advance < 2; advance++) begin
-      free_wr_steps[advance] = old_bad ? back_free_picks[advance][s_old_mark][s_clear] :
-          kept_free_picks[advance][keep_old][w_clear];
-    end
-  end
-
-  assign free_wr_next = free_wr_steps[read_advance];
+  assign wr_next = old_bad ? place(
+      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_picks[s_old_mark][s_clear]
+  ) : place(
+      wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_picks[keep_old][w_clear]
+  );
+  assign free_wr_next = old_bad ? settle(
+      stepped(back_free_picks[s_old_mark][s_clear], read_advance), free_start_uppers
+  ) : settle(
+      stepped(kept_free_picks[keep_old][w_clear], read_advance), free_wr_uppers
+  );
 
   // The start of a new record follows the markers ahead of it alone
-  assign new_start = old_bad ? back_wr_options[0][s_mid_len] : kept_wr_options[keep_old][0][w_clear];
+  assign new_start = old_bad ? place(
+      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_options[0][s_mid_len]
+  ) : place(
+      wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_options[keep_old][0][w_clear]
+  );
 
   always_comb begin
-    for (int advance = 0; advance < 2; advance++) begin
-      free_start_steps[advance] = back_free_options[advance][0][0];
-      if (s1_has_first && !new_close) begin
-        if (old_bad) begin
-          free_start_steps[advance] = back_free_options[advance][0][s_mid_len];
-        end else begin
-          free_start_steps[advance] = kept_free_options[advance][keep_old][0][w_clear];
-        end
+    free_start_next = settle(stepped(back_free_options[0][0], read_advance), free_start_uppers);
+    if (s1_has_first && !new_close) begin
+      if (old_bad) begin
+        free_start_next =
+            settle(stepped(back_free_options[0][s_mid_len], read_advance), free_start_uppers);
+      end else begin
+        free_start_next =
+            settle(stepped(kept_free_options[keep_old][0][w_clear], read_advance), free_wr_uppers);
       end
     end
   end
-
-  assign free_start_next = free_start_steps[read_advance];
 
   logic [1:0] overflow_pending_q;
   logic [1:0] overflow_events;
@@ -676,8 +669,6 @@ module ppr_rx_buffer_write
       free_start_q       <= PTR_W'(BUFFER_COLS);
       free_wr_big_q      <= BUFFER_COLS >= ROOM_MAX;
       free_start_big_q   <= BUFFER_COLS >= ROOM_MAX;
-      free_wr_known_q    <= '1;
-      free_start_known_q <= '1;
       open_q             <= 1'b0;
       open_fail_q        <= 1'b0;
       fail_marked_q      <= 1'b0;
@@ -686,21 +677,19 @@ module ppr_rx_buffer_write
       overflow           <= 1'b0;
       record_overflow    <= 1'b0;
     end else begin
-      wr_q               <= wr_next;
-      read_word_q        <= read_col[PTR_W-1:COL_IDX_BITS];
-      free_wr_q          <= free_wr_next.free;
-      free_start_q       <= free_start_next.free;
-      free_wr_big_q      <= free_wr_next.big;
-      free_start_big_q   <= free_start_next.big;
-      free_wr_known_q    <= free_wr_next.known;
-      free_start_known_q <= free_start_next.known;
-      open_q             <= open_next;
-      open_fail_q        <= open_fail_next;
-      fail_marked_q      <= fail_marked_next;
-      open_start_q       <= open_start_next;
+      wr_q             <= wr_next;
+      read_word_q      <= read_col[PTR_W-1:COL_IDX_BITS];
+      free_wr_q        <= free_wr_next.free;
+      free_start_q     <= free_start_next.free;
+      free_wr_big_q    <= free_wr_next.big;
+      free_start_big_q <= free_start_next.big;
+      open_q           <= open_next;
+      open_fail_q      <= open_fail_next;
+      fail_marked_q    <= fail_marked_next;
+      open_start_q     <= open_start_next;
 
       // Dropped columns, two cycles after their record write
-      record_overflow    <= overflow_events != '0;
+      record_overflow  <= overflow_events != '0;
 
       // Overflow pulses, one per failed record
       if (overflow_pending_q + overflow_events != '0) begin
@@ -900,10 +889,6 @@ module ppr_rx_buffer_write
   assert property (free_start_q == PTR_W'(limit_col - open_start_q));
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
-  for (genvar cols = 1; cols <= ROOM_KNOWN; cols++) begin : g_known_checks
-    assert property (free_wr_known_q[cols] == (free_wr_q >= PTR_W'(cols)));
-    assert property (free_start_known_q[cols] == (free_start_q >= PTR_W'(cols)));
-  end
   // The outcomes formed ahead match the list lengths
   assert property (new_start == (old_bad ? add_count(
       open_start_q, open_up, s_mid_len
