@@ -638,7 +638,7 @@ module ppr_rx_buffer_write
 
   // The start of a new record follows the markers ahead of it alone
   assign new_start = old_bad ? place(
-      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_options[0][s_mid_len]
+      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_options[0][s_mid_len[1:0]]
   ) : place(
       wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_options[keep_old][0][w_clear]
   );
@@ -648,7 +648,7 @@ module ppr_rx_buffer_write
     if (s1_has_first && !new_close) begin
       if (old_bad) begin
         free_start_next =
-            settle(stepped(back_free_options[0][s_mid_len], read_advance), free_start_uppers);
+            settle(stepped(back_free_options[0][s_mid_len[1:0]], read_advance), free_start_uppers);
       end else begin
         free_start_next =
             settle(stepped(kept_free_options[keep_old][0][w_clear], read_advance), free_wr_uppers);
@@ -890,6 +890,7 @@ module ppr_rx_buffer_write
   assert property (free_wr_big_q == (free_wr_q[PTR_W-1:COUNT_W] != '0));
   assert property (free_start_big_q == (free_start_q[PTR_W-1:COUNT_W] != '0));
   // The outcomes formed ahead match the list lengths
+  assert property (s_mid_len <= count_t'(2));
   assert property (new_start == (old_bad ? add_count(
       open_start_q, open_up, s_mid_len
   ) : add_count(
