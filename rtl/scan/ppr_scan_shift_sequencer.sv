@@ -121,7 +121,11 @@ module ppr_scan_shift_sequencer
   logic       [   SHIFT_W-1:0] shifts_less;
   logic                        shifts_one;
   logic       [   SHIFT_W-1:0] cycles_less;
-  logic       [   SHIFT_W-1:0] held_less;
+  logic       [   SHIFT_W-1:0] held_less_q;
+  logic                        start_open;
+  logic                        last_shift_ok;
+  logic                        done_at_start;
+  logic                        done_held;
   logic                        upd_owed_q;
   logic                        upd_owed_d;
   logic       [NUM_GROUPS-1:0] upd_tiles_q;
@@ -167,24 +171,53 @@ module ppr_scan_shift_sequencer
   assign timeout_eff = timeout == '0 ? TIMER_W'(1) : timeout;
   assign cap_missing = cur_tiles & ~cap_acked;
 
-  // Both counts less one are formed ahead of the start decision
+  // Both counts less one are formed ahead of the start decision. The held
+  // count less one is a register of its own, taken in the cycle after each
+  // plan, because a subtractor on each side of the start select is shared by
+  // synthesis into one behind it. A plan never follows a plan in the next
+  // cycle while a SCAN is in flight.
   assign cycles_less = SHIFT_W'(scan_cycles) - 1'b1;
-  assign held_less   = shifts_q - 1'b1;
 
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      held_less_q <= '1;
+    end else begin
+      held_less_q <= shifts_q - 1'b1;
+    end
+  end
+
+  // Start and done
+  // The late scan_valid only joins the end of done. Done is either that of a
+  // SCAN starting, or that of the SCAN in flight, which reads registers only.
+  // An update alone waits out an update already owed, to keep the two apart.
+  assign start_open = state_q == SEQ_IDLE
+      && !(upd_owed_q && !scan_capture && !scan_shift && scan_update);
+  assign start = start_open && scan_valid;
+  assign last_shift_ok = !upd_owed_q && fifo_count != '0 && scan_job_done;
+  assign done_at_start = !scan_capture && (!scan_shift || (last_shift_ok && scan_cycles == 32'd1));
+  assign done_held = (settle_q >= se_settle && scan_job_done
+      && ((state_q == SEQ_HIGH && !scan_shift)
+          || (state_q == SEQ_RETURN && cap_idle == '1 && !draining)))
+      || ((state_q == SEQ_SHIFT
+          || (state_q == SEQ_HIGH && settle_q >= se_settle && scan_shift && scan_job_done))
+          && last_shift_ok && shifts_q == SHIFT_W'(1));
+  assign done = (start && done_at_start) || done_held;
+
+  // The counts of an idle sequencer are free, so they are loaded from the
+  // head whether a SCAN starts or not, and start stays off their selects.
   always_comb begin
-    // An update alone waits out an update already owed, to keep the two apart
-    start      = state_q == SEQ_IDLE && scan_valid
-        && !(upd_owed_q && !scan_capture && !scan_shift && scan_update);
-    state_now = state_q;
-    settle_now = settle_q;
-    shifts_now = shifts_q;
-    shifts_less = held_less;
-    shifts_one = shifts_q == SHIFT_W'(1);
-    if (start) begin
+    state_now   = state_q;
+    settle_now  = settle_q;
+    shifts_now  = shifts_q;
+    shifts_less = held_less_q;
+    shifts_one  = shifts_q == SHIFT_W'(1);
+    if (state_q == SEQ_IDLE) begin
       settle_now  = '0;
       shifts_now  = SHIFT_W'(scan_cycles);
       shifts_less = cycles_less;
       shifts_one  = scan_cycles == 32'd1;
+    end
+    if (start) begin
       if (scan_capture) begin
         state_now = SEQ_LOW;
       end else if (scan_shift) begin
@@ -203,7 +236,6 @@ module ppr_scan_shift_sequencer
     shift_d     = 1'b0;
     capture_d   = 1'b0;
     last_d      = 1'b0;
-    done        = 1'b0;
     se_low_d    = plan_se_low_q;
     upd_d       = upd_owed_q ? upd_tiles_q : '0;
     timer_d     = timer_q;
@@ -217,7 +249,6 @@ module ppr_scan_shift_sequencer
 
     // No capture and no shift: only an update, if any
     if (start && !scan_capture && !scan_shift) begin
-      done = 1'b1;
       if (scan_update) begin
         upd_owed_d  = 1'b1;
         upd_tiles_d = cur_tiles;
@@ -280,7 +311,6 @@ module ppr_scan_shift_sequencer
           settle_d = settle_now + 1'b1;
         end else if (cap_idle == '1 && !draining && scan_job_done) begin
           window_d = 1'b0;
-          done     = 1'b1;
           state_d  = SEQ_IDLE;
         end
       end
@@ -290,7 +320,6 @@ module ppr_scan_shift_sequencer
         if (settle_now < se_settle) begin
           settle_d = settle_now + 1'b1;
         end else if (scan_job_done) begin
-          done    = 1'b1;
           state_d = SEQ_IDLE;
         end
       end
@@ -301,7 +330,6 @@ module ppr_scan_shift_sequencer
           shifts_d = shifts_less;
           if (shifts_one) begin
             last_d  = 1'b1;
-            done    = 1'b1;
             state_d = SEQ_IDLE;
             if (scan_update) begin
               upd_owed_d  = 1'b1;
@@ -529,6 +557,15 @@ module ppr_scan_shift_sequencer
   // The checks read the reset as data, which lint reports as mixed use
   // verilator lint_off SYNCASYNCNET
   // Every SCAN takes exactly Cycle-Count vectors, its last one tagged.
+  // Done ends the SCAN in flight, or a SCAN that starts and ends at once
+  a_done_ends_scan :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      plan_tick |-> done == (state_d == SEQ_IDLE && (state_q != SEQ_IDLE || start)));
+
+  a_held_less :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      plan_tick && state_q != SEQ_IDLE |-> held_less_q == shifts_q - 1'b1);
+
   a_exact_shift_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       plan_tick && last_d |-> shifts_seen_q + 1'b1 == SHIFT_W'(scan_cycles));
