@@ -278,7 +278,6 @@ module ppr_scan_dist
       ext_ptr_q      <= '0;
       job_ptr_q      <= '0;
       job_done_ptr_q <= '0;
-      seq_ptr_q      <= '0;
     end else begin
       if (accept) begin
         stage_valid_q <= 1'b1;
@@ -289,7 +288,6 @@ module ppr_scan_dist
       ext_ptr_q      <= ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
       job_ptr_q      <= job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
       job_done_ptr_q <= job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
-      seq_ptr_q      <= seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
     end
   end
 
@@ -381,12 +379,18 @@ module ppr_scan_dist
   logic      [CTX_PTR_W:0] ext_ptr_next;
   logic      [CTX_PTR_W:0] job_ptr_next;
   logic      [CTX_PTR_W:0] job_done_ptr_next;
-  logic      [CTX_PTR_W:0] seq_ptr_next;
   logic                    ext_valid_q;
   logic                    job_pending_q;
   logic                    seq_entry_q;
   logic                    seq_job_done_q;
   logic                    seq_behind_ext_q;
+  logic      [CTX_PTR_W:0] seq_ptr_ahead_q;
+  logic                    seq_entry_stay;
+  logic                    seq_entry_move;
+  logic                    seq_job_done_stay;
+  logic                    seq_job_done_move;
+  logic                    seq_behind_ext_stay;
+  logic                    seq_behind_ext_move;
   ext_head_t               ext_stay;
   ext_head_t               ext_move;
   job_head_t               job_stay;
@@ -400,7 +404,6 @@ module ppr_scan_dist
   assign ext_ptr_next = ext_ptr_q + (CTX_PTR_W + 1)'(ext_done);
   assign job_ptr_next = job_ptr_q + (CTX_PTR_W + 1)'(job_load || job_skip);
   assign job_done_ptr_next = job_done_ptr_q + (CTX_PTR_W + 1)'((job_valid_q && job_ready) || job_skip);
-  assign seq_ptr_next = seq_ptr_q + (CTX_PTR_W + 1)'(seq_done);
 
   assign ext_stay = ext_head_of(ctx_q[ext_ptr_q[CTX_PTR_W-1:0]]);
   assign ext_move = ext_head_of(ctx_q[CTX_PTR_W'(ext_ptr_q[CTX_PTR_W-1:0]+1'b1)]);
@@ -410,8 +413,29 @@ module ppr_scan_dist
       ctx_q[seq_ptr_q[CTX_PTR_W-1:0]], entry_any, regs.group_set, bcast_any
   );
   assign seq_move = seq_head_of(
-      ctx_q[CTX_PTR_W'(seq_ptr_q[CTX_PTR_W-1:0]+1'b1)], entry_any, regs.group_set, bcast_any
+      ctx_q[seq_ptr_ahead_q[CTX_PTR_W-1:0]], entry_any, regs.group_set, bcast_any
   );
+
+  // Sequencer flags
+  // The sequencer's done comes late, so its pointer one ahead is a register
+  // of its own and every compare of the pointer is formed for both of its
+  // next values, leaving done the last select.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seq_ptr_q       <= '0;
+      seq_ptr_ahead_q <= (CTX_PTR_W + 1)'(1);
+    end else if (seq_done) begin
+      seq_ptr_q       <= seq_ptr_ahead_q;
+      seq_ptr_ahead_q <= seq_ptr_ahead_q + 1'b1;
+    end
+  end
+
+  assign seq_entry_stay      = seq_ptr_q != wr_ptr_q;
+  assign seq_entry_move      = seq_ptr_ahead_q != wr_ptr_q;
+  assign seq_job_done_stay   = seq_ptr_q != job_done_ptr_next;
+  assign seq_job_done_move   = seq_ptr_ahead_q != job_done_ptr_next;
+  assign seq_behind_ext_stay = ext_ptr_next != seq_ptr_q;
+  assign seq_behind_ext_move = ext_ptr_next != seq_ptr_ahead_q;
 
   always_ff @(posedge core_clk) begin
     ext_head_q <= ext_done ? ext_move : ext_stay;
@@ -429,9 +453,9 @@ module ppr_scan_dist
     end else begin
       ext_valid_q      <= ext_ptr_next != wr_ptr_q;
       job_pending_q    <= job_ptr_next != wr_ptr_q;
-      seq_entry_q      <= seq_ptr_next != wr_ptr_q;
-      seq_job_done_q   <= seq_ptr_next != job_done_ptr_next;
-      seq_behind_ext_q <= ext_ptr_next != seq_ptr_next;
+      seq_entry_q      <= seq_done ? seq_entry_move : seq_entry_stay;
+      seq_job_done_q   <= seq_done ? seq_job_done_move : seq_job_done_stay;
+      seq_behind_ext_q <= seq_done ? seq_behind_ext_move : seq_behind_ext_stay;
     end
   end
 
@@ -769,6 +793,24 @@ module ppr_scan_dist
   a_seq_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       seq_entry_q |-> seq_head_q.tiles == check_seq_tiles);
+
+  // Each flag of the sequencer stands for its compare of the pointers. An
+  // entry is read from the cycle after its write.
+  logic [CTX_PTR_W:0] wr_ptr_before_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wr_ptr_before_q <= '0;
+    end else begin
+      wr_ptr_before_q <= wr_ptr_q;
+    end
+  end
+
+  a_seq_flags :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      seq_ptr_ahead_q == seq_ptr_q + 1'b1 && seq_entry_q == (seq_ptr_q != wr_ptr_before_q)
+          && seq_job_done_q == (seq_ptr_q != job_done_ptr_q)
+          && seq_behind_ext_q == (ext_ptr_q != seq_ptr_q));
 
   a_job_tiles :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
