@@ -129,7 +129,6 @@ module ppr_scan_shift_sequencer
   logic                        upd_owed_q;
   logic                        upd_owed_d;
   logic       [NUM_GROUPS-1:0] upd_tiles_q;
-  logic       [NUM_GROUPS-1:0] upd_tiles_d;
   logic                        start;
   logic                        done;
   logic       [NUM_GROUPS-1:0] cur_tiles;
@@ -232,7 +231,6 @@ module ppr_scan_shift_sequencer
     settle_d    = settle_now;
     shifts_d    = shifts_now;
     upd_owed_d  = 1'b0;
-    upd_tiles_d = upd_tiles_q;
     shift_d     = 1'b0;
     capture_d   = 1'b0;
     last_d      = 1'b0;
@@ -250,8 +248,7 @@ module ppr_scan_shift_sequencer
     // No capture and no shift: only an update, if any
     if (start && !scan_capture && !scan_shift) begin
       if (scan_update) begin
-        upd_owed_d  = 1'b1;
-        upd_tiles_d = cur_tiles;
+        upd_owed_d = 1'b1;
       end
     end
 
@@ -272,8 +269,7 @@ module ppr_scan_shift_sequencer
           state_d   = SEQ_HIGH;
           settle_d  = '0;
           if (!scan_shift && scan_update) begin
-            upd_owed_d  = 1'b1;
-            upd_tiles_d = cur_tiles;
+            upd_owed_d = 1'b1;
           end
         end
       end
@@ -289,8 +285,7 @@ module ppr_scan_shift_sequencer
           settle_d = DIV_W'(1);
           state_d  = SEQ_HIGH;
           if (!scan_shift && scan_update) begin
-            upd_owed_d  = 1'b1;
-            upd_tiles_d = cur_tiles;
+            upd_owed_d = 1'b1;
           end
         end else if (timer_q >= timeout_eff) begin
           se_low_d    = plan_se_low_q & ~cur_tiles;
@@ -332,8 +327,7 @@ module ppr_scan_shift_sequencer
             last_d  = 1'b1;
             state_d = SEQ_IDLE;
             if (scan_update) begin
-              upd_owed_d  = 1'b1;
-              upd_tiles_d = cur_tiles;
+              upd_owed_d = 1'b1;
             end
           end
         end
@@ -364,6 +358,9 @@ module ppr_scan_shift_sequencer
   assign ok         = ok_q;
   assign abandoned  = abandoned_q;
 
+  // The owed tiles are read only while an update is owed, and every plan
+  // that owes one takes the tiles of its SCAN, so they load on every plan
+  // and no late select reaches them.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       state_q        <= SEQ_IDLE;
@@ -385,7 +382,7 @@ module ppr_scan_shift_sequencer
       settle_q       <= settle_d;
       shifts_q       <= shifts_d;
       upd_owed_q     <= upd_owed_d;
-      upd_tiles_q    <= upd_tiles_d;
+      upd_tiles_q    <= cur_tiles;
       plan_shift_q   <= shift_d;
       plan_capture_q <= capture_d;
       plan_last_q    <= last_d;
