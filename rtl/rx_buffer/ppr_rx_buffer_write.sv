@@ -232,23 +232,26 @@ module ppr_rx_buffer_write
   logic                 new_close;
   verdict_e             new_kind;
   logic                 old_keep_try;
+  logic                 old_fit;
   logic                 old_overflow;
+  logic                 drop_bad;
   logic                 old_bad;
   logic                 keep_old;
   logic                 old_mark_want;
   logic                 new_keep_try;
 
-  // Decisions with the old record kept
-  logic                 w_clear_fit;
-  logic                 w_clear;
-  logic                 w_new_fit;
-  logic                 w_new_overflow;
-  logic                 w_new_mark_want;
-  logic                 w_mark_fit;
-  logic                 w_new_mark;
-  count_t               w_old_len;
-  count_t               w_new_len;
-  count_t               w_list_len;
+  // Decisions with the old record dropped in place (0) or kept (1)
+  logic     [      1:0] w_clear_fit;
+  logic     [      1:0] w_clear;
+  logic     [      1:0] w_new_fit;
+  logic     [      1:0] w_new_overflow;
+  logic     [      1:0] w_new_mark_want;
+  logic     [      1:0] w_mark_fit;
+  logic     [      1:0] w_new_mark;
+  logic     [      1:0] w_marker_lost;
+  count_t   [      1:0] w_old_len;
+  count_t   [      1:0] w_new_len;
+  count_t   [      1:0] w_list_len;
 
   // Decisions with the old record taken back to its start
   logic                 s_old_mark_fit;
@@ -263,19 +266,14 @@ module ppr_rx_buffer_write
   logic                 s_new_mark;
   count_t               s_new_len;
   count_t               s_list_len;
+  logic                 s_marker_lost;
 
   logic                 old_mark;
   logic     [PTR_W-2:0] base;
-  logic                 clear_mark;
   logic                 new_overflow;
-
   logic                 new_mark;
   count_t               old_len;
-  count_t               mid_len;
-  count_t               new_len;
   count_t               list_len;
-  logic                 marker_lost;
-  logic                 fail_marked_mid;
   logic                 fail_marked_next;
 
   function automatic logic fits(count_t cols, room_t space);
@@ -304,43 +302,45 @@ module ppr_rx_buffer_write
 
     // Old record
     old_keep_try = open_q && !open_fail_q && !(old_close && old_kind != VERDICT_GOOD);
-    old_overflow = old_keep_try && s1_old_count != '0 && !fits(old_sums[RESERVE_COLS], space_wr);
-    old_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow);
-    keep_old = old_keep_try && !old_overflow;
+    old_fit = s1_old_count == '0 || fits(old_sums[RESERVE_COLS], space_wr);
+    keep_old = old_keep_try && old_fit;
+    old_overflow = old_keep_try && !old_fit;
+    drop_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_keep_try);
+    old_bad = !keep_old && drop_bad;
     old_mark_want = old_kind != VERDICT_DROP && !fail_marked_q;
     new_keep_try = s1_has_first && !(new_close && new_kind != VERDICT_GOOD);
 
-    // Old record kept, no FAIL marker ahead of the CLEAR marker
-    w_old_len = keep_old ? s1_old_count : '0;
-    w_clear_fit = keep_old ? fits(old_sums[1], space_wr) : fits(count_t'(1), space_wr);
-    w_clear = s1_clear && w_clear_fit;
-    unique case ({
-      keep_old, w_clear
-    })
-      2'b00:   w_new_fit = fits(new_sums[RESERVE_COLS], space_wr);
-      2'b01:   w_new_fit = fits(new_sums[RESERVE_COLS+1], space_wr);
-      2'b10:   w_new_fit = fits(both_sums[RESERVE_COLS], space_wr);
-      default: w_new_fit = fits(both_sums[RESERVE_COLS+1], space_wr);
-    endcase
-    w_new_overflow = new_keep_try && !w_new_fit;
-    w_new_len = (new_keep_try && w_new_fit) ? s1_new_count : '0;
-    w_new_mark_want = new_close && (new_kind != VERDICT_GOOD || w_new_overflow) &&
-        new_kind != VERDICT_DROP && (w_clear || !fail_marked_q);
-    unique case ({
-      keep_old, w_clear
-    })
-      2'b00:   w_mark_fit = fits(count_t'(1), space_wr);
-      2'b01:   w_mark_fit = fits(count_t'(2), space_wr);
-      2'b10:   w_mark_fit = fits(old_sums[1], space_wr);
-      default: w_mark_fit = fits(old_sums[2], space_wr);
-    endcase
-    w_new_mark = w_new_mark_want && w_mark_fit;
-    w_list_len = w_old_len + count_t'(w_clear) + w_new_len + count_t'(w_new_mark);
+    // Old record kept or dropped in place, no FAIL marker ahead of the CLEAR
+    for (int kept = 0; kept < 2; kept++) begin
+      w_old_len[kept] = kept != 0 ? s1_old_count : '0;
+      w_clear_fit[kept] = kept != 0 ? fits(old_sums[1], space_wr) : fits(count_t'(1), space_wr);
+      w_clear[kept] = s1_clear && w_clear_fit[kept];
+      if (kept != 0) begin
+        w_new_fit[kept] = w_clear[kept] ? fits(both_sums[RESERVE_COLS+1], space_wr) :
+            fits(both_sums[RESERVE_COLS], space_wr);
+        w_mark_fit[kept] = w_clear[kept] ? fits(old_sums[2], space_wr) :
+            fits(old_sums[1], space_wr);
+      end else begin
+        w_new_fit[kept] = w_clear[kept] ? fits(new_sums[RESERVE_COLS+1], space_wr) :
+            fits(new_sums[RESERVE_COLS], space_wr);
+        w_mark_fit[kept] = w_clear[kept] ? fits(count_t'(2), space_wr) :
+            fits(count_t'(1), space_wr);
+      end
+      w_new_overflow[kept] = new_keep_try && !w_new_fit[kept];
+      w_new_len[kept] = (new_keep_try && w_new_fit[kept]) ? s1_new_count : '0;
+      w_new_mark_want[kept] = new_close && (new_kind != VERDICT_GOOD || w_new_overflow[kept]) &&
+          new_kind != VERDICT_DROP && (w_clear[kept] || !fail_marked_q);
+      w_new_mark[kept] = w_new_mark_want[kept] && w_mark_fit[kept];
+      w_list_len[kept] = w_old_len[kept] + count_t'(w_clear[kept]) + w_new_len[kept] +
+          count_t'(w_new_mark[kept]);
+      w_marker_lost[kept] = (s1_clear && !w_clear_fit[kept]) ||
+          (w_new_mark_want[kept] && !w_mark_fit[kept]);
+    end
 
     // Old record taken back, from the space at its start
     s_old_mark_fit = fits(count_t'(1), space_start);
     s_old_mark = old_mark_want && s_old_mark_fit;
-    s_clear_fit = s_old_mark ? fits(count_t'(2), space_start) : fits(count_t'(1), space_start);
+    s_clear_fit = old_mark_want ? fits(count_t'(2), space_start) : fits(count_t'(1), space_start);
     s_clear = s1_clear && s_clear_fit;
     s_mid_len = count_t'(s_old_mark) + count_t'(s_clear);
     unique case ({
@@ -363,34 +363,10 @@ module ppr_rx_buffer_write
     endcase
     s_new_mark = s_new_mark_want && s_mark_fit;
     s_list_len = s_mid_len + s_new_len + count_t'(s_new_mark);
+    s_marker_lost = (old_mark_want && !s_old_mark_fit) || (s1_clear && !s_clear_fit) ||
+        (s_new_mark_want && !s_mark_fit);
 
-    // Outcome of the old record
     base = old_bad ? open_start_q[PTR_W-2:0] : wr_q[PTR_W-2:0];
-    if (old_bad) begin
-      old_len = '0;
-      old_mark = s_old_mark;
-      clear_mark = s_clear;
-      new_overflow = s_new_overflow;
-      new_len = s_new_len;
-      new_mark = s_new_mark;
-      list_len = s_list_len;
-      fail_marked_mid = s_clear ? 1'b0 : (fail_marked_q || s_old_mark);
-      marker_lost      = (old_mark_want && !s_old_mark_fit) || (s1_clear && !s_clear_fit) ||
-          (s_new_mark_want && !s_mark_fit);
-    end else begin
-      old_len         = w_old_len;
-      old_mark        = 1'b0;
-      clear_mark      = w_clear;
-      new_overflow    = w_new_overflow;
-      new_len         = w_new_len;
-      new_mark        = w_new_mark;
-      list_len        = w_list_len;
-      fail_marked_mid = w_clear ? 1'b0 : fail_marked_q;
-      marker_lost     = (s1_clear && !w_clear_fit) || (w_new_mark_want && !w_mark_fit);
-    end
-
-    mid_len          = count_t'(old_mark) + count_t'(clear_mark);
-    fail_marked_next = fail_marked_mid || new_mark;
   end
 
   // ---------------------------------------------------------------------------
@@ -463,11 +439,8 @@ module ppr_rx_buffer_write
   localparam int unsigned END_W = COL_IDX_BITS + 2;
 
   logic   [COL_IDX_BITS-1:0] base_offset;
-  count_t                    w_start_len;
   upper_t                    wr_up;
   upper_t                    open_up;
-  logic   [       END_W-1:0] w_cat_end;
-  logic   [       END_W-1:0] s_cat_end;
   logic                      low_full;
   logic                      high_full;
   logic   [       PTR_W-1:0] wr_next;
@@ -475,16 +448,8 @@ module ppr_rx_buffer_write
   logic                      new_start_high;
 
   assign base_offset = base[COL_IDX_BITS-1:0];
-  assign w_start_len = w_old_len + count_t'(w_clear);
-  assign wr_up = wr_q[PTR_W-1:COUNT_W] + 1'b1;
-  assign open_up = open_start_q[PTR_W-1:COUNT_W] + 1'b1;
-  assign w_cat_end = END_W'(wr_q[COL_IDX_BITS-1:0]) + END_W'(w_list_len);
-  assign s_cat_end = END_W'(open_start_q[COL_IDX_BITS-1:0]) + END_W'(s_list_len);
-  assign low_full = old_bad ? s_cat_end >= END_W'(WORD_COLS) : w_cat_end >= END_W'(WORD_COLS);
-  assign high_full = old_bad ? s_cat_end >= END_W'(CAT_COLS) : w_cat_end >= END_W'(CAT_COLS);
-  assign new_start_high = old_bad ?
-      32'(open_start_q[COL_IDX_BITS-1:0]) + 32'(s_mid_len) >= WORD_COLS :
-      32'(wr_q[COL_IDX_BITS-1:0]) + 32'(w_start_len) >= WORD_COLS;
+  assign wr_up       = wr_q[PTR_W-1:COUNT_W] + 1'b1;
+  assign open_up     = open_start_q[PTR_W-1:COUNT_W] + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Record state and commit point
@@ -540,8 +505,8 @@ module ppr_rx_buffer_write
   step_t [1:0][        1:0]              back_free_picks;
   sum_t  [1:0][        1:0]              back_wr_picks;
 
-  function automatic step_t less(logic [COUNT_W-1:0] free_low, count_t count);
-    return STEP_W'(free_low) - STEP_W'(count);
+  function automatic step_t less(step_t free_low, count_t count);
+    return free_low - STEP_W'(count);
   endfunction
 
   function automatic sum_t more(logic [COUNT_W-1:0] ptr_low, count_t count);
@@ -552,10 +517,13 @@ module ppr_rx_buffer_write
     return {low[COUNT_W] ? ptr_up : ptr_upper, low[COUNT_W-1:0]};
   endfunction
 
-  // The reader's step adds a word to the low bits after the pick
-  function automatic step_t stepped(step_t low, logic advance);
-    return low + (advance ? STEP_W'(WORD_COLS) : '0);
-  endfunction
+  // The reader's step adds a word to the low bits ahead of the options
+  step_t free_wr_low;
+  step_t free_start_low;
+
+  assign free_wr_low    = STEP_W'(free_wr_q[COUNT_W-1:0]) + (read_advance ? STEP_W'(WORD_COLS) : '0);
+  assign free_start_low = STEP_W'(free_start_q[COUNT_W-1:0]) +
+      (read_advance ? STEP_W'(WORD_COLS) : '0);
 
   // Lengths by old record kept and new record kept, and markers
   always_comb begin
@@ -572,7 +540,7 @@ module ppr_rx_buffer_write
       for (int new_kept = 0; new_kept < 2; new_kept++) begin
         for (int marks = 0; marks <= MARKS_MAX; marks++) begin
           kept_free_options[old_kept][new_kept][marks] =
-              less(free_wr_q[COUNT_W-1:0], list_lens[old_kept][new_kept][marks]);
+              less(free_wr_low, list_lens[old_kept][new_kept][marks]);
           kept_wr_options[old_kept][new_kept][marks] =
               more(wr_q[COUNT_W-1:0], list_lens[old_kept][new_kept][marks]);
         end
@@ -581,7 +549,7 @@ module ppr_rx_buffer_write
     for (int new_kept = 0; new_kept < 2; new_kept++) begin
       for (int marks = 0; marks <= MARKS_MAX; marks++) begin
         back_free_options[new_kept][marks] =
-            less(free_start_q[COUNT_W-1:0], list_lens[0][new_kept][marks]);
+            less(free_start_low, list_lens[0][new_kept][marks]);
         back_wr_options[new_kept][marks] =
             more(open_start_q[COUNT_W-1:0], list_lens[0][new_kept][marks]);
       end
@@ -625,41 +593,121 @@ module ppr_rx_buffer_write
     end
   end
 
-  assign wr_next = old_bad ? place(
-      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_picks[s_old_mark][s_clear]
-  ) : place(
-      wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_picks[keep_old][w_clear]
-  );
-  assign free_wr_next = old_bad ? settle(
-      stepped(back_free_picks[s_old_mark][s_clear], read_advance), free_start_uppers
-  ) : settle(
-      stepped(kept_free_picks[keep_old][w_clear], read_advance), free_wr_uppers
-  );
+  // ---------------------------------------------------------------------------
+  // Outcomes of the old record
+  // ---------------------------------------------------------------------------
+  // The space check of the old record comes last and drives every register of
+  // the stage, so the results of a kept, a dropped and a taken-back old record
+  // are formed in full, and the check picks one with a single select.
+  logic [1:0] overflow_pending_q;
 
-  // The start of a new record follows the markers ahead of it alone
-  assign new_start = old_bad ? place(
-      open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_options[0][s_mid_len[1:0]]
-  ) : place(
-      wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_options[keep_old][0][w_clear]
-  );
+  typedef struct packed {
+    logic                    old_mark;
+    logic                    new_overflow;
+    logic                    new_mark;
+    logic                    fail_marked;
+    logic                    lost;
+    logic                    pulse;
+    logic [1:0]              pending;
+    count_t                  old_len;
+    count_t                  mid_len;
+    count_t                  new_len;
+    count_t                  list_len;
+    count_t                  old_mid_len;
+    count_t                  kept_len;
+    logic [COL_IDX_BITS-1:0] new_shift;
+    logic                    low_full;
+    logic                    high_full;
+    logic                    new_start_high;
+    logic [PTR_W-1:0]        wr_next;
+    logic [PTR_W-1:0]        new_start;
+    taken_t                  free_wr_next;
+    taken_t                  free_start_next;
+  } outcome_t;
+
+  function automatic outcome_t finish(outcome_t partial, logic [COL_IDX_BITS-1:0] start_low,
+                                      logic old_over, logic lost, count_t old_cols,
+                                      logic [1:0] pending_q);
+    outcome_t         result;
+    logic [END_W-1:0] cat_end;
+    logic [1:0]       events;
+    result             = partial;
+    result.old_mid_len = partial.old_len + partial.mid_len;
+    result.kept_len    = partial.old_len + partial.mid_len + partial.new_len;
+    result.list_len    = result.kept_len + count_t'(partial.new_mark);
+    result.new_shift   = COL_IDX_BITS'(old_cols - partial.old_len - partial.mid_len);
+    cat_end            = END_W'(start_low) + END_W'(result.list_len);
+    result.low_full    = cat_end >= END_W'(WORD_COLS);
+    result.high_full   = cat_end >= END_W'(CAT_COLS);
+    result.new_start_high = 32'(start_low) + 32'(result.old_mid_len) >= WORD_COLS;
+    events             = 2'(old_over) + 2'(partial.new_overflow) + 2'(lost);
+    result.lost        = events != '0;
+    result.pulse       = pending_q + events != '0;
+    result.pending     = result.pulse ? pending_q + events - 1'b1 : pending_q;
+    return result;
+  endfunction
+
+  outcome_t [1:0] w_outcomes;
+  outcome_t       s_outcome;
+  outcome_t       drop_outcome;
+  outcome_t       outcome;
 
   always_comb begin
-    free_start_next = settle(stepped(back_free_options[0][0], read_advance), free_start_uppers);
-    if (s1_has_first && !new_close) begin
-      if (old_bad) begin
-        free_start_next =
-            settle(stepped(back_free_options[0][s_mid_len[1:0]], read_advance), free_start_uppers);
-      end else begin
-        free_start_next =
-            settle(stepped(kept_free_options[keep_old][0][w_clear], read_advance), free_wr_uppers);
-      end
+    for (int kept = 0; kept < 2; kept++) begin
+      outcome_t partial;
+      partial                 = '0;
+      partial.new_overflow    = w_new_overflow[kept];
+      partial.new_mark        = w_new_mark[kept];
+      partial.fail_marked     = (w_clear[kept] ? 1'b0 : fail_marked_q) || w_new_mark[kept];
+      partial.old_len         = w_old_len[kept];
+      partial.mid_len         = count_t'(w_clear[kept]);
+      partial.new_len         = w_new_len[kept];
+      partial.wr_next         = place(wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_picks[kept][w_clear[kept]]);
+      partial.new_start       = place(wr_q[PTR_W-1:COUNT_W], wr_up,
+                                      kept_wr_options[kept][0][w_clear[kept]]);
+      partial.free_wr_next    = settle(kept_free_picks[kept][w_clear[kept]], free_wr_uppers);
+      partial.free_start_next = settle(kept_free_options[kept][0][w_clear[kept]], free_wr_uppers);
+      w_outcomes[kept] = finish(partial, wr_q[COL_IDX_BITS-1:0], kept == 0 && old_keep_try,
+                                w_marker_lost[kept], s1_old_count, overflow_pending_q);
     end
   end
 
-  logic [1:0] overflow_pending_q;
-  logic [1:0] overflow_events;
+  always_comb begin
+    outcome_t partial;
+    partial                 = '0;
+    partial.old_mark        = s_old_mark;
+    partial.new_overflow    = s_new_overflow;
+    partial.new_mark        = s_new_mark;
+    partial.fail_marked     = (s_clear ? 1'b0 : (fail_marked_q || s_old_mark)) || s_new_mark;
+    partial.mid_len         = s_mid_len;
+    partial.new_len         = s_new_len;
+    partial.wr_next         = place(open_start_q[PTR_W-1:COUNT_W], open_up,
+                                    back_wr_picks[s_old_mark][s_clear]);
+    partial.new_start       = place(open_start_q[PTR_W-1:COUNT_W], open_up,
+                                    back_wr_options[0][s_mid_len[1:0]]);
+    partial.free_wr_next    = settle(back_free_picks[s_old_mark][s_clear], free_start_uppers);
+    partial.free_start_next = settle(back_free_options[0][s_mid_len[1:0]], free_start_uppers);
+    s_outcome = finish(partial, open_start_q[COL_IDX_BITS-1:0], old_keep_try, s_marker_lost,
+                       s1_old_count, overflow_pending_q);
+  end
 
-  assign overflow_events = 2'(old_overflow) + 2'(new_overflow) + 2'(marker_lost);
+  assign drop_outcome = drop_bad ? s_outcome : w_outcomes[0];
+  assign outcome      = keep_old ? w_outcomes[1] : drop_outcome;
+
+  assign old_mark         = outcome.old_mark;
+  assign new_overflow     = outcome.new_overflow;
+  assign new_mark         = outcome.new_mark;
+  assign fail_marked_next = outcome.fail_marked;
+  assign old_len          = outcome.old_len;
+  assign list_len         = outcome.list_len;
+  assign low_full         = outcome.low_full;
+  assign high_full        = outcome.high_full;
+  assign new_start_high   = outcome.new_start_high;
+  assign wr_next          = outcome.wr_next;
+  assign new_start        = outcome.new_start;
+  assign free_wr_next     = outcome.free_wr_next;
+  assign free_start_next  = (s1_has_first && !new_close) ? outcome.free_start_next :
+      settle(back_free_options[0][0], free_start_uppers);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -689,15 +737,11 @@ module ppr_rx_buffer_write
       open_start_q     <= open_start_next;
 
       // Dropped columns, two cycles after their record write
-      record_overflow  <= overflow_events != '0;
+      record_overflow  <= outcome.lost;
 
       // Overflow pulses, one per failed record
-      if (overflow_pending_q + overflow_events != '0) begin
-        overflow           <= 1'b1;
-        overflow_pending_q <= overflow_pending_q + overflow_events - 1'b1;
-      end else begin
-        overflow <= 1'b0;
-      end
+      overflow           <= outcome.pulse;
+      overflow_pending_q <= outcome.pending;
     end
   end
 
@@ -751,10 +795,10 @@ module ppr_rx_buffer_write
       s2_new_start_high <= new_start_high;
       s2_base_offset    <= base_offset;
       s2_base_word      <= base[PTR_W-2:COL_IDX_BITS];
-      s2_new_shift      <= COL_IDX_BITS'(s1_old_count - old_len - mid_len);
+      s2_new_shift      <= outcome.new_shift;
       s2_old_len        <= old_len;
-      s2_old_mid_len    <= old_len + mid_len;
-      s2_kept_len       <= old_len + mid_len + new_len;
+      s2_old_mid_len    <= outcome.old_mid_len;
+      s2_kept_len       <= outcome.kept_len;
       s2_cols           <= s1_cols;
       write_col_q       <= wr_q;
       commit_col_q      <= commit_now;
@@ -894,25 +938,37 @@ module ppr_rx_buffer_write
   assert property (new_start == (old_bad ? add_count(
       open_start_q, open_up, s_mid_len
   ) : add_count(
-      wr_q, wr_up, w_start_len
+      wr_q, wr_up, w_old_len[keep_old] + count_t'(w_clear[keep_old])
   )));
   assert property (free_start_next == ((s1_has_first && !new_close) ? (old_bad ? take(
       free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_mid_len
   ) : take(
-      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_start_len
+      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance,
+      w_old_len[keep_old] + count_t'(w_clear[keep_old])
   )) : take(
       free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0
   )));
   assert property (wr_next == (old_bad ? add_count(
       open_start_q, open_up, s_list_len
   ) : add_count(
-      wr_q, wr_up, w_list_len
+      wr_q, wr_up, w_list_len[keep_old]
   )));
   assert property (free_wr_next == (old_bad ? take(
       free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_list_len
   ) : take(
-      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len
+      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len[keep_old]
   )));
+  // The old record's outcome picked by its space check
+  assert property (old_overflow ==
+      (old_keep_try && s1_old_count != '0 && !fits(old_sums[RESERVE_COLS], space_wr)));
+  assert property (keep_old == (old_keep_try && !old_overflow));
+  assert property (old_bad ==
+      (old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow)));
+  assert property (!keep_old |-> drop_bad == old_bad);
+  assert property (list_len == (old_bad ? s_list_len : w_list_len[keep_old]));
+  assert property (outcome.old_mid_len == old_len + outcome.mid_len);
+  assert property (outcome.kept_len == outcome.old_mid_len + outcome.new_len);
+  assert property (outcome.list_len == outcome.kept_len + count_t'(new_mark));
   // The verdicts sorted ahead match the open state they meet
   assert property (s1_old_close == (open_q && s1_verdict.valid[0]));
   assert property (s1_new_close ==
