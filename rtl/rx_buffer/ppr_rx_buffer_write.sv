@@ -95,16 +95,22 @@ module ppr_rx_buffer_write
     end
   end
 
-  logic     s1_has_first;
-  logic     s1_clear;
-  cols_t    s1_cols;
-  count_t   s1_old_count;
-  count_t   s1_new_count;
-  count_t   s1_both_count;
-  ahead_t   s1_old_ahead;
-  ahead_t   s1_new_ahead;
-  ahead_t   s1_both_ahead;
-  verdict_t s1_verdict;
+  // The old record's space check is read from these flags, one per value of
+  // the low bits of the free columns, so it takes a select and no compare.
+  localparam int unsigned LOW_VALUES = 1 << COUNT_W;
+
+  logic     [LOW_VALUES-1:0] s1_old_fits;
+
+  logic                      s1_has_first;
+  logic                      s1_clear;
+  cols_t                     s1_cols;
+  count_t                    s1_old_count;
+  count_t                    s1_new_count;
+  count_t                    s1_both_count;
+  ahead_t                    s1_old_ahead;
+  ahead_t                    s1_new_ahead;
+  ahead_t                    s1_both_ahead;
+  verdict_t                  s1_verdict;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -119,7 +125,8 @@ module ppr_rx_buffer_write
         s1_new_ahead[k]  <= count_t'(k);
         s1_both_ahead[k] <= count_t'(k);
       end
-      s1_verdict <= '0;
+      s1_verdict  <= '0;
+      s1_old_fits <= '1;
     end else begin
       s1_has_first  <= has_first;
       s1_clear      <= rec_wr_valid && rec_wr.clear_mark;
@@ -133,6 +140,9 @@ module ppr_rx_buffer_write
         s1_both_ahead[k] <= old_count + new_count + count_t'(k);
       end
       s1_verdict <= verdict;
+      for (int free = 0; free < LOW_VALUES; free++) begin
+        s1_old_fits[free] <= old_count == '0 || 32'(old_count) + RESERVE_COLS <= free;
+      end
     end
   end
 
@@ -302,7 +312,7 @@ module ppr_rx_buffer_write
 
     // Old record
     old_keep_try = open_q && !open_fail_q && !(old_close && old_kind != VERDICT_GOOD);
-    old_fit = s1_old_count == '0 || fits(old_sums[RESERVE_COLS], space_wr);
+    old_fit = free_wr_big_q || s1_old_fits[free_wr_q[COUNT_W-1:0]];
     keep_old = old_keep_try && old_fit;
     old_overflow = old_keep_try && !old_fit;
     drop_bad = old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_keep_try);
@@ -521,7 +531,7 @@ module ppr_rx_buffer_write
   step_t free_wr_low;
   step_t free_start_low;
 
-  assign free_wr_low    = STEP_W'(free_wr_q[COUNT_W-1:0]) + (read_advance ? STEP_W'(WORD_COLS) : '0);
+  assign free_wr_low = STEP_W'(free_wr_q[COUNT_W-1:0]) + (read_advance ? STEP_W'(WORD_COLS) : '0);
   assign free_start_low = STEP_W'(free_start_q[COUNT_W-1:0]) +
       (read_advance ? STEP_W'(WORD_COLS) : '0);
 
@@ -548,8 +558,7 @@ module ppr_rx_buffer_write
     end
     for (int new_kept = 0; new_kept < 2; new_kept++) begin
       for (int marks = 0; marks <= MARKS_MAX; marks++) begin
-        back_free_options[new_kept][marks] =
-            less(free_start_low, list_lens[0][new_kept][marks]);
+        back_free_options[new_kept][marks] = less(free_start_low, list_lens[0][new_kept][marks]);
         back_wr_options[new_kept][marks] =
             more(open_start_q[COUNT_W-1:0], list_lens[0][new_kept][marks]);
       end
@@ -628,22 +637,22 @@ module ppr_rx_buffer_write
   function automatic outcome_t finish(outcome_t partial, logic [COL_IDX_BITS-1:0] start_low,
                                       logic old_over, logic lost, count_t old_cols,
                                       logic [1:0] pending_q);
-    outcome_t         result;
-    logic [END_W-1:0] cat_end;
-    logic [1:0]       events;
-    result             = partial;
-    result.old_mid_len = partial.old_len + partial.mid_len;
-    result.kept_len    = partial.old_len + partial.mid_len + partial.new_len;
-    result.list_len    = result.kept_len + count_t'(partial.new_mark);
-    result.new_shift   = COL_IDX_BITS'(old_cols - partial.old_len - partial.mid_len);
-    cat_end            = END_W'(start_low) + END_W'(result.list_len);
-    result.low_full    = cat_end >= END_W'(WORD_COLS);
-    result.high_full   = cat_end >= END_W'(CAT_COLS);
+    outcome_t             result;
+    logic     [END_W-1:0] cat_end;
+    logic     [      1:0] events;
+    result                = partial;
+    result.old_mid_len    = partial.old_len + partial.mid_len;
+    result.kept_len       = partial.old_len + partial.mid_len + partial.new_len;
+    result.list_len       = result.kept_len + count_t'(partial.new_mark);
+    result.new_shift      = COL_IDX_BITS'(old_cols - partial.old_len - partial.mid_len);
+    cat_end               = END_W'(start_low) + END_W'(result.list_len);
+    result.low_full       = cat_end >= END_W'(WORD_COLS);
+    result.high_full      = cat_end >= END_W'(CAT_COLS);
     result.new_start_high = 32'(start_low) + 32'(result.old_mid_len) >= WORD_COLS;
-    events             = 2'(old_over) + 2'(partial.new_overflow) + 2'(lost);
-    result.lost        = events != '0;
-    result.pulse       = pending_q + events != '0;
-    result.pending     = result.pulse ? pending_q + events - 1'b1 : pending_q;
+    events                = 2'(old_over) + 2'(partial.new_overflow) + 2'(lost);
+    result.lost           = events != '0;
+    result.pulse          = pending_q + events != '0;
+    result.pending        = result.pulse ? pending_q + events - 1'b1 : pending_q;
     return result;
   endfunction
 
@@ -655,59 +664,72 @@ module ppr_rx_buffer_write
   always_comb begin
     for (int kept = 0; kept < 2; kept++) begin
       outcome_t partial;
-      partial                 = '0;
-      partial.new_overflow    = w_new_overflow[kept];
-      partial.new_mark        = w_new_mark[kept];
-      partial.fail_marked     = (w_clear[kept] ? 1'b0 : fail_marked_q) || w_new_mark[kept];
-      partial.old_len         = w_old_len[kept];
-      partial.mid_len         = count_t'(w_clear[kept]);
-      partial.new_len         = w_new_len[kept];
-      partial.wr_next         = place(wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_picks[kept][w_clear[kept]]);
-      partial.new_start       = place(wr_q[PTR_W-1:COUNT_W], wr_up,
-                                      kept_wr_options[kept][0][w_clear[kept]]);
-      partial.free_wr_next    = settle(kept_free_picks[kept][w_clear[kept]], free_wr_uppers);
+      partial = '0;
+      partial.new_overflow = w_new_overflow[kept];
+      partial.new_mark = w_new_mark[kept];
+      partial.fail_marked = (w_clear[kept] ? 1'b0 : fail_marked_q) || w_new_mark[kept];
+      partial.old_len = w_old_len[kept];
+      partial.mid_len = count_t'(w_clear[kept]);
+      partial.new_len = w_new_len[kept];
+      partial.wr_next = place(wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_picks[kept][w_clear[kept]]);
+      partial.new_start =
+          place(wr_q[PTR_W-1:COUNT_W], wr_up, kept_wr_options[kept][0][w_clear[kept]]);
+      partial.free_wr_next = settle(kept_free_picks[kept][w_clear[kept]], free_wr_uppers);
       partial.free_start_next = settle(kept_free_options[kept][0][w_clear[kept]], free_wr_uppers);
-      w_outcomes[kept] = finish(partial, wr_q[COL_IDX_BITS-1:0], kept == 0 && old_keep_try,
-                                w_marker_lost[kept], s1_old_count, overflow_pending_q);
+      w_outcomes[kept] = finish(
+        partial,
+        wr_q[COL_IDX_BITS-1:0],
+        kept == 0 && old_keep_try,
+        w_marker_lost[kept],
+        s1_old_count,
+        overflow_pending_q
+      );
     end
   end
 
   always_comb begin
     outcome_t partial;
-    partial                 = '0;
-    partial.old_mark        = s_old_mark;
-    partial.new_overflow    = s_new_overflow;
-    partial.new_mark        = s_new_mark;
-    partial.fail_marked     = (s_clear ? 1'b0 : (fail_marked_q || s_old_mark)) || s_new_mark;
-    partial.mid_len         = s_mid_len;
-    partial.new_len         = s_new_len;
-    partial.wr_next         = place(open_start_q[PTR_W-1:COUNT_W], open_up,
-                                    back_wr_picks[s_old_mark][s_clear]);
-    partial.new_start       = place(open_start_q[PTR_W-1:COUNT_W], open_up,
-                                    back_wr_options[0][s_mid_len[1:0]]);
-    partial.free_wr_next    = settle(back_free_picks[s_old_mark][s_clear], free_start_uppers);
+    partial = '0;
+    partial.old_mark = s_old_mark;
+    partial.new_overflow = s_new_overflow;
+    partial.new_mark = s_new_mark;
+    partial.fail_marked = (s_clear ? 1'b0 : (fail_marked_q || s_old_mark)) || s_new_mark;
+    partial.mid_len = s_mid_len;
+    partial.new_len = s_new_len;
+    partial.wr_next =
+        place(open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_picks[s_old_mark][s_clear]);
+    partial.new_start =
+        place(open_start_q[PTR_W-1:COUNT_W], open_up, back_wr_options[0][s_mid_len[1:0]]);
+    partial.free_wr_next = settle(back_free_picks[s_old_mark][s_clear], free_start_uppers);
     partial.free_start_next = settle(back_free_options[0][s_mid_len[1:0]], free_start_uppers);
-    s_outcome = finish(partial, open_start_q[COL_IDX_BITS-1:0], old_keep_try, s_marker_lost,
-                       s1_old_count, overflow_pending_q);
+    s_outcome = finish(
+      partial,
+      open_start_q[COL_IDX_BITS-1:0],
+      old_keep_try,
+      s_marker_lost,
+      s1_old_count,
+      overflow_pending_q
+    );
   end
 
   assign drop_outcome = drop_bad ? s_outcome : w_outcomes[0];
-  assign outcome      = keep_old ? w_outcomes[1] : drop_outcome;
+  assign outcome = keep_old ? w_outcomes[1] : drop_outcome;
 
-  assign old_mark         = outcome.old_mark;
-  assign new_overflow     = outcome.new_overflow;
-  assign new_mark         = outcome.new_mark;
+  assign old_mark = outcome.old_mark;
+  assign new_overflow = outcome.new_overflow;
+  assign new_mark = outcome.new_mark;
   assign fail_marked_next = outcome.fail_marked;
-  assign old_len          = outcome.old_len;
-  assign list_len         = outcome.list_len;
-  assign low_full         = outcome.low_full;
-  assign high_full        = outcome.high_full;
-  assign new_start_high   = outcome.new_start_high;
-  assign wr_next          = outcome.wr_next;
-  assign new_start        = outcome.new_start;
-  assign free_wr_next     = outcome.free_wr_next;
-  assign free_start_next  = (s1_has_first && !new_close) ? outcome.free_start_next :
-      settle(back_free_options[0][0], free_start_uppers);
+  assign old_len = outcome.old_len;
+  assign list_len = outcome.list_len;
+  assign low_full = outcome.low_full;
+  assign high_full = outcome.high_full;
+  assign new_start_high = outcome.new_start_high;
+  assign wr_next = outcome.wr_next;
+  assign new_start = outcome.new_start;
+  assign free_wr_next = outcome.free_wr_next;
+  assign free_start_next = (s1_has_first && !new_close) ? outcome.free_start_next : settle(
+      back_free_options[0][0], free_start_uppers
+  );
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -725,19 +747,19 @@ module ppr_rx_buffer_write
       overflow           <= 1'b0;
       record_overflow    <= 1'b0;
     end else begin
-      wr_q             <= wr_next;
-      read_word_q      <= read_col[PTR_W-1:COL_IDX_BITS];
-      free_wr_q        <= free_wr_next.free;
-      free_start_q     <= free_start_next.free;
-      free_wr_big_q    <= free_wr_next.big;
-      free_start_big_q <= free_start_next.big;
-      open_q           <= open_next;
-      open_fail_q      <= open_fail_next;
-      fail_marked_q    <= fail_marked_next;
-      open_start_q     <= open_start_next;
+      wr_q               <= wr_next;
+      read_word_q        <= read_col[PTR_W-1:COL_IDX_BITS];
+      free_wr_q          <= free_wr_next.free;
+      free_start_q       <= free_start_next.free;
+      free_wr_big_q      <= free_wr_next.big;
+      free_start_big_q   <= free_start_next.big;
+      open_q             <= open_next;
+      open_fail_q        <= open_fail_next;
+      fail_marked_q      <= fail_marked_next;
+      open_start_q       <= open_start_next;
 
       // Dropped columns, two cycles after their record write
-      record_overflow  <= outcome.lost;
+      record_overflow    <= outcome.lost;
 
       // Overflow pulses, one per failed record
       overflow           <= outcome.pulse;
@@ -943,7 +965,9 @@ module ppr_rx_buffer_write
   assert property (free_start_next == ((s1_has_first && !new_close) ? (old_bad ? take(
       free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, s_mid_len
   ) : take(
-      free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance,
+      free_wr_q[COUNT_W-1:0],
+      free_wr_uppers,
+      read_advance,
       w_old_len[keep_old] + count_t'(w_clear[keep_old])
   )) : take(
       free_start_q[COUNT_W-1:0], free_start_uppers, read_advance, '0
@@ -959,9 +983,12 @@ module ppr_rx_buffer_write
       free_wr_q[COUNT_W-1:0], free_wr_uppers, read_advance, w_list_len[keep_old]
   )));
   // The old record's outcome picked by its space check
-  assert property (old_overflow ==
-      (old_keep_try && s1_old_count != '0 && !fits(old_sums[RESERVE_COLS], space_wr)));
+  assert property (old_overflow == (old_keep_try && s1_old_count != '0 && !fits(
+      old_sums[RESERVE_COLS], space_wr
+  )));
   assert property (keep_old == (old_keep_try && !old_overflow));
+  assert property (s1_old_fits[free_wr_q[COUNT_W-1:0]] ==
+      (s1_old_count == '0 || old_sums[RESERVE_COLS] <= free_wr_q[COUNT_W-1:0]));
   assert property (old_bad ==
       (old_close && (old_kind != VERDICT_GOOD || open_fail_q || old_overflow)));
   assert property (!keep_old |-> drop_bad == old_bad);
