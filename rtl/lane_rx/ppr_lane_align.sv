@@ -24,16 +24,74 @@ module ppr_lane_align
   // ---------------------------------------------------------------------------
   // Candidate window
   // ---------------------------------------------------------------------------
+  // The block is picked out in four slices, each in a coarse and a fine step
+  // under one-hot selects that load with offset_q. Every slice splits the
+  // offset by its own modulus, so its selects are distinct registers that
+  // synthesis keeps apart, and no select drives more than a slice.
+  localparam int unsigned SLICES = 4;
+
   logic    [  BLOCK_BITS-1:0] prev_q;
   logic    [2*BLOCK_BITS-1:0] pair;
+  logic    [  BLOCK_BITS-1:0] block_next;
   logic    [  BLOCK_BITS-1:0] block_q;
   offset_t                    offset_q;
+  logic                       slip;
+  logic                       wrap;
 
   assign pair = {data, prev_q};
+  assign wrap = offset_q == offset_t'(BLOCK_BITS - 1);
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam int unsigned BASE = (s * BLOCK_BITS) / SLICES;
+    localparam int unsigned SIZE = ((s + 1) * BLOCK_BITS) / SLICES - BASE;
+    localparam int unsigned FINE = (s == 0) ? 6 : (s == 1) ? 11 : (s == 2) ? 8 : 9;
+    localparam int unsigned COARSE = (BLOCK_BITS + FINE - 1) / FINE;
+    localparam int unsigned SPAN = SIZE + FINE - 1;
+
+    logic [  FINE-1:0] fine_q;
+    logic [COARSE-1:0] coarse_q;
+    logic [  SPAN-1:0] stage;
+
+    // Selects of offset_q mod FINE and offset_q / FINE
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fine_q   <= FINE'(1);
+        coarse_q <= COARSE'(1);
+      end else if (slip) begin
+        if (wrap) begin
+          fine_q   <= FINE'(1);
+          coarse_q <= COARSE'(1);
+        end else begin
+          fine_q <= {fine_q[FINE-2:0], fine_q[FINE-1]};
+          if (fine_q[FINE-1]) begin
+            coarse_q <= {coarse_q[COARSE-2:0], coarse_q[COARSE-1]};
+          end
+        end
+      end
+    end
+
+    // Coarse step by multiples of FINE
+    for (genvar j = 0; j < SPAN; j++) begin : g_stage
+      logic [COARSE-1:0] term;
+      for (genvar c = 0; c < COARSE; c++) begin : g_term
+        if (BASE + j + FINE * c < 2 * BLOCK_BITS) begin : g_read
+          assign term[c] = coarse_q[c] & pair[BASE+j+FINE*c];
+        end else begin : g_none
+          assign term[c] = 1'b0;
+        end
+      end
+      assign stage[j] = |term;
+    end
+
+    // Fine step
+    for (genvar i = 0; i < SIZE; i++) begin : g_bit
+      assign block_next[BASE+i] = |(fine_q & stage[i+:FINE]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     prev_q  <= data;
-    block_q <= BLOCK_BITS'(pair >> offset_q);
+    block_q <= block_next;
   end
 
   assign block = block_q;
@@ -51,7 +109,6 @@ module ppr_lane_align
   bad_count_t                   bad_count_q;
   bad_count_t                   bad_count_next;
   logic                         tested;
-  logic                         slip;
   logic                         lock_gained;
 
   assign header_ok = block_q[0] ^ block_q[1];
@@ -75,7 +132,7 @@ module ppr_lane_align
 
       // Alignment search
       if (slip) begin
-        offset_q <= (offset_q == offset_t'(BLOCK_BITS - 1)) ? '0 : offset_q + 1'b1;
+        offset_q <= wrap ? '0 : offset_q + 1'b1;
       end
 
       // Good headers toward lock
@@ -129,6 +186,19 @@ module ppr_lane_align
 
   a_locked_no_skip :
   assert property (@(posedge clk) disable iff (!rst_n) locked_q |-> !skip_q);
+
+  a_block_at_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) block_next == BLOCK_BITS'(pair >> offset_q));
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_check
+    localparam int unsigned FINE = (s == 0) ? 6 : (s == 1) ? 11 : (s == 2) ? 8 : 9;
+    localparam int unsigned COARSE = (BLOCK_BITS + FINE - 1) / FINE;
+
+    a_selects_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slice[s].fine_q == FINE'(1) << (int'(offset_q) % FINE)
+        && g_slice[s].coarse_q == COARSE'(1) << (int'(offset_q) / FINE));
+  end
 
   a_locked_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(locked_q));
