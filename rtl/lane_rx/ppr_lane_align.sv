@@ -115,7 +115,11 @@ module ppr_lane_align
   assign tested = ~skip_q;
   assign bad_count_next = bad_count_q + bad_count_t'(!header_ok)
                         - bad_count_t'(bad_history_q[LOSS_WINDOW-1]);
-  assign slip = tested & ~header_ok & (~locked_q | (bad_count_next == bad_count_t'(LOSS_HEADERS)));
+  // A bad header brings the count to the loss level only from one below it,
+  // with no bad header leaving the window. Reading the registers rather than
+  // the sum keeps slip short ahead of the selects that it loads.
+  assign slip = tested & ~header_ok & (~locked_q | (bad_count_q == bad_count_t'(LOSS_HEADERS - 1)
+                                                  & ~bad_history_q[LOSS_WINDOW-1]));
   assign lock_gained = tested & header_ok & ~locked_q
                      & (good_count_q == GOOD_BITS'(LOCK_HEADERS - 1));
 
@@ -186,6 +190,10 @@ module ppr_lane_align
 
   a_locked_no_skip :
   assert property (@(posedge clk) disable iff (!rst_n) locked_q |-> !skip_q);
+
+  a_slip_at_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slip == (tested & ~header_ok & (~locked_q | (bad_count_next == bad_count_t'(LOSS_HEADERS)))));
 
   a_block_at_offset :
   assert property (@(posedge clk) disable iff (!rst_n) block_next == BLOCK_BITS'(pair >> offset_q));
