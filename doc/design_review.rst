@@ -448,6 +448,42 @@ built block.
        (CLEAR ahead of the spacing P word), top-level xoff_received_hold (x1
        and x4) and xoff_split_close (six variants, two of them draining the
        cut packet on TX first).
+   * - DR-37
+     - A word of P columns inside an open forwarded packet was dropped. When
+       such a packet was cut by an accepted S after a whole word of P, the
+       forwarded stream lost that word, and the S that ended the packet left
+       a word early, although a forwarded packet must keep its length up to
+       the cut. The forwarder left out every word whose forwarded columns
+       were all P, as if it were fill between packets.
+     - low
+     - Every word of an open forwarded packet is pushed with its columns, P
+       columns included, and can take the E and T of a later close in its
+       tail (specification section 5.2).
+     - forward unit test (1 to 14 D columns ahead of a word of P in x1, x2
+       and x4, checked column by column), forwarder proof (a word inside an
+       open packet is pushed unchanged), top-level forward_fill_cut (x1, x2
+       and x4, one and two words of P).
+   * - DR-38
+     - The corrections since release 1.0 left core_clk before repair at
+       -570.6 ps (default build) and -451.2 ps (lean build), against -388.0
+       and -259.5 ps for the release RTL under the same constraints. The worst
+       paths ran through nets of high fan-out and late selects: the deskew
+       set reads into the lane queues, the lane plan of the transmit slot,
+       the transmitter's ready into the forwarder, the space checks of the RX
+       buffer, the command ingress fields, the scan sequencer and the bit slip
+       of the lane receivers.
+     - medium
+     - Late decisions now pick among outcomes formed ahead, and the flags that
+       they read are registers loaded from the next state: lane FIFO valid
+       flags, the slot end and lane plan, a copy of the TX CRC for the last
+       word, RX buffer fit flags, ingress command flags, sequencer pointer
+       flags, and one-hot slip selects per slice of the lane word. Behaviour
+       at every unit port is unchanged. The lean build's total negative
+       slack stays 3 ns worse than at release 1.0.
+     - make synth compares both builds with syn/synth_floor.txt; the unit
+       tests and an assertion for each new register; equivalence from reset
+       of the changed deskew, RX buffer write and read modules against their
+       earlier text.
 
 3 Changes from the second reading
 =================================

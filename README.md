@@ -122,8 +122,9 @@ states each rule.
   responses where it arrives, so a packet that waits behind them never blocks
   a received XON. The one limit of the rule is under Limits.
 * A forwarded packet passes unchanged: a rejected S stays one of its columns,
-  an accepted S or a CLEAR that ends it adds no word, and the ERROR word of an
-  upstream device passes on in its slot (sections 5.2, 6.3 and 8.2).
+  a word of P columns inside it passes like any other word, an accepted S or a
+  CLEAR that ends it adds no word, and the ERROR word of an upstream device
+  passes on in its slot (sections 5.2, 6.3 and 8.2).
 * A word split under the RX buffer's XOFF splits only at an accepted S, and
   closes with E and T a packet that its S cuts, so no P column is sent inside
   an open packet. A CLEAR set passes ahead of the P word that spaces the next
@@ -158,13 +159,13 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -570.6 ps before repair and the layout estimate 30 ps short at the functional clocks (see Known issues). 358,408 cells, 91,291 registers, 81,538 um2 | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 27 ps to spare, short of the 128 ps asked, and core_clk is at -451.2 ps before repair. 341,320 cells, 87,052 registers, 76,246 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -570.6 ps, scan_clk +1,287.7 ps, rx_clk -161.1 to +196.7 ps, func_clk +140.1 to +375.4 ps, tck +5,767.0 ps | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -451.2 ps, scan_clk +1,288.9 ps, rx_clk -73.7 to +168.5 ps, tck +5,767.2 ps | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed on hold at BC by 6.9 ps (func_clk21), 6.2 ps (func_clk26), 3.8 ps (func_clk6), 0.6 ps (func_clk27) and 0.4 ps (func_clk8), at the clock gating check of the tile clock switch, with 20 ps of hold uncertainty in each figure (see Known issues). GDS with 0 routing DRC violations, setup at WC +549.4 ps, TNS 0, hold at BC +9.4 ps on core_clk, recovery +938.4 and +1,105.6 ps and removal +68.2 and +19.0 ps at WC and BC. 465,535 cells, 60,061 um2 of cells and 31,145 um2 of 42 macros, 44.6% of the core. 294 s of synthesis and 508 s of layout on 4 cores, peak 5,646 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +329.8 ps, TNS 0, hold at BC +14.2 ps, recovery +329.8 and +1,304.9 ps and removal +71.3 and +20.9 ps at WC and BC. 436,637 cells, 56,283 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 153 s of synthesis and 507 s of layout on 4 cores, peak 5,544 MB | `make pnr` |
-| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,394.0 ps, `chan_scan_out` hold +318.2 ps at BC and setup +2,240.3 ps, `tile_scan_en` setup +1,450.4 ps, `tile_scan_update` setup +1,402.6 ps. Lean build: +1,458.7, +339.6, +2,262.4, +1,529.5 and +1,493.5 ps | `make pnr` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -360.7 ps before repair (release 1.0: -388.0 ps) and the layout estimate 25 ps short at the functional clocks, as at release 1.0 (see Known issues). 363,442 cells, 91,368 registers, 81,979 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 10 ps to spare (release 1.0: 53 ps), short of the 128 ps asked, and core_clk is at -242.7 ps before repair (release 1.0: -259.5 ps). 344,286 cells, 87,129 registers, 76,562 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | core_clk -360.7 ps, scan_clk +1,288.7 ps, rx_clk +112.6 to +233.8 ps, func_clk +189.1 to +289.7 ps, tck +5,767.0 ps. Total negative slack -8.9 ns (release 1.0: -19.8 ns) | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | core_clk -242.7 ps, scan_clk +1,288.9 ps, rx_clk -42.4 to +600.1 ps, tck +5,767.2 ps. Total negative slack -40.5 ns, worse than the -37.4 ns of release 1.0 (see Known issues) | `make synth` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +617.0 ps (func_clk12), TNS 0, hold at BC +5.8 ps (func_clk4) with 20 ps of hold uncertainty and +12.4 ps on core_clk, recovery +825.2 and +1,115.2 ps and removal +74.1 and +20.0 ps at WC and BC. 473,195 cells, 60,879 um2 of cells and 31,145 um2 of 42 macros, 44.8% of the core. 467 s of synthesis and 1,146 s of layout on 3 cores, peak 5,638 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 280 s of synthesis and 975 s of layout on 3 cores, peak 5,387 MB | `make pnr` |
+| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,428.7 ps, `chan_scan_out` hold +351.8 ps at BC and setup +2,268.7 ps, `tile_scan_en` setup +1,521.7 ps, `tile_scan_update` setup +1,433.1 ps. Lean build: +1,441.9, +376.1, +2,221.1, +1,531.5 and +1,520.1 ps | `make pnr` |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 47 proofs in 19 min 19 s. Every unit module (21 in the default build and 22 in the lean build, with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 101 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (19 s and at most 1.41 GB in each build) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | default: one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,546 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,462 known. Lean: one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,810 known at each of 12 and 110 checks, and on the routed netlist with all 18,350 known | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
@@ -212,31 +213,31 @@ The features and checks below are not built or not run.
 
 The issues below are open. No test of `make test` fails, and `dv/known_failures` lists none.
 
-* The layout of the default build misses hold at BC on five tiles, by up to
-  6.9 ps (func_clk21), at the clock gating check of the tile clock switch, with
-  20 ps of hold uncertainty in each figure (`make pnr`, layout flow section
-  5.11). The hold repair of the flow leaves these checks at their natural
-  slack, so the figure moves with the placement (the previous layout missed
-  by 0.4 ps). This was the third layout with the present constraints, so the
-  miss is listed and not chased further.
 * The forward unit testbench fails its directed checks of the close placed in
   the transmitter slot under the coverage simulator (Verilator), on all three
   seeds, so `make coverage` fails and counts none of their points. The same
-  seeds pass in `make test`, and they failed the same way on the revision
-  before this one. The cause is taken to be the order in which that testbench
+  seeds pass in `make test`. This was seen on the last two revisions on
+  which `make coverage` ran, before the present one, and not checked since. The cause is taken to be the order in which that testbench
   and the Verilator model see the transmitter slot at a clock edge, and it was
   not traced (verification plan, section 8.3).
 * `make synth` fails on both builds, because core_clk has negative slack
-  before repair (-570.6 ps in the default build and -451.2 ps in the lean
-  build). In the default build the layout estimate of synthesis also misses
-  the 1,667 ps functional clocks by 30 ps, on the crossing of a tile's clock
-  switch from the core clock, which the constraints declare asynchronous. The
-  lean build meets the estimate with 27 ps to spare, short of the 5% asked.
-  The worst paths before repair run from the occupancy count of one deskew
-  lane FIFO into the queue of another (default build), from the transmit
-  arbiter's lane mode into the encoder (lean build) and from the lane
-  alignment offset on the receive clocks. The layout times the block
-  in full after repair and meets setup in both builds.
+  before repair (-360.7 ps in the default build and -242.7 ps in the lean
+  build). Both worst slacks are better than those of release 1.0 under the
+  same constraints (-388.0 and -259.5 ps), and so is the default build's total
+  negative slack (-8.9 against -19.8 ns). The lean build's total negative
+  slack is worse (-40.5 against -37.4 ns), and its layout estimate meets
+  core_clk with 10 ps to spare against 53 ps at release 1.0, so the check of
+  `syn/synth_floor.txt` fails for the lean build. In the default build the
+  layout estimate misses the 1,667 ps functional clocks by 25 ps, as at
+  release 1.0, on the crossing of a tile's clock switch from the core clock,
+  which the constraints declare asynchronous. The slack before repair moves by
+  up to a few hundred picoseconds between syntheses of nearly the same text,
+  because the mapping of a unit changes with the text of the others. These
+  figures come from the second round of RTL changes against the slowdown, and
+  the remaining misses are listed here. The layout times the block in full
+  after repair and meets setup in both builds.
+* Mutant m095 (command ingress) survives every test and is waived, which makes
+  three waivers where the target allows two (see `dv/mutants/waivers`).
 
 ## Limits
 
