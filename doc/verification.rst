@@ -875,14 +875,16 @@ every step, meets a TCK edge.
 5.1 Results
 -----------
 
-The jobs, their sizes and their results on the present revision are listed
-below. Times are wall seconds, with the engine given one core, from the
-four-slot CI run for the short jobs and from one call of ``make formal-long``
-beside equivalence and gate-level runs for the others (tap_reset run alone
-after its harness was mended). After the forwarder's spacing fill word took
-the link event of its item, forward_order was run again alone beside coverage
-and equivalence runs, with its harness expecting that event on the fill word,
-and the other jobs were not run again because their units did not change.
+The jobs, their sizes and their results are listed below. Times are wall
+seconds, with the engine given one core. On the present revision the deskew
+FIFO jobs (822 s and 2,287 s beside other runs) and forward_order were run
+again, and the short jobs run in CI. forward_order, with its harness
+widened to words of P inside an open packet, was bounded at 10 in 1,622 s
+and did not finish depth 12 within 3,000 s beside layout and equivalence
+runs. fail_reclaim, shift_sequencer_order and tap_reset read units that
+changed on this revision (the RX buffer write side, the shift sequencer and
+the register file) and were started but stopped unfinished for time, so
+their rows give the figures of the earlier revision.
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
@@ -890,10 +892,10 @@ Job                             Unit                         Sizes              
 async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  12, 12
 clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  0, 0
 tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  1
-deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  175
-deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  883
+deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  822
+deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  2,287
 forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  2
-forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    487
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 10    1,622
 shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  4, 4
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
