@@ -337,18 +337,19 @@ side in one pool of simulator slots, one slot a core. A waiting test takes a fre
 slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
-A run of `.ci/run` on this revision, from a fresh clone with an empty home
-folder and four slots (`JOBS=4`), passed in 10 min 29 s with the machine
-otherwise idle. `make test` and `make mutants` side by side ended after
-544 s. `make test` took 518 s on the four slots and 61.7 minutes of processor
-time, and all 255 jobs passed, the longest (xoff_level_ring seed 2) at 92 s of
-processor time. The mutants gave 74 killed, 13 proved equivalent from kept
-proofs and 2 waived. A second run from a fresh clone, held to two cores
-(`JOBS=2 taskset -c 0,1`) while the coverage run used five processes on all
-eight cores, passed in 31 min 33 s. Its `make test` took 1,611 s on the two
-slots and 50.1 minutes of processor time, with all 255 jobs passed and the
-same mutant results. The commits after the four-slot run change only
-documents.
+On the revision before the fill-word and core_clk changes, a run of `.ci/run`
+from a fresh clone with an empty home folder and four slots (`JOBS=4`) passed
+in 10 min 29 s with the machine otherwise idle, and `make test` took 518 s on
+the four slots and 61.7 minutes of processor time for 255 jobs. A second run
+held to two cores (`JOBS=2 taskset -c 0,1`) beside a coverage run passed in
+31 min 33 s, with `make test` at 1,611 s. This revision adds five
+forward_fill_cut jobs of 16 to 33 s of processor time each. A run of
+`.ci/run` from a fresh clone of this revision before its last mutant records
+was started with four slots beside equivalence and gate-level runs, and it
+had passed lint, elaboration and the formal jobs but not ended when these
+figures were written, so no `make test` or `make mutants` figure of this
+revision is given. The proofs of the changed units were recorded again, and
+the mutant table holds 101 rows, 13 of them proved equivalent and 4 waived.
 
 `make formal-long` jobs, each on one core beside the other runs: on this
 revision the deskew lane FIFO job proved in 822 s and its order without a
