@@ -166,7 +166,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +617.0 ps (func_clk12), TNS 0, hold at BC +5.8 ps (func_clk4) with 20 ps of hold uncertainty and +12.4 ps on core_clk, recovery +825.2 and +1,115.2 ps and removal +74.1 and +20.0 ps at WC and BC. 473,195 cells, 60,879 um2 of cells and 31,145 um2 of 42 macros, 44.8% of the core. 467 s of synthesis and 1,146 s of layout on 3 cores, peak 5,638 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 280 s of synthesis and 975 s of layout on 3 cores, peak 5,387 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,428.7 ps, `chan_scan_out` hold +351.8 ps at BC and setup +2,268.7 ps, `tile_scan_en` setup +1,521.7 ps, `tile_scan_update` setup +1,433.1 ps. Lean build: +1,441.9, +376.1, +2,221.1, +1,531.5 and +1,520.1 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 47 proofs in 19 min 19 s. Every unit module (21 in the default build and 22 in the lean build, with the variants of the lane receiver and the reset synchronizer) is proved against its unit, the command unit from its core reset, and the top module with the units as black boxes, each proof within 101 s and 1.1 GB. Each routed netlist is proved against the netlist that its layout started from, which is the netlist of these proofs byte for byte (19 s and at most 1.41 GB in each build) | `make eqcheck` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in about 26 minutes beside the gate-level and CI runs: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (19 s and 24 s, at most 1.54 GB) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | missed on one run: default raw_clear (x4) on the synthesized netlist ends with 2 of 21,753 control flops unknown (see Known issues), and passes on the routed netlist. Default one_lane_e2e passes on both netlists with all 21,753 and 21,701 control flops known. Lean one_lane_e2e passes on both netlists, and random_traffic seed 5 (x4) as given under Running | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 10, depth 12 unfinished in 3,000 s), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
