@@ -1338,9 +1338,15 @@ lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
 On the present revision the same eight runs passed with every control flop
-known at every check: 21,546 control flops of the synthesized default netlist,
-21,462 of the routed one, 18,810 of the synthesized lean netlist and 18,350 of
-the routed one. The table below gives every run of the release revision with
+known at every check: 21,721 control flops of the synthesized default netlist,
+21,637 of the routed one, 18,985 of the synthesized lean netlist and 18,525 of
+the routed one. The shift sequencer loads its shift count from the queue head
+in every idle cycle and that count less one a cycle later, and the tiles of an
+owed update on every plan, an empty head included, so these three registers are listed in
+``dv/gls/data_registers``. Without those three lines, raw_clear on the
+synthesized default netlist has the 32 flops of the two counts unknown at its
+checks, and update tiles 0 and 1 as well at the end.
+The table below gives every run of the release revision with
 its wall and processor time, on a machine shared with an equivalence run and a
 formal job. The runs of the default build
 are those of one call of

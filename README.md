@@ -167,7 +167,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 280 s of synthesis and 975 s of layout on 3 cores, peak 5,387 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,428.7 ps, `chan_scan_out` hold +351.8 ps at BC and setup +2,268.7 ps, `tile_scan_en` setup +1,521.7 ps, `tile_scan_update` setup +1,433.1 ps. Lean build: +1,441.9, +376.1, +2,221.1, +1,531.5 and +1,520.1 ps | `make pnr` |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in about 26 minutes beside the gate-level and CI runs: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (19 s and 24 s, at most 1.54 GB) | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | missed on one run: default raw_clear (x4) on the synthesized netlist ends with 2 of 21,753 control flops unknown (see Known issues), and passes on the routed netlist. Default one_lane_e2e passes on both netlists with all 21,753 and 21,701 control flops known. Lean one_lane_e2e passes on both netlists, and random_traffic seed 5 (x4) as given under Running | `make gls`, `make gls GLS_BUILD=lean` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,721 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,637. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 10, depth 12 unfinished in 3,000 s), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | not run on this revision. On the revision before the fill-word and core_clk changes: default 99.0% of lines and 97.1% of branches after exclusions (90.2% and 96.2% before), lean 98.5% and 95.2% (86.5% and 92.5% before), over the 188 runs of the lists that passed, and the target failed because the three seeds of the forward unit testbench fail under its simulator (see Known issues) | `make coverage` |
@@ -237,19 +237,6 @@ The issues below are open. No test of `make test` fails, and `dv/known_failures`
   figures come from the second round of RTL changes against the slowdown, and
   the remaining misses are listed here. The layout times the block in full
   after repair and meets setup in both builds.
-* `make gls` fails on the synthesized default netlist: raw_clear (x4) ends
-  with the scan-enable hold flags of tiles 0 and 1 in the shift sequencer
-  (`se_low_q`) unknown. The sequencer now loads its shift counts and update
-  tiles from the queue head in every idle cycle, an empty head included, and
-  the unknown values of that head are taken to reach those flags at gate
-  level. The cause was not traced further, and it was not checked whether the
-  RTL holds the same unknown values.
-* Mutants m095 (command ingress) and m101 (scan distribution) are waived,
-  which makes four waivers where the target allows two (see
-  `dv/mutants/waivers`). m095 survives every test and its reset proof finds
-  record data bits that differ, and it was not traced whether any reader of
-  the record uses them. m101 narrows a width cast where the value fits, but
-  its proof did not finish within its 600 s.
 
 ## Limits
 
