@@ -163,10 +163,10 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 10 ps to spare (release 1.0: 53 ps), short of the 128 ps asked, and core_clk is at -242.7 ps before repair (release 1.0: -259.5 ps). 344,286 cells, 87,129 registers, 76,562 um2 | `make synth` |
 | Worst slack of each clock before repair, default build | not negative | core_clk -360.7 ps, scan_clk +1,288.7 ps, rx_clk +112.6 to +233.8 ps, func_clk +189.1 to +289.7 ps, tck +5,767.0 ps. Total negative slack -8.9 ns (release 1.0: -19.8 ns) | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | core_clk -242.7 ps, scan_clk +1,288.9 ps, rx_clk -42.4 to +600.1 ps, tck +5,767.2 ps. Total negative slack -40.5 ns, worse than the -37.4 ns of release 1.0 (see Known issues) | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +617.0 ps (func_clk12), TNS 0, hold at BC +5.8 ps (func_clk4) with 20 ps of hold uncertainty and +12.4 ps on core_clk, recovery +825.2 and +1,115.2 ps and removal +74.1 and +20.0 ps at WC and BC. 473,195 cells, 60,879 um2 of cells and 31,145 um2 of 42 macros, 44.8% of the core. 467 s of synthesis and 1,146 s of layout on 3 cores, peak 5,638 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 280 s of synthesis and 975 s of layout on 3 cores, peak 5,387 MB | `make pnr` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +617.0 ps (func_clk12), TNS 0, hold at BC +5.8 ps (func_clk4) with 20 ps of hold uncertainty and +12.4 ps on core_clk, recovery +825.2 and +1,115.2 ps and removal +74.1 and +20.0 ps at WC and BC. 473,195 cells, 60,879 um2 of cells and 31,145 um2 of 42 macros, 44.8% of the core. 203 s of synthesis and 503 s of layout on 3 cores beside the layout of the lean build, peak 5,642 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 90 s of synthesis and 479 s of layout on 3 cores, peak 5,388 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,428.7 ps, `chan_scan_out` hold +351.8 ps at BC and setup +2,268.7 ps, `tile_scan_en` setup +1,521.7 ps, `tile_scan_update` setup +1,433.1 ps. Lean build: +1,441.9, +376.1, +2,221.1, +1,531.5 and +1,520.1 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in about 26 minutes beside the gate-level and CI runs: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (19 s and 24 s, at most 1.54 GB) | `make eqcheck` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 11 minutes beside the coverage run: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (10 s each, at most 1.39 GB) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,721 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,637. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 10, depth 12 unfinished in 3,000 s), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
@@ -361,8 +361,8 @@ and on this revision 86.5 minutes on five processes beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision the layout of the two
-builds side by side took 13 minutes on eight cores, `make eqcheck` 19.3
-minutes and `make gls` of both builds about 8 minutes, each beside other
+builds side by side took 12 minutes on eight cores, `make eqcheck` 11 minutes
+and the eight runs of `make gls` of both builds 6 minutes, each beside other
 runs, more than the CI run on two cores allows.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
