@@ -876,15 +876,9 @@ every step, meets a TCK edge.
 -----------
 
 The jobs, their sizes and their results are listed below. Times are wall
-seconds, with the engine given one core. On the present revision the deskew
-FIFO jobs (822 s and 2,287 s beside other runs) and forward_order were run
-again, and the short jobs run in CI. forward_order, with its harness
-widened to words of P inside an open packet, was bounded at 10 in 1,622 s
-and did not finish depth 12 within 3,000 s beside layout and equivalence
-runs. fail_reclaim, shift_sequencer_order and tap_reset read units that
-changed on this revision (the RX buffer write side, the shift sequencer and
-the register file) and were started but stopped unfinished for time, so
-their rows give the figures of the earlier revision.
+seconds, with the engine given one core. Every long job was run on the
+present revision, each on one core beside other runs, and the short jobs run
+in CI. forward_order checks words of P inside an open packet as well.
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
@@ -895,20 +889,21 @@ tap_fsm                         ``ppr_tap_fsm``              full               
 deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  822
 deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  2,287
 forward                         ``ppr_forward``              FIFO of 4 words               abc pdr  proved  none  2
-forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 10    1,622
+forward_order                   ``ppr_forward``              FIFO of 4 words               abc bmc3 bounded 12    923
 shift_sequencer (2 tasks)       ``ppr_scan_shift_sequencer`` lean build, shift FIFO of 4,  abc pdr  proved  none  4, 4
                                                              Cycle-Count 1 to 7, channel
                                                              0 or 511
-shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 27    271, 246
-fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    121
+shift_sequencer_order (2 tasks) ``ppr_scan_shift_sequencer`` as above                      abc bmc3 bounded 27    213, 200
+fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, bit 0 of    abc bmc3 bounded 11    553
                                                              each column
-fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    248
-tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    221
+fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    204
+tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    181
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
 and shift_sequencer, which took about 40 s together, the two async_fifo tasks
-most of it. The others run in ``make formal-long``, which took 32 min 53 s.
+most of it. The others run in ``make formal-long``. On the present revision
+they ran in several calls beside other runs, the longest 2,287 s.
 
 deskew_fifo_order is proved by ``abc pdr`` in 700 to 900 s on one core of a
 busy machine. The other two order jobs and the two jobs on failed records
@@ -917,7 +912,9 @@ first task of shift_sequencer_order ran 900 s each, and fail_reclaim and
 fail_hold about 600 s each, before they were stopped. k-induction (smtbmc with
 yices) gave no answer within 900 s on forward_order or deskew_fifo_order
 either. Each bounded depth is the largest that finished
-within about five minutes on one core, and each counts clock cycles from the
+within about five minutes on one core when it was set, though forward_order,
+with its wider harness, now takes about 15 minutes at depth 12. Each depth
+counts clock cycles from the
 first cycle of reset. A depth of 12 lets at most eleven items into the
 forwarder. A depth of 27 covers about twelve scan cycles at the smallest
 divider, so only SCANs of a few shifts, and fewer scan cycles at larger

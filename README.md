@@ -169,7 +169,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 11 minutes beside the coverage run: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (10 s each, at most 1.39 GB) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,721 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,637. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
-| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (depth 10, depth 12 unfinished in 3,000 s), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
+| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | not run on this revision. On the revision before the fill-word and core_clk changes: default 99.0% of lines and 97.1% of branches after exclusions (90.2% and 96.2% before), lean 98.5% and 95.2% (86.5% and 92.5% before), over the 188 runs of the lists that passed, and the target failed because the three seeds of the forward unit testbench fail under its simulator (see Known issues) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | not run on this revision. On the revision before it: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | missed: 13 proved equivalent, 4 waived (m040, m055, m095, m101, see Known issues), the others killed in the CI run described under Running | `make mutants` |
@@ -340,13 +340,10 @@ the mutant table holds 101 rows, 13 of them proved equivalent and 4 waived.
 
 `make formal-long` jobs, each on one core beside the other runs: on this
 revision the deskew lane FIFO job proved in 822 s and its order without a
-bound in 2,287 s, and forwarder order was bounded at 10 in 1,622 s (depth 12
-unfinished in 3,000 s). On the revision before it, sequencer order was
-bounded at 27 in 271 s and 246 s, failed records never released at 11 in
-121 s, never firing Update or Capture at 20 in 248 s, and the pin-write queue
-against a TAP reset at 40 steps in 221 s. The failed-record, sequencer-order
-and pin-write jobs read units that changed on this revision and were not
-finished on it, for time.
+bound in 2,287 s, forwarder order was bounded at 12 in 923 s, sequencer order
+at 27 in 213 s and 200 s, failed records never released at 11 in 553 s,
+never firing Update or Capture at 20 in 204 s, and the pin-write queue
+against a TAP reset at 40 steps in 181 s.
 
 The proofs of surviving mutants are kept while their inputs are unchanged
 (see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
@@ -382,9 +379,9 @@ idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
 there, and every other test keeps a seed in `make test`. The tx unit
 testbench in `make test` checks the IDLE spacing of the device's own
 responses, which idle_rate relies on. `make regress` on this revision, with
-`JOBS=2` beside the coverage run, passed all 61 long runs in 395 s (28.3
+`JOBS=2` beside the coverage run, passed all 61 long runs in 356 s (18.7
 processor minutes) and all 24 random_traffic runs of `dv/top/regress_seeds`
-in 489 s (37.1 processor minutes), 15 minutes in all. The `make regress`
+in 540 s (31.7 processor minutes), 15 minutes in all. The `make regress`
 figures of the table come from its logs.
 
 The commands of the simulator and the synthesis tool are kept in
