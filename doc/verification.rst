@@ -1114,11 +1114,11 @@ RTL, are given below.
 ==================== =====
 Outcome              Rows
 ==================== =====
-killed               74
-proved equivalent    13
+killed               82
+proved equivalent    15
 waived               2
 other survivors      0
-total                89
+total                101
 ==================== =====
 
 Rows m005, m010, m013, m018 and m019 left the table, because their mutants
