@@ -170,16 +170,14 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,721 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,637. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | not run on this revision. On the revision before the fill-word and core_clk changes: default 99.0% of lines and 97.1% of branches after exclusions (90.2% and 96.2% before), lean 98.5% and 95.2% (86.5% and 92.5% before), over the 188 runs of the lists that passed, and the target failed because the three seeds of the forward unit testbench fail under its simulator (see Known issues) | `make coverage` |
-| Functional coverage bins | every bin hit or listed with its reason | not run on this revision. On the revision before it: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | met by the figures, but the run fails: default 98.9% of lines and 97.0% of branches after exclusions (90.5% and 96.1% before), lean 98.5% and 95.1% (87.0% and 92.4% before), over the 188 runs of the lists that passed, and `make coverage` fails because the three seeds of the forward unit testbench fail under its simulator and are not counted (see Known issues) | `make coverage` |
+| Functional coverage bins | every bin hit or listed with its reason | met: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | met: 82 killed, 15 proved equivalent, 2 waived (m040, m055) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
-eqcheck` and `make gls` are of this revision. `make regress` and `make
-coverage` were not run on it, and their figures are of the revision before
-the fill-word and core_clk changes. That of the planted gate-level fault is of the release 1.0 revision
-and was not measured again, and the `make formal-long` row is described under
-Running. The synthesis and equivalence
+eqcheck`, `make gls`, `make formal-long`, `make regress` and `make coverage`
+are of this revision. That of the planted gate-level fault is of the release
+1.0 revision and was not measured again. The synthesis and equivalence
 figures are of the netlist that keeps the 17 units as modules, which `make
 synth` and `make pnr` write. Both layouts start from that netlist, and `make
 eqcheck` proves each routed netlist against it. The test and mutant figures
@@ -217,8 +215,9 @@ The issues below are open. No test of `make test` fails, and `dv/known_failures`
 * The forward unit testbench fails its directed checks of the close placed in
   the transmitter slot under the coverage simulator (Verilator), on all three
   seeds, so `make coverage` fails and counts none of their points. The same
-  seeds pass in `make test`. This was seen on the last two revisions on
-  which `make coverage` ran, before the present one, and not checked since. The cause is taken to be the order in which that testbench
+  seeds pass in `make test`. This was seen again on this revision, where
+  the first failing check is a close offered for a slot that cannot take
+  it. The cause is taken to be the order in which that testbench
   and the Verilator model see the transmitter slot at a clock edge, and it was
   not traced (verification plan, section 8.3).
 * `make synth` fails on both builds, because core_clk has negative slack
@@ -349,7 +348,7 @@ Each ring and four-lane run holds about 2.2 GB.
 
 `make coverage` stays out of CI. A whole run of it on the release revision
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
-and on this revision 86.5 minutes on five processes beside other runs,
+and on this revision 83.7 minutes on five processes beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision the layout of the two
