@@ -326,7 +326,11 @@ the processor seconds in `dv/bin/durations`.
 On this revision a run of `.ci/run` from a fresh clone with an empty home
 folder and three slots (`JOBS=3`), beside a coverage run of five processes,
 passed in 24 min 17 s. `make test` passed all 260 jobs in 1,337 s on the three
-slots and 72.5 minutes of processor time, and `make mutants` ended with it.
+slots that it shares with the mutants, and 72.5 minutes of processor time, and
+`make mutants` ended with it.
+A second run held to two cores (`JOBS=2 taskset -c 0,1`) on an otherwise idle
+machine passed in 43 min 56 s, with `make test` at 2,342 s on the two shared
+slots and 72.9 minutes of processor time, and the same mutant results.
 On the revision before the fill-word and core_clk changes, a run with four
 slots (`JOBS=4`) on an otherwise idle machine passed in 10 min 29 s, with
 `make test` at 518 s, and a run held to two cores (`JOBS=2 taskset -c 0,1`)
