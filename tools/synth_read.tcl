@@ -74,3 +74,9 @@ if {$hier eq "1"} {
 set_design_rules -same_polarity
 link_design ppr_hstap
 read_sdc syn/ppr_hstap.sdc
+
+# Synthesis aims at 80% of each period. Without that margin it maps for an
+# estimate that counts on the repair of the layout, and the netlist misses
+# core_clk with ideal clocks and wires by fan-out. The constraints are not
+# changed, so every report still times the full period.
+set_layout_estimate -figures {aim 0.8}
