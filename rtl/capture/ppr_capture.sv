@@ -189,8 +189,10 @@ module ppr_capture
   logic                    func_en_q;
   logic                    clk1_taken;
   logic        [      1:0] left_q;
+  logic                    left_zero_q;
   logic        [      5:0] gap_q;
-  logic        [      5:0] spacing_q;
+  logic                    gap_zero_q;
+  logic        [      5:0] reload_q;
   logic                    train_done_q;
 
   assign func_arst_n = func_rst_n && !flush_q;
@@ -233,7 +235,9 @@ module ppr_capture
   assign withdrawn    = !req_synced || tag_synced != ack_tag_q;
 
   // Pulses and spacing are static while a request is up, which covers the
-  // cycle that loads them here.
+  // cycle that loads them here. The gap reload holds the spacing less one, and
+  // the two zero flags are loaded with their counters, so that the train
+  // decisions wait on no compare.
   always_ff @(posedge func_clk or negedge func_rst_sync_n) begin
     if (!func_rst_sync_n) begin
       state_q      <= FUNC_IDLE;
@@ -242,8 +246,10 @@ module ppr_capture
       func_sel_q   <= 1'b0;
       func_en_q    <= 1'b0;
       left_q       <= '0;
+      left_zero_q  <= 1'b1;
       gap_q        <= '0;
-      spacing_q    <= 6'd1;
+      gap_zero_q   <= 1'b1;
+      reload_q     <= '0;
       train_done_q <= 1'b0;
     end else begin
       unique case (state_q)
@@ -252,7 +258,8 @@ module ppr_capture
           if (request_live) begin
             ack_tag_q    <= tag_synced;
             left_q       <= pulses;
-            spacing_q    <= spacing == '0 ? 6'd1 : spacing;
+            left_zero_q  <= pulses == '0;
+            reload_q     <= spacing == '0 ? '0 : spacing - 1'b1;
             func_sel_q   <= 1'b1;
             train_done_q <= 1'b0;
             state_q      <= FUNC_SWITCH_IN;
@@ -266,27 +273,31 @@ module ppr_capture
             func_sel_q <= 1'b0;
             state_q    <= FUNC_SWITCH_OUT;
           end else if (clk1_taken) begin
-            func_en_q <= 1'b1;
-            gap_q     <= spacing_q - 1'b1;
-            state_q   <= FUNC_TRAIN;
+            func_en_q  <= 1'b1;
+            gap_q      <= reload_q;
+            gap_zero_q <= reload_q == '0;
+            state_q    <= FUNC_TRAIN;
           end
         end
 
         // The enable is set one cycle ahead of each pulse. It drops at the
         // rising edge of the last pulse, where the gate latch is closed.
         FUNC_TRAIN: begin
-          if (withdrawn || (gap_q == '0 && left_q == '0)) begin
+          if (withdrawn || (gap_zero_q && left_zero_q)) begin
             func_en_q    <= 1'b0;
             func_sel_q   <= 1'b0;
             train_done_q <= !withdrawn;
             state_q      <= FUNC_SWITCH_OUT;
-          end else if (gap_q == '0) begin
-            func_en_q <= 1'b1;
-            left_q    <= left_q - 1'b1;
-            gap_q     <= spacing_q - 1'b1;
+          end else if (gap_zero_q) begin
+            func_en_q   <= 1'b1;
+            left_q      <= left_q - 1'b1;
+            left_zero_q <= left_q == 2'd1;
+            gap_q       <= reload_q;
+            gap_zero_q  <= reload_q == '0;
           end else begin
-            func_en_q <= 1'b0;
-            gap_q     <= gap_q - 1'b1;
+            func_en_q  <= 1'b0;
+            gap_q      <= gap_q - 1'b1;
+            gap_zero_q <= gap_q == 6'd1;
           end
         end
 
@@ -380,6 +391,8 @@ module ppr_capture
 
   a_train_inside_switch :
   assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) func_en_q |-> func_sel_q);
+  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) gap_zero_q == (gap_q == '0));
+  assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) left_zero_q == (left_q == '0));
 
   a_ack_after_train :
   assert property (@(posedge func_clk) disable iff (!func_rst_sync_n) $rose(
