@@ -28,7 +28,8 @@ TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$re
 # -----------------------------------------------------------------------------
 # Before repair: report_checks per clock, ideal clocks and wires by fan-out.
 # After repair: the layout estimate of FLOW-040, which names the clock with the
-# least slack for its period and up to eight others that miss. The reports go
+# least slack for its period and up to eight others that miss, timed against
+# the aim of synthesis (80% of each period, synth_read.tcl). The reports go
 # to standard output and the notes to standard error, which is the log. Every
 # line of the two report sections must be read, and both sections and the note
 # must be there.
@@ -152,9 +153,9 @@ END {
     else if (a == "not named") unknown = unknown " " c
   }
   if (state == "met")
-    printf "synth %s: estimate met with %d ps to spare at the %d ps clock", build, spare, worst_period
+    printf "synth %s: estimate met with %d ps to spare at the aim of the %d ps clock", build, spare, worst_period
   else
-    printf "synth %s: estimate missed by %d ps at the %d ps clock", build, miss, worst_period
+    printf "synth %s: estimate missed by %d ps at the aim of the %d ps clock", build, miss, worst_period
   if (trees != "") printf " with ideal clocks, slack %d ps with clock trees", trees
   printf "\n"
   if (missed != "") printf "synth %s: missed clocks:%s\n", build, missed
