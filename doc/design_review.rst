@@ -484,6 +484,31 @@ built block.
        tests and an assertion for each new register; equivalence from reset
        of the changed deskew, RX buffer write and read modules against their
        earlier text.
+   * - DR-39
+     - make synth failed both builds. Synthesis mapped for its estimate of the
+       layout, which counts on the layout's repair, and left paths of small
+       cells on nets of high fan-out, so core_clk missed by 360.7 ps (default
+       build) and 242.7 ps (lean build) with ideal clocks and wires by
+       fan-out, and rx_clk3 of the lean build by 42.4 ps. The estimate of
+       the default build timed the falling-edge enable of each tile clock
+       switch into the rising-edge request of the other clock as one clock,
+       a half-cycle path, and missed the functional clocks by 25 ps. With
+       the margin in place, the gap counter of a capture controller missed
+       func_clk8 by 11.7 ps on a ripple zero test ahead of its train
+       decisions.
+     - medium
+     - Synthesis aims at 80% of each period, with the constraints unchanged.
+       Each side of the clock switch reads a rising-edge busy flop of the
+       other side, set with the request and cleared on the rising edge after
+       the enable drops, in place of the enable. The capture controller
+       loads zero flags with its gap and pulse counters and holds the gap
+       reload as the spacing less one. The switch takes up to half a cycle
+       of each clock longer, and the capture controller is unchanged at its
+       ports.
+     - make synth on both builds; the clock switch proof (make formal) and
+       the common_sync clock bench; the capture unit test and top-level
+       capture tests; equivalence from reset of the capture controller
+       against its earlier text.
 
 3 Changes from the second reading
 =================================

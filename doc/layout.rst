@@ -13,6 +13,13 @@ either build misses, and it is not part of CI.
 1 Settings
 ==========
 
+Synthesis aims at 80 % of each clock period. The constraints are read as they
+stand and every report times the full period, so the aim only makes the
+mapping hold a margin that the layout's repair would otherwise have to find.
+Aimed at the full period, the mapping counts on that repair and leaves paths
+that miss core_clk with ideal clocks and wires by fan-out, which ``make
+synth`` does not accept.
+
 The die is square and sized from the netlist area at the core utilization
 below. The settings that differ from the platform defaults are listed below.
 
@@ -794,7 +801,47 @@ tile_scan_update   +1,402.6     +1,968.7     +1,456.4     +2,197.5
 The latency of the channel clocks spread over 284.3 ps at WC and 120.1 ps at
 BC in the default build, and over 477.0 ps and 240.8 ps in the lean build.
 
-5.12 Not run
+5.12 Run of the synthesis aim
+-----------------------------
+
+The RTL with the busy flops of the tile clock switch and the zero flags of
+the capture controller's counters was laid out from netlists synthesized at
+the aim of section 1, by one call of ``make pnr`` on eight cores. The lean
+build meets every check. The default build misses hold at BC by 0.4 ps
+(func_clk22) and 0.3 ps (core_clk), at the clock gating checks of the tile
+clock switch, with 20 ps of hold uncertainty in each figure. The hold repair
+at the clock tree step ends with these checks at +0.2 ps and reports that it
+cannot reach its margin, so they stay near their natural slack. After
+routing, 12 of the 32 functional clocks have their worst hold above 18 ps and
+the rest between -0.4 and +7.1 ps. The switch keeps its falling-edge enable
+flops and the gate that joins each clock with its enable, so this check is
+not changed by the RTL of this run. The figures are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       362,281, 81,995.7 um2     343,196, 76,460.7 um2
+Standard cells after layout          473,254                   437,675
+Standard cell area                   60,809.5 um2              56,382.1 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               205,630.5 um2, 44.7 %     189,786.5 um2, 44.6 %
+Setup at WC, worst                   +603.2 ps (func_clk21)    +812.6 ps (core_clk)
+TNS at WC, failing endpoints         0, 0                      0, 0
+Hold at BC, worst                    -0.4 ps (func_clk22)      +14.8 ps (core_clk)
+Hold at BC, core_clk                 -0.3 ps                   +14.8 ps
+Setup at BC, core_clk                +1,081.8 ps               +1,110.8 ps
+Hold at WC, core_clk                 +29.2 ps                  +41.6 ps
+Recovery at WC and BC                +996.9 ps, +1,130.2 ps    +1,145.7 ps, +1,834.6 ps
+Removal at WC and BC                 +71.1 ps, +20.2 ps        +70.8 ps, +19.6 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      303 s, 1,763 MB           128 s, 1,857 MB
+Layout run time, peak memory         571 s, 5,766 MB           459 s, 5,517 MB
+==================================== ========================= =========================
+
+The latency of the channel clocks spread over 270.5 ps at WC and 122.3 ps at
+BC in the default build, and over 516.7 ps and 249.9 ps in the lean build.
+
+5.13 Not run
 ------------
 
 The last repair pass and any check of the GDS outside the router (DRC by

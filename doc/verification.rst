@@ -877,8 +877,9 @@ every step, meets a TCK edge.
 
 The jobs, their sizes and their results are listed below. Times are wall
 seconds, with the engine given one core. Every long job was run on the
-present revision, each on one core beside other runs, and the short jobs run
-in CI. forward_order checks words of P inside an open packet as well.
+revision before the changes to the tile clock switch and the capture
+controller, whose files none of them reads, each on one core beside other
+runs. The short jobs run in CI. forward_order checks words of P inside an open packet as well.
 
 =============================== ============================ ============================= ======== ======= ===== ========
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
@@ -902,8 +903,8 @@ tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin 
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
 and shift_sequencer, which took about 40 s together, the two async_fifo tasks
-most of it. The others run in ``make formal-long``. On the present revision
-they ran in several calls beside other runs, the longest 2,287 s.
+most of it. The others run in ``make formal-long``. On the revision before
+the tile clock switch change they ran in several calls beside other runs, the longest 2,287 s.
 
 deskew_fifo_order is proved by ``abc pdr`` in 700 to 900 s on one core of a
 busy machine. The other two order jobs and the two jobs on failed records
@@ -1335,8 +1336,8 @@ lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
 On the present revision the same eight runs passed with every control flop
-known at every check: 21,721 control flops of the synthesized default netlist,
-21,637 of the routed one, 18,985 of the synthesized lean netlist and 18,525 of
+known at every check: 21,849 control flops of the synthesized default netlist,
+21,765 of the routed one, 18,985 of the synthesized lean netlist and 18,525 of
 the routed one. The shift sequencer loads its shift count from the queue head
 in every idle cycle and that count less one a cycle later, and the tiles of an
 owed update on every plan, an empty head included, so these three registers are listed in
@@ -1611,7 +1612,9 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-On the present revision ``make coverage`` ran with five processes
+``make coverage`` was not run on the present revision. On the revision before
+the changes to the tile clock switch and the capture controller it ran with
+five processes
 (``JOBS=5``) beside layout, equivalence, gate-level, formal, regress and CI
 runs, in 83.7 min of wall time. 188 of the 191 runs passed. The three seeds of
 the forward unit testbench failed in its directed checks of the close placed

@@ -159,15 +159,15 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | missed, core_clk at -360.7 ps before repair (release 1.0: -388.0 ps) and the layout estimate 25 ps short at the functional clocks, as at release 1.0 (see Known issues). 363,442 cells, 91,368 registers, 81,979 um2 | `make synth` |
-| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | missed, the layout estimate meets core_clk with 10 ps to spare (release 1.0: 53 ps), short of the 128 ps asked, and core_clk is at -242.7 ps before repair (release 1.0: -259.5 ps). 344,286 cells, 87,129 registers, 76,562 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | core_clk -360.7 ps, scan_clk +1,288.7 ps, rx_clk +112.6 to +233.8 ps, func_clk +189.1 to +289.7 ps, tck +5,767.0 ps. Total negative slack -8.9 ns (release 1.0: -19.8 ns) | `make synth` |
-| Worst slack of each clock before repair, lean build | not negative | core_clk -242.7 ps, scan_clk +1,288.9 ps, rx_clk -42.4 to +600.1 ps, tck +5,767.2 ps. Total negative slack -40.5 ns, worse than the -37.4 ns of release 1.0 (see Known issues) | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +617.0 ps (func_clk12), TNS 0, hold at BC +5.8 ps (func_clk4) with 20 ps of hold uncertainty and +12.4 ps on core_clk, recovery +825.2 and +1,115.2 ps and removal +74.1 and +20.0 ps at WC and BC. 473,195 cells, 60,879 um2 of cells and 31,145 um2 of 42 macros, 44.8% of the core. 203 s of synthesis and 503 s of layout on 3 cores beside the layout of the lean build, peak 5,642 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +834.4 ps, TNS 0, hold at BC +15.6 ps, recovery +1,178.1 and +1,870.0 ps and removal +76.4 and +22.0 ps at WC and BC. 440,008 cells, 56,668 um2 of cells and 28,336 um2 of 32 macros, 44.7% of the core. 90 s of synthesis and 479 s of layout on 3 cores, peak 5,388 MB | `make pnr` |
-| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all 1,088 ports. Worst of the default build: `chan_scan_in` setup +1,428.7 ps, `chan_scan_out` hold +351.8 ps at BC and setup +2,268.7 ps, `tile_scan_en` setup +1,521.7 ps, `tile_scan_update` setup +1,433.1 ps. Lean build: +1,441.9, +376.1, +2,221.1, +1,531.5 and +1,520.1 ps | `make pnr` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | met. Every clock has positive slack before repair (core_clk +102.0 ps, 4.0% of the period), and the layout estimate, timed against 80% of each period, meets every clock with 368 ps to spare at that aim. 362,281 cells, 91,496 registers, 81,996 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | met. core_clk +235.3 ps before repair (9.2% of the period), and the layout estimate meets every clock with 665 ps to spare at the aim of 80% of the period. 343,196 cells, 87,129 registers, 76,461 um2 | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | met. core_clk +102.0 ps, scan_clk +1,284.8 ps, rx_clk +316.6 to +550.5 ps, func_clk +167.8 to +168.2 ps, tile clocks +258.8 ps and more, tck +5,767.0 ps. Total negative slack 0 (release 1.0: -388.0 ps and -19.8 ns) | `make synth` |
+| Worst slack of each clock before repair, lean build | not negative | met. core_clk +235.3 ps, scan_clk +1,285.0 ps, rx_clk +114.7 to +575.9 ps, tck +5,763.0 ps. Total negative slack 0 (release 1.0: -259.5 ps and -37.4 ns) | `make synth` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed by 0.4 ps. GDS with 0 routing DRC violations, setup at WC +603.2 ps (func_clk21) and +696.5 ps on core_clk, TNS 0, but hold at BC -0.4 ps (func_clk22) and -0.3 ps (core_clk) at the clock gating checks of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). Every other hold check is met. Recovery +996.9 and +1,130.2 ps and removal +71.1 and +20.2 ps at WC and BC. 473,254 cells, 60,810 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 303 s of synthesis and 571 s of layout on 8 cores, peak 5,766 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +812.6 ps, TNS 0, hold at BC +14.8 ps, recovery +1,145.7 and +1,834.6 ps and removal +70.8 and +19.6 ps at WC and BC. 437,675 cells, 56,382 um2 of cells and 28,336 um2 of 32 macros, 44.6% of the core. 128 s of synthesis and 459 s of layout on 8 cores, peak 5,517 MB | `make pnr` |
+| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all ports. Worst of the default build: `chan_scan_in` setup +1,396.8 ps, `chan_scan_out` hold +327.2 ps at BC and setup +2,241.7 ps, `tile_scan_en` setup +1,465.1 ps, `tile_scan_update` setup +1,468.8 ps. Lean build: `chan_scan_in` +1,525.6 ps, `chan_scan_out` +351.8 and +2,159.7 ps | `make pnr` |
 | Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 11 minutes beside the coverage run: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (10 s each, at most 1.39 GB) | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,721 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,637. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,849 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,765. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | met by the figures, but the run fails: default 98.9% of lines and 97.0% of branches after exclusions (90.5% and 96.1% before), lean 98.5% and 95.1% (87.0% and 92.4% before), over the 188 runs of the lists that passed, and `make coverage` fails because the three seeds of the forward unit testbench fail under its simulator and are not counted (see Known issues) | `make coverage` |
@@ -175,9 +175,12 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | met: 82 killed, 15 proved equivalent, 2 waived (m040, m055) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
-eqcheck`, `make gls`, `make formal-long`, `make regress` and `make coverage`
-are of this revision. That of the planted gate-level fault is of the release
-1.0 revision and was not measured again. The synthesis and equivalence
+eqcheck` and `make gls` are of this revision. Those of `make formal-long`,
+`make regress` and `make coverage` are of the revision before the changes
+to the tile clock switch and the capture controller, and were not measured
+again. The formal-long jobs read neither of those two files. That of the
+planted gate-level fault is of the release 1.0 revision and was not measured
+again. The synthesis and equivalence
 figures are of the netlist that keeps the 17 units as modules, which `make
 synth` and `make pnr` write. Both layouts start from that netlist, and `make
 eqcheck` proves each routed netlist against it. The test and mutant figures
@@ -212,30 +215,25 @@ The features and checks below are not built or not run.
 
 The issues below are open. No test of `make test` fails, and `dv/known_failures` lists none.
 
+* `make pnr` fails on the default build, which misses hold at BC by 0.4 ps
+  (func_clk22) and 0.3 ps (core_clk) at the clock gating checks of the tile
+  clock switch, where the falling-edge enable of each side meets its clock at
+  the gate. The hold repair of the flow takes these checks to about +0.2 ps at
+  the clock tree step and no further, and after routing the worst hold of the 32 functional clocks lies between
+  -0.4 and +20.2 ps, so the figure moves with each placement.
+  Earlier layouts missed the same checks by up to 6.9 ps and the one before
+  this revision met them by 5.8 ps. A gate that holds each enable in a latch
+  would move the check to the other clock edge, but it would change what the
+  switch does at a reset, and it was not built. The lean build meets every
+  check, and every other check of the default build is met.
 * The forward unit testbench fails its directed checks of the close placed in
   the transmitter slot under the coverage simulator (Verilator), on all three
   seeds, so `make coverage` fails and counts none of their points. The same
-  seeds pass in `make test`. This was seen again on this revision, where
+  seeds pass in `make test`. This was seen again in the last coverage run, where
   the first failing check is a close offered for a slot that cannot take
   it. The cause is taken to be the order in which that testbench
   and the Verilator model see the transmitter slot at a clock edge, and it was
   not traced (verification plan, section 8.3).
-* `make synth` fails on both builds, because core_clk has negative slack
-  before repair (-360.7 ps in the default build and -242.7 ps in the lean
-  build). Both worst slacks are better than those of release 1.0 under the
-  same constraints (-388.0 and -259.5 ps), and so is the default build's total
-  negative slack (-8.9 against -19.8 ns). The lean build's total negative
-  slack is worse (-40.5 against -37.4 ns), and its layout estimate meets
-  core_clk with 10 ps to spare against 53 ps at release 1.0, so the check of
-  `syn/synth_floor.txt` fails for the lean build. In the default build the
-  layout estimate misses the 1,667 ps functional clocks by 25 ps, as at
-  release 1.0, on the crossing of a tile's clock switch from the core clock,
-  which the constraints declare asynchronous. The slack before repair moves by
-  up to a few hundred picoseconds between syntheses of nearly the same text,
-  because the mapping of a unit changes with the text of the others. These
-  figures come from the second round of RTL changes against the slowdown, and
-  the remaining misses are listed here. The layout times the block in full
-  after repair and meets setup in both builds.
 
 ## Limits
 
@@ -306,7 +304,7 @@ specification.
 | `make elab`         | synthesis front end reads both builds and refuses latches, loops, undriven and multiply driven nets, reads past an array end and functions that read module signals |
 | `make mutants`      | the planted one-line RTL faults of the enabled units, each against its test |
 | `make mutant-proofs` | every equivalence proof of a surviving mutant run afresh, recorded in `dv/mutants/proved` (outside CI) |
-| `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/` (outside CI) |
+| `make synth`        | synthesis of both builds at the ASAP7 slow corner with the constraints in `syn/`, aimed at 80% of each period, and a check that no clock has negative slack before repair (outside CI) |
 | `make model`        | the two protocol models (outside CI) |
 | `make regress`      | the long seeds kept out of `make test` and the random_traffic runs of `dv/top/regress_seeds`, over more seeds and settings (outside CI, `JOBS=n`) |
 | `make formal`       | the short SymbiYosys jobs of `formal/` (in CI) |
@@ -336,8 +334,9 @@ slots (`JOBS=4`) on an otherwise idle machine passed in 10 min 29 s, with
 `make test` at 518 s, and a run held to two cores (`JOBS=2 taskset -c 0,1`)
 beside a coverage run passed in 31 min 33 s, with `make test` at 1,611 s.
 
-`make formal-long` jobs, each on one core beside the other runs: on this
-revision the deskew lane FIFO job proved in 822 s and its order without a
+`make formal-long` jobs, each on one core beside the other runs, on the
+revision before the changes to the tile clock switch and the capture
+controller, whose files no long job reads: the deskew lane FIFO job proved in 822 s and its order without a
 bound in 2,287 s, forwarder order was bounded at 12 in 923 s, sequencer order
 at 27 in 213 s and 200 s, failed records never released at 11 in 553 s,
 never firing Update or Capture at 20 in 204 s, and the pin-write queue
@@ -352,7 +351,8 @@ Each ring and four-lane run holds about 2.2 GB.
 
 `make coverage` stays out of CI. A whole run of it on the release revision
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
-and on this revision 83.7 minutes on five processes beside other runs,
+and on the revision before those changes 83.7 minutes on five processes
+beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision the layout of the two
