@@ -1208,11 +1208,10 @@ the block the unit's reset is the synchronized core reset, so the claim for
 the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
-On the present revision one call of ``make eqcheck`` proved all 47 steps in
-both builds in 19 min 19 s, with a peak of 3.1 GB, each unit proof within
-101 s and 1.1 GB and each routed netlist against its layout netlist in 19 s
-and 1.4 GB. It ran beside coverage, synthesis, gate-level runs and a formal
-job. The table below gives every proof of one
+On the present revision one call of ``make eqcheck`` proved all 48 steps in
+both builds in about 21 minutes, each unit proof within 84 s and 1.07 GB and
+each routed netlist against its layout netlist in 23 s and 1.54 GB. It ran
+beside a CI run and ``make regress``. The table below gives every proof of one
 call of ``make eqcheck`` on the release revision, with
 the cells of each module as synthesis reports them (without those of the
 modules below it), the wall time of the proof and the peak memory that the

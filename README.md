@@ -166,7 +166,7 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed by 0.4 ps. GDS with 0 routing DRC violations, setup at WC +603.2 ps (func_clk21) and +696.5 ps on core_clk, TNS 0, but hold at BC -0.4 ps (func_clk22) and -0.3 ps (core_clk) at the clock gating checks of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). Every other hold check is met. Recovery +996.9 and +1,130.2 ps and removal +71.1 and +20.2 ps at WC and BC. 473,254 cells, 60,810 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 303 s of synthesis and 571 s of layout on 8 cores, peak 5,766 MB | `make pnr` |
 | Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +812.6 ps, TNS 0, hold at BC +14.8 ps, recovery +1,145.7 and +1,834.6 ps and removal +70.8 and +19.6 ps at WC and BC. 437,675 cells, 56,382 um2 of cells and 28,336 um2 of 32 macros, 44.6% of the core. 128 s of synthesis and 459 s of layout on 8 cores, peak 5,517 MB | `make pnr` |
 | Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all ports. Worst of the default build: `chan_scan_in` setup +1,396.8 ps, `chan_scan_out` hold +327.2 ps at BC and setup +2,241.7 ps, `tile_scan_en` setup +1,465.1 ps, `tile_scan_update` setup +1,468.8 ps. Lean build: `chan_scan_in` +1,525.6 ps, `chan_scan_out` +351.8 and +2,159.7 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 11 minutes beside the coverage run: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (10 s each, at most 1.39 GB) | `make eqcheck` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 21 minutes beside a CI run and `make regress`: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (23 s each, at most 1.54 GB) | `make eqcheck` |
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,849 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,765. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
@@ -175,8 +175,9 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | met: 82 killed, 15 proved equivalent, 2 waived (m040, m055) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
-eqcheck` and `make gls` are of this revision. Those of `make formal-long`,
-`make regress` and `make coverage` are of the revision before the changes
+eqcheck` and `make gls` are of this revision, and `make regress` passed on
+it (see Running). Those of `make
+formal-long` and `make coverage` are of the revision before the changes
 to the tile clock switch and the capture controller, and were not measured
 again. The formal-long jobs read neither of those two files. That of the
 planted gate-level fault is of the release 1.0 revision and was not measured
@@ -322,13 +323,14 @@ slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
 On this revision a run of `.ci/run` from a fresh clone with an empty home
-folder and three slots (`JOBS=3`), beside a coverage run of five processes,
-passed in 24 min 17 s. `make test` passed all 260 jobs in 1,337 s on the three
-slots that it shares with the mutants, and 72.5 minutes of processor time, and
-`make mutants` ended with it.
-A second run held to two cores (`JOBS=2 taskset -c 0,1`) on an otherwise idle
+folder and four slots (`JOBS=4`), beside `make eqcheck` and `make regress`,
+passed in 41 min 20 s. `make test` passed all 260 jobs in 2,263 s on the four
+slots that it shares with the mutants, and `make mutants` ended with it (82
+killed, 15 proved equivalent, 2 waived). It was not timed on two cores.
+On the revision before the tile clock switch and capture controller changes, a
+run held to two cores (`JOBS=2 taskset -c 0,1`) on an otherwise idle
 machine passed in 43 min 56 s, with `make test` at 2,342 s on the two shared
-slots and 72.9 minutes of processor time, and the same mutant results.
+slots and 72.9 minutes of processor time.
 On the revision before the fill-word and core_clk changes, a run with four
 slots (`JOBS=4`) on an otherwise idle machine passed in 10 min 29 s, with
 `make test` at 518 s, and a run held to two cores (`JOBS=2 taskset -c 0,1`)
@@ -355,10 +357,10 @@ and on the revision before those changes 83.7 minutes on five processes
 beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
-gate-level targets stay out of CI too. On this revision the layout of the two
-builds side by side took 12 minutes on eight cores, `make eqcheck` 11 minutes
-and the eight runs of `make gls` of both builds 6 minutes, each beside other
-runs, more than the CI run on two cores allows.
+gate-level targets stay out of CI too. On this revision `make pnr` took 24
+minutes on eight cores for the two builds one after the other, `make eqcheck`
+21 minutes and the eight runs of `make gls` of both builds about 12 minutes,
+each beside other runs, more than the CI run on two cores allows.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
 in `dv/top/testlist_long`, `dv/top/testlist_lean_long` and
@@ -377,10 +379,13 @@ idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
 there, and every other test keeps a seed in `make test`. The tx unit
 testbench in `make test` checks the IDLE spacing of the device's own
 responses, which idle_rate relies on. `make regress` on this revision, with
-`JOBS=2` beside the coverage run, passed all 61 long runs in 356 s (18.7
-processor minutes) and all 24 random_traffic runs of `dv/top/regress_seeds`
-in 540 s (31.7 processor minutes), 15 minutes in all. The `make regress`
-figures of the table come from its logs.
+`JOBS=2` beside a CI run and `make eqcheck`, passed all 61 long runs in 1,006 s
+(46.6 processor minutes) and all 24 random_traffic runs of
+`dv/top/regress_seeds` in 1,088 s (58.1 processor minutes), 35 minutes in
+all. The `make regress`
+figures of the table come from its logs on the revision before; of this
+run, the idle gap and idle rate figures were read and are the same, and the
+others were not compared.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
