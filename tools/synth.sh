@@ -29,7 +29,7 @@ TMPDIR=/tmp gatesyn tools/synth_build.tcl "$build" "$out" "${defines[@]}" > "$re
 # Before repair: report_checks per clock, ideal clocks and wires by fan-out.
 # After repair: the layout estimate of FLOW-040, which names the clock with the
 # least slack for its period and up to eight others that miss, timed against
-# the aim of synthesis (80% of each period, synth_read.tcl). The reports go
+# the aim of synthesis that synth_read.tcl sets. The reports go
 # to standard output and the notes to standard error, which is the log. Every
 # line of the two report sections must be read, and both sections and the note
 # must be there.
