@@ -14,26 +14,27 @@ module ppr_clock_mux #(
 
   logic request0;
   logic request1;
-  logic enable0;
-  logic enable1;
   logic busy0;
   logic busy1;
   logic ask0;
   logic ask1;
+  logic gate_clk0;
+  logic gate_clk1;
+  logic gated0;
+  logic gated1;
 
   // Asking
   // A side asks only while the other is not busy, so a select that flips back
   // during a switch cannot turn both sides on. A busy flop is set with its
-  // side's request and cleared on the rising edge after the enable has
-  // dropped, so it covers both. The other side reads it in place of the
-  // falling-edge enable, because a timing estimate that takes the two clocks
-  // as one would time that read as a half-cycle path.
+  // side's request and cleared on the rising edge after the request has
+  // dropped. By then the gate's latch has taken the low request in the low
+  // phase between, so busy covers every pulse that the side can still pass.
   assign ask0 = !sel && !busy1;
   assign ask1 = sel && !busy0;
 
   // Clock 0 side
-  // The first flop resolves the asynchronous select, the falling-edge flop
-  // changes the enable only while clk0 is low. With RESET_CLK0 the reset state
+  // The request flop resolves the asynchronous select, and the gate's latch
+  // takes it in the following low phase. With RESET_CLK0 the reset state
   // passes clk0, so a reset asserted while clk0 already runs changes no flop
   // and cannot cut its pulse.
   always_ff @(posedge clk0 or negedge rst_n) begin
@@ -43,14 +44,6 @@ module ppr_clock_mux #(
     end else begin
       request0 <= ask0;
       busy0    <= ask0 || request0;
-    end
-  end
-
-  always_ff @(negedge clk0 or negedge rst_n) begin
-    if (!rst_n) begin
-      enable0 <= RESET_CLK0;
-    end else begin
-      enable0 <= request0;
     end
   end
 
@@ -65,15 +58,34 @@ module ppr_clock_mux #(
     end
   end
 
-  always_ff @(negedge clk1 or negedge rst_n) begin
-    if (!rst_n) begin
-      enable1 <= 1'b0;
-    end else begin
-      enable1 <= request1;
-    end
+  // Gates
+  // Each side passes its clock through a PDK clock gate cell, so its enable is
+  // checked against the rising edge of its own clock like any flop input. A
+  // side that resets off also has rst_n at the clock pin of its gate. The low
+  // pin opens the latch, which takes the reset request, so the side stops at
+  // once and stays off after the release even if its clock stopped high.
+  if (RESET_CLK0) begin : g_clk0_free
+    assign gate_clk0 = clk0;
+  end else begin : g_clk0_held
+    assign gate_clk0 = clk0 && rst_n;
   end
+  assign gate_clk1 = clk1 && rst_n;
 
-  assign clk_out = (clk0 && enable0) || (clk1 && enable1);
+  ppr_clock_gate u_gate0 (
+      .clk    (gate_clk0),
+      .en     (request0),
+      .test_en(1'b0),
+      .gclk   (gated0)
+  );
+
+  ppr_clock_gate u_gate1 (
+      .clk    (gate_clk1),
+      .en     (request1),
+      .test_en(1'b0),
+      .gclk   (gated1)
+  );
+
+  assign clk_out = gated0 || gated1;
 
   // In the clk1 domain. High from the edge after which the next clk1 pulse
   // passes whole, low from the edge after which no clk1 pulse passes.
@@ -83,14 +95,21 @@ module ppr_clock_mux #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The latch of each gate holds the enable in force for the high phase.
+  logic held0;
+  logic held1;
+
+  assign held0 = u_gate0.u_cell.held_enable;
+  assign held1 = u_gate1.u_cell.held_enable;
+
   // The checks read resets as data, which lint reports as mixed use.
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk0) disable iff (!rst_n) !(enable0 && enable1));
-  assert property (@(posedge clk1) disable iff (!rst_n) !(enable0 && enable1));
-  assert property (@(posedge clk0) disable iff (!rst_n) (request0 || enable0) |-> busy0);
-  assert property (@(posedge clk1) disable iff (!rst_n) (request1 || enable1) |-> busy1);
-  assert property (@(posedge clk0) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
-  assert property (@(posedge clk1) disable iff (!rst_n) !$isunknown({sel, enable0, enable1}));
+  assert property (@(posedge clk0) disable iff (!rst_n) !(held0 && held1));
+  assert property (@(posedge clk1) disable iff (!rst_n) !(held0 && held1));
+  assert property (@(posedge clk0) disable iff (!rst_n) (request0 || held0) |-> busy0);
+  assert property (@(posedge clk1) disable iff (!rst_n) (request1 || held1) |-> busy1);
+  assert property (@(posedge clk0) disable iff (!rst_n) !$isunknown({sel, held0, held1}));
+  assert property (@(posedge clk1) disable iff (!rst_n) !$isunknown({sel, held0, held1}));
   // verilator lint_on SYNCASYNCNET
 `endif
 
