@@ -29,6 +29,9 @@ module ppr_clock_mux #(
   // side's request and cleared on the rising edge after the request has
   // dropped. By then the gate's latch has taken the low request in the low
   // phase between, so busy covers every pulse that the side can still pass.
+  // A select that changes inside the setup window of edges of both clocks
+  // can still be taken by both sides, so it must change only while the
+  // output is gated off downstream or a reset follows.
   assign ask0 = !sel && !busy1;
   assign ask1 = sel && !busy0;
 
