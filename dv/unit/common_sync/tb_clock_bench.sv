@@ -43,6 +43,15 @@ module tb_clock_bench (
     errors = 0;
   end
 
+  // Random hold of a select, some long, some short
+  task automatic hold_select();
+    if ($urandom_range(0, 3) == 0) begin
+      #($urandom_range(1, 8000) / 1000.0);
+    end else begin
+      #($urandom_range(20000, 300000) / 1000.0);
+    end
+  endtask
+
   function automatic realtime shortest_phase();
     return (period0 < period1 ? period0 : period1) / 2.0;
   endfunction
@@ -253,11 +262,7 @@ module tb_clock_bench (
     mux_rst_n = 1'b1;
     sel_time  = $realtime;
     forever begin
-      if ($urandom_range(0, 3) == 0) begin
-        #($urandom_range(1, 8000) / 1000.0);
-      end else begin
-        #($urandom_range(20000, 300000) / 1000.0);
-      end
+      hold_select();
       if ($urandom_range(0, 29) == 0) begin
         mux_rst_n      = 1'b0;
         mux_reset_time = $realtime;
@@ -366,11 +371,7 @@ module tb_clock_bench (
     core_release_time = $realtime;
     core_rst_n <= 1'b1;
     forever begin
-      if ($urandom_range(0, 3) == 0) begin
-        #($urandom_range(1, 8000) / 1000.0);
-      end else begin
-        #($urandom_range(20000, 300000) / 1000.0);
-      end
+      hold_select();
 
       if ($urandom_range(0, 5) == 0) begin
         core_arbitrary = $urandom_range(0, 2) == 0;
