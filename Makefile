@@ -132,10 +132,11 @@ pnr:
 # -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------
-# The short jobs run in CI, the long ones in formal-long outside it
+# The short jobs run in CI, the long ones in formal-long outside it.
+# clock_mux_race fails, a known issue of the clock switch (README).
 FORMAL_SHORT = async_fifo clock_mux tap_fsm forward shift_sequencer
 FORMAL_LONG  = deskew_fifo deskew_fifo_order forward_order shift_sequencer_order \
-               fail_reclaim fail_hold tap_reset
+               fail_reclaim fail_hold tap_reset clock_mux_race
 formal:
 	@formal/run_formal $(BUILD)/formal $(FORMAL_SHORT)
 
