@@ -509,6 +509,24 @@ built block.
        the common_sync clock bench; the capture unit test and top-level
        capture tests; equivalence from reset of the capture controller
        against its earlier text.
+   * - DR-40
+     - The default build's layout missed hold at BC in several runs, by up
+       to 6.9 ps, at the clock gating checks of the tile clock switch. Each
+       side's enable came from a falling-edge flop of its own clock into a
+       gate with that clock, so the check had about the flop's clock to
+       output delay against 20 ps of hold uncertainty, and the hold repair
+       stopped short of it.
+     - medium
+     - Each side passes its clock through the PDK clock gate cell, with its
+       rising-edge request as the enable, and an OR joins the gated clocks.
+       A side that resets off has the reset at the clock pin of its gate,
+       which stops it at once and clears the latch with no edge of its own
+       clock. At a reset the core side of the tile switch now starts with a
+       whole core pulse.
+     - make pnr on both builds; the clock switch proof (make formal) and the
+       common_sync clock bench, each failing with faults planted in the
+       gates; the capture unit test and top-level capture tests; make
+       eqcheck and make gls.
 
 3 Changes from the second reading
 =================================

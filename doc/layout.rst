@@ -841,7 +841,55 @@ Layout run time, peak memory         571 s, 5,766 MB           459 s, 5,517 MB
 The latency of the channel clocks spread over 270.5 ps at WC and 122.3 ps at
 BC in the default build, and over 516.7 ps and 249.9 ps in the lean build.
 
-5.13 Not run
+5.13 Run of the gated clock switch
+----------------------------------
+
+Each side of the tile clock switch now passes its clock through the PDK clock
+gate cell, with the rising-edge request of its own clock as the enable, and
+an OR joins the two gated clocks. The functional side has the switch's reset
+at the clock pin of its gate. The enable of each side is then checked by the
+cell against the rising edge of its clock, and the hold repair treats it like
+a flop input. The functional side's reset gate joins a core-domain signal
+with the functional clock, a crossing between asynchronous clock groups, so
+it has no gating check. Both builds were laid out by one call of ``make pnr``
+on eight cores, beside other runs, and every check is met. The lean build
+has no tile clock switch. Its netlist has the cells and area of section 5.12,
+and every timing figure is the same. The figures are listed below.
+
+==================================== ========================= =========================
+Figure                               Default build             Lean build
+==================================== ========================= =========================
+Cells in the synthesis netlist       363,398, 82,057.2 um2     343,196, 76,460.7 um2
+Standard cells after layout          473,724                   437,675
+Standard cell area                   60,892.8 um2              56,382.1 um2
+Macros                               42, 31,145.4 um2          32, 28,336.4 um2
+Core area, utilization               205,826.4 um2, 44.7 %     189,786.5 um2, 44.6 %
+Setup at WC, worst                   +377.1 ps (core_clk)      +812.6 ps (core_clk)
+Setup at WC, functional clocks       +674.3 ps (func_clk26)    none
+TNS at WC, failing endpoints         0, 0                      0, 0
+Hold at BC, worst                    +7.5 ps (core_clk)        +14.8 ps (core_clk)
+Hold at BC, functional clocks        +18.4 ps (func_clk9)      none
+Setup at BC, core_clk                +1,070.7 ps               +1,110.8 ps
+Hold at WC, core_clk                 +53.7 ps                  +41.6 ps
+Recovery at WC and BC                +377.1 ps, +1,107.0 ps    +1,145.7 ps, +1,834.6 ps
+Removal at WC and BC                 +68.8 ps, +19.6 ps        +70.8 ps, +19.6 ps
+Routing DRC violations               0                         0
+Synthesis run time, peak memory      311 s, 1,760 MB           133 s, 1,906 MB
+Layout run time, peak memory         656 s, 5,527 MB           714 s, 5,516 MB
+==================================== ========================= =========================
+
+The worst setup check of the default build is the recovery of the register
+file flops from the core reset synchronizer, and its worst hold is the write
+data of an RX buffer macro. The worst hold of each functional clock lies
+between +18.4 and +22.5 ps, on the busy flop of the switch, with 20 ps of
+hold uncertainty in each figure. An OpenSTA session on the routed database
+of the default build, outside ``make pnr``, read the 64 enable checks of the
+switch gates: hold at BC +35.9 to +69.3 ps and setup at WC +1,371.0 ps and
+more. The latency of the channel clocks spread over 235.3 ps at WC and
+101.7 ps at BC in the default build, and over 516.7 ps and 249.9 ps in the
+lean build.
+
+5.14 Not run
 ------------
 
 The last repair pass and any check of the GDS outside the router (DRC by

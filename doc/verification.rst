@@ -876,7 +876,7 @@ every step, meets a TCK edge.
 -----------
 
 The jobs, their sizes and their results are listed below. Times are wall
-seconds, with the engine given one core. Every long job was run on the
+seconds, with the engine given one core. Every long job was run on a
 revision before the changes to the tile clock switch and the capture
 controller, whose files none of them reads, each on one core beside other
 runs. The short jobs run in CI. forward_order checks words of P inside an open packet as well.
@@ -885,7 +885,7 @@ runs. The short jobs run in CI. forward_order checks words of P inside an open p
 Job                             Unit                         Sizes                         Engine   Result  Depth Time, s
 =============================== ============================ ============================= ======== ======= ===== ========
 async_fifo (2 tasks)            ``ppr_async_fifo``           DEPTH 4, 4-bit words          abc pdr  proved  none  12, 12
-clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  0, 0
+clock_mux (2 tasks)             ``ppr_clock_mux``            one bit                       abc pdr  proved  none  2, 1
 tap_fsm                         ``ppr_tap_fsm``              full                          abc pdr  proved  none  1
 deskew_fifo                     ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  822
 deskew_fifo_order               ``ppr_deskew_fifo``          DEPTH 4, 4-bit entries        abc pdr  proved  none  2,287
@@ -899,12 +899,13 @@ fail_reclaim                    ``ppr_rx_buffer_write``      store of 4 words, b
                                                              each column
 fail_hold                       ``ppr_cmd_exec``             default build, full widths    abc bmc3 bounded 20    204
 tap_reset                       ``ppr_tap``, ``ppr_regs``    default build, pin queue of 4 abc bmc3 bounded 40    181
+clock_mux_race (2 tasks)        ``ppr_clock_mux``            one bit                       abc pdr  failed  7, 3  1, 1
 =============================== ============================ ============================= ======== ======= ===== ========
 
 The short jobs of ``make formal`` are async_fifo, clock_mux, tap_fsm, forward
 and shift_sequencer, which took about 40 s together, the two async_fifo tasks
-most of it. The others run in ``make formal-long``. On the revision before
-the tile clock switch change they ran in several calls beside other runs, the longest 2,287 s.
+most of it. The others run in ``make formal-long``. On a revision before
+the tile clock switch changes they ran in several calls beside other runs, the longest 2,287 s.
 
 deskew_fifo_order is proved by ``abc pdr`` in 700 to 900 s on one core of a
 busy machine. The other two order jobs and the two jobs on failed records
@@ -941,8 +942,15 @@ Job                    Property                                                S
 async_fifo             with and without the read-side hold: never over DEPTH   occupancy and empty-read
                        words, no read when empty, and every word read in push  assertions of the unit, order by
                        order (each word carries its push number)               the unit testbench's scoreboard
-clock_mux              with either reset state: the two clock enables are      ``!(enable0 && enable1)`` on
-                       never high together, with both clocks free              either clock
+clock_mux              with either reset state and both clocks free: the two   ``!(held0 && held1)`` on either
+                       gate latches never pass together, the output rises only clock, the common_sync clock
+                       with a clock and falls only with the clock that raised  bench
+                       it or at a reset that cuts a side that resets off, no
+                       side passes in reset but a clk0 side that resets on,
+                       which passes whole clk0 pulses from the first low clk0,
+                       clk1 passes only after ``clk1_taken`` and exactly when
+                       it was high at the rising edge, and a steady select is
+                       followed once both clocks have given two rising edges
 tap_fsm                the state follows an independent copy of the IEEE       five TMS-high steps reach
                        1149.1 state table, and five TMS-high steps reach       Test-Logic-Reset
                        Test-Logic-Reset from any state
@@ -992,6 +1000,19 @@ tap_reset              with a TAP reset at any step: the binary and Gray write `
 
 The harnesses leave parts of the block out, as listed below.
 
+* clock_mux: the clock gate cell is its simulation model, whose latch follows
+  its enable in every step with its pin low, and every flop takes the value
+  that its input had in the step before its edge. A select that changes in
+  the step of a clock edge is therefore never taken by one flop and
+  missed by another, and the proof says nothing about that race. The harness
+  flops run on the solver step.
+* clock_mux_race: the clock_mux harness with every flop of the switch mapped
+  as in tap_reset, so that it may take the old or the new value of an input
+  that changed in the step before its edge. It fails in both tasks, at steps
+  7 and 3, with both gate latches passing: a select that flips back near a
+  clk0 edge is taken by ``request0`` and missed by ``busy0``, and a select
+  that changes between two nearly coincident edges is taken by both sides.
+  This is a known issue of the README, and ``make formal-long`` fails on it.
 * deskew_fifo: the register file macro is replaced by a model of its first
   four rows (``formal/deskew_fifo``) that returns a free value for a read of the
   row written at the same edge and for a row past the four. The RAM wrapper is
@@ -1035,13 +1056,29 @@ The harnesses leave parts of the block out, as listed below.
   register's. The core side starts in reset, and the queue opens at step 25 at
   the earliest.
 
-Each harness of the first three jobs was run once against a copy of its unit
-with a planted fault, and each such run failed. The same was done for the
-other jobs with copies kept under ``build/``, with the outcomes below.
+Each harness of the async FIFO and TAP jobs was run once against a copy of
+its unit with a planted fault, and each such run failed. The same was done for
+the other jobs with copies kept under ``build/``, with the outcomes below.
+These faults are deliberate test bugs. The clock_mux faults were each run in
+both tasks, and a fault on the clk0 side fails only the task whose reset state
+builds that side.
 
 ====================== ================================================= ===================================
 Job                    Planted fault                                     Outcome
 ====================== ================================================= ===================================
+clock_mux              the clk1 gate pin without ``rst_n``               FAIL at step 0 in both tasks, both
+                                                                         gate latches passing
+clock_mux              ``ask1`` without the busy flag of clk0            FAIL at steps 3 and 4, both latches
+                                                                         passing
+clock_mux              ``busy1`` cleared with its request                FAIL at steps 9 and 6, both latches
+                                                                         passing
+clock_mux              the clk0 gate pin with ``rst_n`` when clk0 resets FAIL at step 1, a partial clk0 pulse
+                       on                                                at the release
+clock_mux              ``request0`` reset to 0 when clk0 resets on       FAIL at step 1, output not clk0 in
+                                                                         reset
+clock_mux              ``clk1_taken`` taken from ``busy1``               FAIL at steps 9 and 6, taken flag
+clock_mux              ``busy1`` held once set                           FAIL at steps 12 and 9, switch never
+                                                                         completes
 deskew_fifo            the RAM taken as full at DEPTH + 1 entries        FAIL at step 11, over DEPTH + 5 held
 deskew_fifo_order      the two RAM banks swapped in the landing order    FAIL of the engine at frame 9, job
                                                                          ERROR (see below)
@@ -1208,10 +1245,11 @@ the block the unit's reset is the synchronized core reset, so the claim for
 the whole holds once ``core_rst_n`` has been asserted. Every other proof holds
 from any power-up state.
 
-On the present revision one call of ``make eqcheck`` proved all 48 steps in
-both builds in about 21 minutes, each unit proof within 84 s and 1.07 GB and
-each routed netlist against its layout netlist in 23 s and 1.54 GB. It ran
-beside a CI run and ``make regress``. The table below gives every proof of one
+On the present revision one call of ``make eqcheck`` proved all 47 steps in
+both builds in about 24 minutes, each unit proof within 232 s and 2.05 GB and
+each routed netlist against its layout netlist in 19 s and 1.43 GB. It ran
+beside ``make coverage`` and ``make gls``. The default netlist holds two
+variants of the reset synchronizer and the lean netlist three. The table below gives every proof of one
 call of ``make eqcheck`` on the release revision, with
 the cells of each module as synthesis reports them (without those of the
 modules below it), the wall time of the proof and the peak memory that the
@@ -1335,8 +1373,8 @@ lane. Every control flop of a routed netlist is a control flop of the
 synthesized one, under the same name.
 
 On the present revision the same eight runs passed with every control flop
-known at every check: 21,849 control flops of the synthesized default netlist,
-21,765 of the routed one, 18,985 of the synthesized lean netlist and 18,525 of
+known at every check: 21,785 control flops of the synthesized default netlist,
+21,701 of the routed one, 18,985 of the synthesized lean netlist and 18,525 of
 the routed one. The shift sequencer loads its shift count from the queue head
 in every idle cycle and that count less one a cycle later, and the tiles of an
 owed update on every plan, an empty head included, so these three registers are listed in

@@ -159,17 +159,17 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | The same with every device 200 ppm slower than the one before it | fewer than 4,096 blocks | 1,022, 1,022 and 1,533 blocks, IDLE sets and re-sends 1,757, 1,558 and 1,358 ppm | `make regress` (top: idle_rate seed 2) |
 | Scan-clock duty with broadcast compare, 32 tiles x 16 channels, D = 2 | no loss | 100%, tile against tile at I = 1 and 8, expected and mask at I = 1, 2, 4 and 8 | `make test` (unit: scan) |
 | Scan cycles without a shift between back-to-back SCANs with padded rounds and short last rounds | none | none | `make test` (unit: scan_collect, scan) |
-| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | met. Every clock has positive slack before repair (core_clk +102.0 ps, 4.0% of the period), and the layout estimate, timed against 80% of each period, meets every clock with 368 ps to spare at that aim. 362,281 cells, 91,496 registers, 81,996 um2 | `make synth` |
+| Core clock at the ASAP7 slow corner, default build | 2.56 ns (and 1.667 ns for the functional clocks), 5% to spare | met. Every clock has positive slack before repair (core_clk +40.0 ps, 1.6% of the period), and the layout estimate, timed against 80% of each period, meets every clock with 339 ps to spare at that aim. 363,398 cells, 91,432 registers, 82,057 um2 | `make synth` |
 | Core clock at the ASAP7 slow corner, lean build | 2.56 ns, 5% to spare | met. core_clk +235.3 ps before repair (9.2% of the period), and the layout estimate meets every clock with 665 ps to spare at the aim of 80% of the period. 343,196 cells, 87,129 registers, 76,461 um2 | `make synth` |
-| Worst slack of each clock before repair, default build | not negative | met. core_clk +102.0 ps, scan_clk +1,284.8 ps, rx_clk +316.6 to +550.5 ps, func_clk +167.8 to +168.2 ps, tile clocks +258.8 ps and more, tck +5,767.0 ps. Total negative slack 0 (release 1.0: -388.0 ps and -19.8 ns) | `make synth` |
+| Worst slack of each clock before repair, default build | not negative | met. core_clk +40.0 ps, scan_clk +1,288.7 ps, rx_clk +479.6 to +723.4 ps, func_clk +356.8 to +356.9 ps, tile clocks +333.6 ps and more, tck +5,767.0 ps. Total negative slack 0 (release 1.0: -388.0 ps and -19.8 ns) | `make synth` |
 | Worst slack of each clock before repair, lean build | not negative | met. core_clk +235.3 ps, scan_clk +1,285.0 ps, rx_clk +114.7 to +575.9 ps, tck +5,763.0 ps. Total negative slack 0 (release 1.0: -259.5 ps and -37.4 ns) | `make synth` |
-| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | missed by 0.4 ps. GDS with 0 routing DRC violations, setup at WC +603.2 ps (func_clk21) and +696.5 ps on core_clk, TNS 0, but hold at BC -0.4 ps (func_clk22) and -0.3 ps (core_clk) at the clock gating checks of the tile clock switch, with 20 ps of hold uncertainty in the figure (see Known issues). Every other hold check is met. Recovery +996.9 and +1,130.2 ps and removal +71.1 and +20.2 ps at WC and BC. 473,254 cells, 60,810 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 303 s of synthesis and 571 s of layout on 8 cores, peak 5,766 MB | `make pnr` |
-| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +812.6 ps, TNS 0, hold at BC +14.8 ps, recovery +1,145.7 and +1,834.6 ps and removal +70.8 and +19.6 ps at WC and BC. 437,675 cells, 56,382 um2 of cells and 28,336 um2 of 32 macros, 44.6% of the core. 128 s of synthesis and 459 s of layout on 8 cores, peak 5,517 MB | `make pnr` |
-| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all ports. Worst of the default build: `chan_scan_in` setup +1,396.8 ps, `chan_scan_out` hold +327.2 ps at BC and setup +2,241.7 ps, `tile_scan_en` setup +1,465.1 ps, `tile_scan_update` setup +1,468.8 ps. Lean build: `chan_scan_in` +1,525.6 ps, `chan_scan_out` +351.8 and +2,159.7 ps | `make pnr` |
-| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 48 proofs in 21 minutes beside a CI run and `make regress`: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (23 s each, at most 1.54 GB) | `make eqcheck` |
-| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,849 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,765. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
+| Layout of the default build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +377.1 ps (core_clk, a recovery check) and +674.3 ps on the functional clocks, TNS 0, hold at BC +7.5 ps (core_clk) and +18.4 ps on the functional clocks, with 20 ps of hold uncertainty in each figure. Recovery +377.1 and +1,107.0 ps and removal +68.8 and +19.6 ps at WC and BC. 473,724 cells, 60,893 um2 of cells and 31,145 um2 of 42 macros, 44.7% of the core. 311 s of synthesis and 656 s of layout on 8 cores, peak 5,527 MB | `make pnr` |
+| Layout of the lean build, ASAP7, WC setup and BC hold | every net routed, no DRC violation, no negative slack | met. GDS with 0 routing DRC violations, setup at WC +812.6 ps, TNS 0, hold at BC +14.8 ps, recovery +1,145.7 and +1,834.6 ps and removal +70.8 and +19.6 ps at WC and BC. 437,675 cells, 56,382 um2 of cells and 28,336 um2 of 32 macros, 44.6% of the core. 133 s of synthesis and 714 s of layout on 8 cores, peak 5,516 MB | `make pnr` |
+| Scan ports, each against the clock of its own channel, WC and BC | no negative setup or hold slack | met in both builds on all ports. Worst of the default build: `chan_scan_in` setup +1,364.8 ps, `chan_scan_out` hold +326.4 ps at BC and setup +2,171.5 ps, `tile_scan_en` setup +1,404.0 ps, `tile_scan_update` setup +1,374.5 ps. Lean build: `chan_scan_in` +1,525.6 ps, `chan_scan_out` +351.8 and +2,159.7 ps | `make pnr` |
+| Equivalence of the routed netlists with the RTL | every step proved | proved in both builds by one call of `make eqcheck`, 47 proofs in 24 minutes beside coverage and gate-level runs: every unit module against its unit, the command unit from its core reset, the top module with the units as black boxes, and each routed netlist against the netlist that its layout started from (19 s and 18 s, at most 1.43 GB) | `make eqcheck` |
+| Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,785 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,701. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
-| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open) | `make formal`, `make formal-long` |
+| Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open). Failed: the clock mux with flops that may take either value of a changing input (see Known issues) | `make formal`, `make formal-long` |
 | Line and branch coverage | 90% of lines and branches of each build | met by the figures, but the run fails: default 98.9% of lines and 97.0% of branches after exclusions (90.5% and 96.1% before), lean 98.5% and 95.1% (87.0% and 92.4% before), over the 188 runs of the lists that passed, and `make coverage` fails because the three seeds of the forward unit testbench fail under its simulator and are not counted (see Known issues) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | met: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | met: 82 killed, 15 proved equivalent, 2 waived (m040, m055) | `make mutants` |
@@ -216,17 +216,21 @@ The features and checks below are not built or not run.
 
 The issues below are open. No test of `make test` fails, and `dv/known_failures` lists none.
 
-* `make pnr` fails on the default build, which misses hold at BC by 0.4 ps
-  (func_clk22) and 0.3 ps (core_clk) at the clock gating checks of the tile
-  clock switch, where the falling-edge enable of each side meets its clock at
-  the gate. The hold repair of the flow takes these checks to about +0.2 ps at
-  the clock tree step and no further, and after routing the worst hold of the 32 functional clocks lies between
-  -0.4 and +20.2 ps, so the figure moves with each placement.
-  Earlier layouts missed the same checks by up to 6.9 ps and the one before
-  this revision met them by 5.8 ps. A gate that holds each enable in a latch
-  would move the check to the other clock edge, but it would change what the
-  switch does at a reset, and it was not built. The lean build meets every
-  check, and every other check of the default build is met.
+* The tile clock switch samples its asynchronous select in flops of both
+  clocks. If the select falls during a switch to the functional clock just as
+  a core clock edge and a functional clock edge meet it, within about a flop's
+  setup and clock to output time, both sides can take their request and both
+  gates pass for a cycle. A request flop and a busy flop of one side can also
+  take such a select differently, which opens the same window. The clock_mux
+  proof and the clock bench let every flop settle to its input, so they do
+  not reach this case. The clock_mux_race job, the same proof with each flop
+  of the switch free to take the old or the new value of a changing input,
+  fails on it, so `make formal-long` fails. In the block the select
+  falls during that switch only when the capture times out or the tile's
+  `func_rst_n` is asserted. The tile gate behind the switch is closed in both
+  cases, and the switch settles with the next edges of both clocks, or is
+  reset by the timeout, before that gate opens again. That is shown by
+  reading the capture controller, not by a test.
 * The forward unit testbench fails its directed checks of the close placed in
   the transmitter slot under the coverage simulator (Verilator), on all three
   seeds, so `make coverage` fails and counts none of their points. The same
@@ -357,9 +361,9 @@ and on the revision before those changes 83.7 minutes on five processes
 beside other runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
-gate-level targets stay out of CI too. On this revision `make pnr` took 24
+gate-level targets stay out of CI too. On this revision `make pnr` took 30
 minutes on eight cores for the two builds one after the other, `make eqcheck`
-21 minutes and the eight runs of `make gls` of both builds about 12 minutes,
+24 minutes and the eight runs of `make gls` of both builds about 24 minutes,
 each beside other runs, more than the CI run on two cores allows.
 
 `make regress` runs the seeds kept out of `make test` for their run time, listed
@@ -379,13 +383,13 @@ idle_rate, idle_gap_ring, layout_sweep, bridge_moves and scan_kinds run only
 there, and every other test keeps a seed in `make test`. The tx unit
 testbench in `make test` checks the IDLE spacing of the device's own
 responses, which idle_rate relies on. `make regress` on this revision, with
-`JOBS=2` beside a CI run and `make eqcheck`, passed all 61 long runs in 1,006 s
-(46.6 processor minutes) and all 24 random_traffic runs of
-`dv/top/regress_seeds` in 1,088 s (58.1 processor minutes), 35 minutes in
-all. The `make regress`
-figures of the table come from its logs on the revision before; of this
-run, the idle gap and idle rate figures were read and are the same, and the
-others were not compared.
+`JOBS=2` beside `make coverage`, `make eqcheck` and `make gls`, passed all
+61 long runs in 988 s (43.0 processor minutes) and all 24 random_traffic
+runs of `dv/top/regress_seeds` in 1,155 s (74.0 processor minutes), 36
+minutes in all. The `make regress` figures of the table come from its logs
+on an earlier revision. Of this run, the idle gap, idle rate and ring RX
+buffer figures were read and are the same, and the others were not
+compared.
 
 The commands of the simulator and the synthesis tool are kept in
 [tools/](tools/README.rst).
