@@ -1649,26 +1649,19 @@ trst_packet_during_shift        a device acts on a RESET of type TRST while the 
 8.3 Results
 -----------
 
-``make coverage`` was not run on the present revision. On the revision before
-the changes to the tile clock switch and the capture controller it ran with
-five processes
-(``JOBS=5``) beside layout, equivalence, gate-level, formal, regress and CI
-runs, in 83.7 min of wall time. 188 of the 191 runs passed. The three seeds of
-the forward unit testbench failed in its directed checks of the close placed
-in the transmitter slot ("close for a slot that cannot take it" and the cut
-words behind it), as on the two revisions before. They pass in the simulator
-in ``make test``, so the fault is taken to lie in how that testbench and the Verilator
+On the present revision ``make coverage`` ran with four processes
+(``JOBS=4``) beside equivalence, gate-level, regress and CI runs, in 113.6 min
+of wall time. 188 of the 191 runs passed. The three seeds of the forward unit
+testbench failed in its directed checks of the close placed in the
+transmitter slot ("close for a slot that cannot take it" and the cut words
+behind it), as on the revisions before. They pass in the simulator in ``make
+test``, so the fault is taken to lie in how that testbench and the Verilator
 model order the transmitter slot at a clock edge. It was not traced further.
-Their points are not counted, and the target fails. The run reported excluded
-points reached in the lean build and seven entries that covered no point,
-because the fill-word and core_clk changes had moved the lines of the shift
-sequencer, the forwarder, the transmit arbiter and the encoder. Each entry
-was carried to the present line of its unchanged text, the two sequencer
-ranges to the lines of the same states, and the report of the same run data
-(``COV_REPORT_ONLY=1``) then reached no excluded point and found a point for
-every entry. After the exclusions the default build has 98.9% of its lines
-and 97.0% of its branches (90.5% and 96.1% before), and the lean build 98.5%
-and 95.1% (87.0% and 92.4% before). The per-unit figures of this run are in
+Their points are not counted, and the target fails. The run reached no
+excluded point and found a point for every entry. All six points of the tile
+clock switch in the default build were covered. After the exclusions
+the default build has 99.0% of its lines and 96.9% of its branches (90.6% and
+96.1% before), and the lean build 98.5% and 95.1% (87.0% and 92.4% before). The per-unit figures of this run are in
 the report that ``make coverage`` prints. All 144 functional bins were hit over 33 default and 50 lean top-level runs.
 
 The figures below come from ``make coverage`` on the RTL, testbench, lists and

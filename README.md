@@ -170,16 +170,17 @@ figure measured by a unit testbench and "top" one measured at the ports of
 | Gate-level runs on the synthesized and routed netlists from unknown values | pass, every control flop known after reset | met. Default one_lane_e2e and raw_clear (x4) pass on the synthesized netlist with all 21,785 control flops known at each of 12 and 32 checks, and on the routed netlist with all 21,701. Lean one_lane_e2e and random_traffic seed 5 (x4) pass on the synthesized netlist with all 18,985 control flops known at each of 12 and 110 checks, and on the routed netlist with all 18,525 | `make gls`, `make gls GLS_BUILD=lean` |
 | Gate-level reset check against a planted fault | fails | a copy of each default netlist of the release 1.0 revision with the reset of one counter flop tied off fails one_lane_e2e with 1,020 to 1,023 control flops unknown, not repeated on this revision | `make gls GLS_TESTS=one_lane_e2e/1` on the copies |
 | Formal proofs | proved, or bounded with the depth stated | proved: async FIFO, clock mux, TAP controller, forwarder count and no-drop, deskew lane FIFO occupancy and order, shift sequencer whole-cycle pauses. Bounded: forwarder order (12), sequencer order (27), failed records never released (11) and never firing Update or Capture behind a FAIL marker (20), and a TAP reset at any instant leaving the pin-write queue consistent (40 solver steps, about three TCK cycles with the queue open). Failed: the clock mux with flops that may take either value of a changing input (see Known issues) | `make formal`, `make formal-long` |
-| Line and branch coverage | 90% of lines and branches of each build | met by the figures, but the run fails: default 98.9% of lines and 97.0% of branches after exclusions (90.5% and 96.1% before), lean 98.5% and 95.1% (87.0% and 92.4% before), over the 188 runs of the lists that passed, and `make coverage` fails because the three seeds of the forward unit testbench fail under its simulator and are not counted (see Known issues) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches of each build | met by the figures, but the run fails: default 99.0% of lines and 96.9% of branches after exclusions (90.6% and 96.1% before), lean 98.5% and 95.1% (87.0% and 92.4% before), over the 188 runs of the lists that passed, and `make coverage` fails because the three seeds of the forward unit testbench fail under its simulator and are not counted (see Known issues) | `make coverage` |
 | Functional coverage bins | every bin hit or listed with its reason | met: 144 of 144 bins hit over 33 default and 50 lean top-level runs, one bin left out as impossible (verification plan, section 8.2) | `make coverage` |
 | Mutants of every unit (101 rows) | every one killed, proved equivalent or waived (at most two) | met: 82 killed, 15 proved equivalent, 2 waived (m040, m055) | `make mutants` |
 
 The figures of `make test`, `make mutants`, `make synth`, `make pnr`, `make
 eqcheck` and `make gls` are of this revision, and `make regress` passed on
-it (see Running). Those of `make
-formal-long` and `make coverage` are of the revision before the changes
-to the tile clock switch and the capture controller, and were not measured
-again. The formal-long jobs read neither of those two files. That of the
+it (see Running). `make coverage` and
+the clock_mux_race job of `make formal-long` were run on this revision. The
+other formal-long jobs are of a revision before the changes to the tile
+clock switch and the capture controller, and were not run again. They read
+neither of those two files. That of the
 planted gate-level fault is of the release 1.0 revision and was not measured
 again. The synthesis and equivalence
 figures are of the netlist that keeps the 17 units as modules, which `make
@@ -234,7 +235,7 @@ The issues below are open. No test of `make test` fails, and `dv/known_failures`
 * The forward unit testbench fails its directed checks of the close placed in
   the transmitter slot under the coverage simulator (Verilator), on all three
   seeds, so `make coverage` fails and counts none of their points. The same
-  seeds pass in `make test`. This was seen again in the last coverage run, where
+  seeds pass in `make test`. This was seen again in the coverage run of this revision, where
   the first failing check is a close offered for a slot that cannot take
   it. The cause is taken to be the order in which that testbench
   and the Verilator model see the transmitter slot at a clock edge, and it was
@@ -327,11 +328,11 @@ slot before a waiting mutant, and `make test` starts its jobs longest first by
 the processor seconds in `dv/bin/durations`.
 
 On this revision a run of `.ci/run` from a fresh clone with an empty home
-folder and four slots (`JOBS=4`), beside `make eqcheck` and `make regress`,
-passed in 41 min 20 s. `make test` passed all 260 jobs in 2,263 s on the four
-slots that it shares with the mutants, and `make mutants` ended with it (82
-killed, 15 proved equivalent, 2 waived). It was not timed on two cores.
-On the revision before the tile clock switch and capture controller changes, a
+folder and four slots (`JOBS=4`), beside `make coverage`, passed in 30 min
+33 s. `make test` passed all 260 jobs in 1,443 s (106.5 processor minutes) on the
+four slots that it shares with the mutants, and `make mutants` ended with it (82 killed, 15
+proved equivalent, 2 waived).
+On a revision before the tile clock switch and capture controller changes, a
 run held to two cores (`JOBS=2 taskset -c 0,1`) on an otherwise idle
 machine passed in 43 min 56 s, with `make test` at 2,342 s on the two shared
 slots and 72.9 minutes of processor time.
@@ -340,13 +341,14 @@ slots (`JOBS=4`) on an otherwise idle machine passed in 10 min 29 s, with
 `make test` at 518 s, and a run held to two cores (`JOBS=2 taskset -c 0,1`)
 beside a coverage run passed in 31 min 33 s, with `make test` at 1,611 s.
 
-`make formal-long` jobs, each on one core beside the other runs, on the
+`make formal-long` jobs, each on one core beside the other runs, on a
 revision before the changes to the tile clock switch and the capture
-controller, whose files no long job reads: the deskew lane FIFO job proved in 822 s and its order without a
+controller, whose files no long job but clock_mux_race reads: the deskew lane FIFO job proved in 822 s and its order without a
 bound in 2,287 s, forwarder order was bounded at 12 in 923 s, sequencer order
 at 27 in 213 s and 200 s, failed records never released at 11 in 553 s,
 never firing Update or Capture at 20 in 204 s, and the pin-write queue
-against a TAP reset at 40 steps in 181 s.
+against a TAP reset at 40 steps in 181 s. On this revision clock_mux_race
+failed in both tasks within 1 s each.
 
 The proofs of surviving mutants are kept while their inputs are unchanged
 (see `dv/mutants/README.rst`), which saves about 25 minutes of processor time
@@ -357,8 +359,8 @@ Each ring and four-lane run holds about 2.2 GB.
 
 `make coverage` stays out of CI. A whole run of it on the release revision
 took 57 minutes and 4.6 hours of processor time on six processes (`JOBS=6`),
-and on the revision before those changes 83.7 minutes on five processes
-beside other runs,
+and on this revision 113.6 minutes on four processes (`JOBS=4`) beside
+equivalence, gate-level, regress and CI runs,
 which is over two hours on two cores and beyond the 120 minutes that a CI run
 may take (verification plan, section 8.3). The layout, equivalence and
 gate-level targets stay out of CI too. On this revision `make pnr` took 30
