@@ -876,9 +876,9 @@ every step, meets a TCK edge.
 -----------
 
 The jobs, their sizes and their results are listed below. Times are wall
-seconds, with the engine given one core. Every long job was run on a
-revision before the changes to the tile clock switch and the capture
-controller, whose files none of them reads, each on one core beside other
+seconds, with the engine given one core. Every long job but
+clock_mux_race was run on a revision before the changes to the tile clock
+switch and the capture controller, whose files none of them reads, each on one core beside other
 runs. The short jobs run in CI. forward_order checks words of P inside an open packet as well.
 
 =============================== ============================ ============================= ======== ======= ===== ========
@@ -1066,8 +1066,9 @@ builds that side.
 ====================== ================================================= ===================================
 Job                    Planted fault                                     Outcome
 ====================== ================================================= ===================================
-clock_mux              the clk1 gate pin without ``rst_n``               FAIL at step 0 in both tasks, both
-                                                                         gate latches passing
+clock_mux              the clk1 gate pin without ``rst_n``               FAIL at step 0, both latches
+                                                                         passing (clk0 on in reset) or output
+                                                                         high in reset (clk0 off)
 clock_mux              ``ask1`` without the busy flag of clk0            FAIL at steps 3 and 4, both latches
                                                                          passing
 clock_mux              ``busy1`` cleared with its request                FAIL at steps 9 and 6, both latches
@@ -1076,6 +1077,8 @@ clock_mux              the clk0 gate pin with ``rst_n`` when clk0 resets FAIL at
                        on                                                at the release
 clock_mux              ``request0`` reset to 0 when clk0 resets on       FAIL at step 1, output not clk0 in
                                                                          reset
+clock_mux              ``request0`` reset to 1 when clk0 resets off      FAIL at step 1, an output edge at the
+                                                                         release
 clock_mux              ``clk1_taken`` taken from ``busy1``               FAIL at steps 9 and 6, taken flag
 clock_mux              ``busy1`` held once set                           FAIL at steps 12 and 9, switch never
                                                                          completes
