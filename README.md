@@ -331,11 +331,12 @@ On this revision a run of `.ci/run` from a fresh clone with an empty home
 folder and four slots (`JOBS=4`), beside `make coverage`, passed in 30 min
 33 s. `make test` passed all 260 jobs in 1,443 s (106.5 processor minutes) on the
 four slots that it shares with the mutants, and `make mutants` ended with it (82 killed, 15
-proved equivalent, 2 waived).
-On a revision before the tile clock switch and capture controller changes, a
-run held to two cores (`JOBS=2 taskset -c 0,1`) on an otherwise idle
-machine passed in 43 min 56 s, with `make test` at 2,342 s on the two shared
-slots and 72.9 minutes of processor time.
+proved equivalent, 2 waived). A run held to two cores (`JOBS=2 taskset -c
+0,1`) on an otherwise idle machine passed in 63 min 35 s, with `make test` at
+3,353 s on the two shared slots and 103.6 minutes of processor time. On a
+revision before the tile clock switch and capture controller changes the
+same two-core run took 43 min 56 s, with `make test` at 2,342 s and 72.9
+minutes of processor time. The cause of the difference was not traced.
 On the revision before the fill-word and core_clk changes, a run with four
 slots (`JOBS=4`) on an otherwise idle machine passed in 10 min 29 s, with
 `make test` at 518 s, and a run held to two cores (`JOBS=2 taskset -c 0,1`)
